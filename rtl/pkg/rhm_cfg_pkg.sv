@@ -1,0 +1,168 @@
+// Rumba-RHM sizes and build options
+//
+// One of three named configurations is chosen at compile time with a define
+// (RHM_CFG_REDUCED or RHM_CFG_FORMAL, full otherwise). The build options
+// default from RHM_NO_QUAR and RHM_NO_PRAC and become rhm_top parameters.
+package rhm_cfg_pkg;
+
+  function automatic int unsigned clog2_min1(input int unsigned value);
+    return (value <= 2) ? 1 : $clog2(value);
+  endfunction
+
+  // Configuration selection
+`ifdef RHM_CFG_FORMAL
+  localparam string CFG_NAME = "formal";
+  localparam int unsigned NUM_RANKS = 1;
+  localparam int unsigned BANK_GROUPS = 1;
+  localparam int unsigned BANKS_PER_GROUP = 1;
+  localparam int unsigned ROWS_PER_BANK = 8;
+  localparam int unsigned GROUP_ROWS = 4;
+  localparam int unsigned RCC_ENTRIES_PER_RANK = 4;
+  localparam int unsigned RCC_WAYS = 2;
+  localparam int unsigned MISS_ENTRIES = 2;
+  localparam int unsigned QUAR_ROWS_PER_HALF = 1;
+  localparam int unsigned TABLE_GROUPS = 1;
+  localparam int unsigned EVT_FIFO_DEPTH = 8;
+`elsif RHM_CFG_REDUCED
+  localparam string CFG_NAME = "reduced";
+  localparam int unsigned NUM_RANKS = 2;
+  localparam int unsigned BANK_GROUPS = 2;
+  localparam int unsigned BANKS_PER_GROUP = 2;
+  localparam int unsigned ROWS_PER_BANK = 8192;
+  localparam int unsigned GROUP_ROWS = 128;
+  localparam int unsigned RCC_ENTRIES_PER_RANK = 256;
+  localparam int unsigned RCC_WAYS = 8;
+  localparam int unsigned MISS_ENTRIES = 16;
+  localparam int unsigned QUAR_ROWS_PER_HALF = 32;
+  localparam int unsigned TABLE_GROUPS = 1;
+  localparam int unsigned EVT_FIFO_DEPTH = 32;
+`else
+  localparam string CFG_NAME = "full";
+  localparam int unsigned NUM_RANKS = 2;
+  localparam int unsigned BANK_GROUPS = 8;
+  localparam int unsigned BANKS_PER_GROUP = 4;
+  localparam int unsigned ROWS_PER_BANK = 131072;
+  localparam int unsigned GROUP_ROWS = 128;
+  localparam int unsigned RCC_ENTRIES_PER_RANK = 4096;
+  localparam int unsigned RCC_WAYS = 8;
+  localparam int unsigned MISS_ENTRIES = 32;
+  localparam int unsigned QUAR_ROWS_PER_HALF = 640;
+  localparam int unsigned TABLE_GROUPS = 2;
+  localparam int unsigned EVT_FIFO_DEPTH = 32;
+`endif
+
+  // Build options
+`ifdef RHM_NO_QUAR
+  localparam bit HAS_QUAR = 1'b0;
+`else
+  localparam bit HAS_QUAR = 1'b1;
+`endif
+`ifdef RHM_NO_PRAC
+  localparam bit HAS_PRAC = 1'b0;
+`else
+  localparam bit HAS_PRAC = 1'b1;
+`endif
+
+  // Geometry
+  localparam int unsigned BANKS_PER_RANK = BANK_GROUPS * BANKS_PER_GROUP;
+  localparam int unsigned NUM_BANKS = NUM_RANKS * BANKS_PER_RANK;
+  localparam int unsigned RANK_W = clog2_min1(NUM_RANKS);
+  localparam int unsigned BG_W = clog2_min1(BANK_GROUPS);
+  localparam int unsigned BA_W = clog2_min1(BANKS_PER_GROUP);
+  localparam int unsigned ROW_W = $clog2(ROWS_PER_BANK);
+  localparam int unsigned RBANK_W = BG_W + BA_W;
+  localparam int unsigned BANK_W = RANK_W + RBANK_W;
+
+  // Lines and columns
+  localparam int unsigned ROW_BYTES = 8192;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_BITS = LINE_BYTES * 8;
+  localparam int unsigned LINES_PER_ROW = ROW_BYTES / LINE_BYTES;
+  localparam int unsigned COL_W = $clog2(LINES_PER_ROW);
+
+  // Counts
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int unsigned T_RH_W = 9;
+  localparam int unsigned SLACK_W = 8;
+  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned T_RH_MIN = 128;
+  localparam int unsigned T_RH_MAX = 510;
+  localparam int unsigned T_RH_DEFAULT = 500;
+  localparam int unsigned T_G_DEFAULT = 200;
+  localparam int unsigned BLAST_MAX = 2;
+  localparam int unsigned SLACK_MIN = 7;
+  localparam int unsigned SLACK_DEFAULT = 8;
+
+  // Groups and the group-count table
+  localparam int unsigned GROUP_W = $clog2(GROUP_ROWS);
+  localparam int unsigned GROUPS_PER_BANK = ROWS_PER_BANK / GROUP_ROWS;
+  localparam int unsigned GROUPS_PER_RANK = GROUPS_PER_BANK * BANKS_PER_RANK;
+  localparam int unsigned NUM_GROUPS = GROUPS_PER_RANK * NUM_RANKS;
+  localparam int unsigned GROUP_IDX_W = clog2_min1(GROUPS_PER_RANK);
+
+  // Row-count table in DRAM: one count per row, packed into lines
+  localparam int unsigned RCT_ROWS_PER_LINE = LINE_BITS / COUNT_W;
+  localparam int unsigned GROUP_LINES = (GROUP_ROWS >= RCT_ROWS_PER_LINE) ?
+      GROUP_ROWS / RCT_ROWS_PER_LINE : 1;
+  localparam int unsigned RCT_DRAM_ROWS = (ROWS_PER_BANK * COUNT_W / 8 + ROW_BYTES - 1) / ROW_BYTES;
+
+  // Row-count cache
+  localparam int unsigned RCC_SETS = RCC_ENTRIES_PER_RANK / RCC_WAYS;
+  localparam int unsigned RCC_SET_W = clog2_min1(RCC_SETS);
+  localparam int unsigned RCC_WAY_W = clog2_min1(RCC_WAYS);
+  localparam int unsigned MISS_W = clog2_min1(MISS_ENTRIES);
+
+  // Reserved region at the top of every bank: quarantine halves below the table groups
+  localparam int unsigned TABLE_ROWS = TABLE_GROUPS * GROUP_ROWS;
+  localparam int unsigned TABLE_COUNTERS = TABLE_ROWS * NUM_BANKS;
+  localparam int unsigned TABLE_IDX_W = clog2_min1(TABLE_ROWS);
+  localparam int unsigned PTR_BYTES = 4;
+  localparam int unsigned SLOTS_PER_HALF = QUAR_ROWS_PER_HALF * NUM_BANKS;
+  localparam int unsigned SLOT_W = clog2_min1(2 * SLOTS_PER_HALF);
+  localparam int unsigned FPT_DRAM_ROWS = (ROWS_PER_BANK * PTR_BYTES + ROW_BYTES - 1) / ROW_BYTES;
+  localparam int unsigned RPT_DRAM_ROWS =
+      (2 * SLOTS_PER_HALF * PTR_BYTES + NUM_BANKS * ROW_BYTES - 1) / (NUM_BANKS * ROW_BYTES);
+  localparam int unsigned RCT_ROW_OFFSET = 0;
+  localparam int unsigned FPT_ROW_OFFSET = RCT_ROW_OFFSET + RCT_DRAM_ROWS;
+  localparam int unsigned FPT_MIRROR_ROW_OFFSET = FPT_ROW_OFFSET + FPT_DRAM_ROWS;
+  localparam int unsigned RPT_ROW_OFFSET = FPT_MIRROR_ROW_OFFSET + FPT_DRAM_ROWS;
+  localparam int unsigned RPT_MIRROR_ROW_OFFSET = RPT_ROW_OFFSET + RPT_DRAM_ROWS;
+  localparam int unsigned TABLE_ROWS_USED = RPT_MIRROR_ROW_OFFSET + RPT_DRAM_ROWS;
+  localparam int unsigned REGION_ROWS = TABLE_ROWS + 2 * QUAR_ROWS_PER_HALF;
+  localparam int unsigned TABLE_BASE_DEFAULT = ROWS_PER_BANK - TABLE_ROWS;
+  localparam int unsigned QUAR_BASE_DEFAULT = TABLE_BASE_DEFAULT - 2 * QUAR_ROWS_PER_HALF;
+
+  // Interface widths
+  localparam int unsigned REQ_TAG_W = 8;
+  localparam int unsigned META_TAG_W = 6;
+  localparam int unsigned META_TAGS = 1 << META_TAG_W;
+  localparam int unsigned META_CTAG_W = 6;
+  localparam int unsigned NUM_META_CLIENTS = 4;
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Scheduler reaction latency and mitigation bounds
+  localparam int unsigned L_ALLOW = 2;
+  localparam int unsigned QUEUE_ENTRIES = 5;
+  localparam int unsigned JOBS_PER_BANK = 1;
+  localparam int unsigned JOB_SLOTS = 8;
+  localparam int unsigned JOB_ID_W = clog2_min1(JOB_SLOTS);
+  localparam int unsigned UNRES_W = 6;
+
+  // Tracker event FIFO reserve: own ACT sources and the demand ACTs let through
+  // while act_allow falls (register stage, L_ALLOW, one cycle of margin)
+  localparam int unsigned META_CREDITS = 4;
+  localparam int unsigned INJ_CREDITS = 4;
+  localparam int unsigned LATENCY_RESERVE = 2 + L_ALLOW + 1;
+  localparam int unsigned EVT_FIFO_WATERMARK =
+      EVT_FIFO_DEPTH - META_CREDITS - INJ_CREDITS - LATENCY_RESERVE;
+  localparam int unsigned EVT_CNT_W = $clog2(EVT_FIFO_DEPTH + 1);
+
+  // Refresh
+  localparam int unsigned REFS_PER_EPOCH_DEFAULT = 8192;
+  localparam int unsigned REF_CNT_W = 15;
+  localparam int unsigned TREFI_DEFAULT = 2340;
+  localparam int unsigned TREFI_W = 16;
+
+endpackage

@@ -1,0 +1,447 @@
+// Rumba-RHM top level
+//
+// The observed command stream is registered once and fans out to the tracker
+// (rhm_epoch, rhm_gct, rhm_rcc), the mitigation queue and victim refresh.
+// Count events flow from the tracker to rhm_mitq, which dispatches jobs to
+// rhm_vref and sends decrements back. rhm_meta is the only path to DRAM.
+// The quarantine with remap and PRAC are build options; without the
+// quarantine the request path is a register slice that flags reserved rows.
+`include "rhm_assert.svh"
+
+module rhm_top
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+#(
+  parameter bit QUAR_EN = HAS_QUAR,
+  parameter bit PRAC_EN = HAS_PRAC
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Request path
+  input  logic     req_valid_i,
+  output logic     req_ready_o,
+  input  req_t     req_i,
+  output logic     req_valid_o,
+  input  logic     req_ready_i,
+  output req_out_t req_o,
+
+  // Observed commands and throttle
+  input  logic                 obs_valid_i,
+  input  obs_t                 obs_i,
+  output logic [NUM_BANKS-1:0] act_allow_o,
+  output logic [NUM_BANKS-1:0] act_stop_o,
+
+  // Injection
+  output logic inj_valid_o,
+  input  logic inj_ready_i,
+  output inj_t inj_o,
+
+  // Metadata port
+  output logic      meta_req_valid_o,
+  input  logic      meta_req_ready_i,
+  output meta_req_t meta_req_o,
+  input  logic      meta_rsp_valid_i,
+  output logic      meta_rsp_ready_o,
+  input  meta_rsp_t meta_rsp_i,
+  input  logic      meta_idle_i,
+
+  // APB4 and interrupt
+  input  logic                    psel_i,
+  input  logic                    penable_i,
+  input  logic                    pwrite_i,
+  input  logic [  APB_ADDR_W-1:0] paddr_i,
+  input  logic [  APB_DATA_W-1:0] pwdata_i,
+  input  logic [APB_DATA_W/8-1:0] pstrb_i,
+  input  logic [             2:0] pprot_i,
+  output logic                    pready_o,
+  output logic [  APB_DATA_W-1:0] prdata_o,
+  output logic                    pslverr_o,
+  output logic                    irq_o,
+
+  // PRAC alert, asynchronous level
+  input logic prac_alert_i
+);
+
+  // Observed stream register
+  logic obs_valid_q;
+  obs_t obs_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_valid_q <= 1'b0;
+    end else begin
+      obs_valid_q <= obs_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (obs_valid_i) begin
+      obs_q <= obs_i;
+    end
+  end
+
+  // Shared state
+  epoch_info_t epoch;
+  thr_t thr;
+  static_cfg_t cfg;
+  logic cold_boot_exit;
+  ram_inject_t ram_inject;
+
+  // Error, statistic and loss reports
+  err_vec_t err_epoch;
+  err_vec_t err_gct;
+  err_vec_t err_rcc;
+  err_vec_t err_meta;
+  err_vec_t err_mitq;
+  stat_vec_t stat_gct;
+  stat_vec_t stat_rcc;
+  stat_vec_t stat_meta;
+  stat_vec_t stat_mitq;
+  stat_vec_t stat_vref;
+  stat_vec_t stat_epoch;
+  loss_vec_t loss_gct;
+  loss_vec_t loss_rcc;
+  loss_vec_t loss_mitq;
+  loss_vec_t loss_quar;
+  err_vec_t err_all;
+  stat_vec_t stat_all;
+  loss_vec_t loss_all;
+
+  assign err_all = err_epoch | err_gct | err_rcc | err_meta | err_mitq;
+  assign stat_all = stat_epoch | stat_gct | stat_rcc | stat_meta | stat_mitq | stat_vref;
+  assign loss_all = loss_gct | loss_rcc | loss_mitq | loss_quar;
+
+  // GCT to RCC
+  logic [NUM_RANKS-1:0] rcc_op_valid;
+  logic [NUM_RANKS-1:0] rcc_op_ready;
+  rcc_op_t [NUM_RANKS-1:0] rcc_op;
+
+  // Count events into the queue, per rank: table counters, then RCC
+  logic [NUM_CNT_SRC-1:0] cnt_valid;
+  logic [NUM_CNT_SRC-1:0] cnt_ready;
+  cnt_evt_t [NUM_CNT_SRC-1:0] cnt;
+  logic [NUM_RANKS-1:0] gct_cnt_valid;
+  logic [NUM_RANKS-1:0] gct_cnt_ready;
+  cnt_evt_t [NUM_RANKS-1:0] gct_cnt;
+  logic [NUM_RANKS-1:0] rcc_cnt_valid;
+  logic [NUM_RANKS-1:0] rcc_cnt_ready;
+  cnt_evt_t [NUM_RANKS-1:0] rcc_cnt;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_cnt
+    assign cnt_valid[2*rank+CNT_SRC_TABLE] = gct_cnt_valid[rank];
+    assign cnt[2*rank+CNT_SRC_TABLE] = gct_cnt[rank];
+    assign gct_cnt_ready[rank] = cnt_ready[2*rank+CNT_SRC_TABLE];
+    assign cnt_valid[2*rank+CNT_SRC_RCC] = rcc_cnt_valid[rank];
+    assign cnt[2*rank+CNT_SRC_RCC] = rcc_cnt[rank];
+    assign rcc_cnt_ready[rank] = cnt_ready[2*rank+CNT_SRC_RCC];
+  end
+
+  // Decrements
+  logic dec_rcc_valid;
+  logic dec_rcc_ready;
+  dec_t dec_rcc;
+  logic dec_gct_valid;
+  logic dec_gct_ready;
+  dec_t dec_gct;
+
+  // Credits and unresolved ACTs
+  evt_cnt_t [NUM_RANKS-1:0] fifo_meta;
+  evt_cnt_t [NUM_RANKS-1:0] fifo_inj;
+  logic [NUM_RANKS-1:0] fifo_hold;
+  unres_t [NUM_BANKS-1:0] unres_gct;
+  unres_t [NUM_BANKS-1:0] unres_rcc;
+
+  // Metadata clients
+  logic [NUM_META_CLIENTS-1:0] creq_valid;
+  logic [NUM_META_CLIENTS-1:0] creq_ready;
+  meta_creq_t [NUM_META_CLIENTS-1:0] creq;
+  logic [NUM_META_CLIENTS-1:0] crsp_valid;
+  logic [NUM_META_CLIENTS-1:0] crsp_ready;
+  meta_crsp_t [NUM_META_CLIENTS-1:0] crsp;
+
+  // Due table-row query
+  logic due_query_valid;
+  row_addr_t due_query;
+  logic due_hit;
+
+  // Jobs
+  logic vref_job_valid;
+  logic vref_job_ready;
+  mit_job_t vref_job;
+  logic vref_done_valid;
+  job_id_t vref_done_id;
+  logic quar_job_valid;
+  logic quar_job_ready;
+  logic quar_job_take;
+  mit_job_t quar_job;
+  logic quar_done_valid;
+  job_id_t quar_done_id;
+  logic [NUM_BANKS-1:0] prac_hold;
+
+  logic [NUM_BANKS-1:0] mitq_act_allow;
+
+  // Event log
+  logic log_valid;
+  log_evt_t log_evt;
+
+  // Epoch and fail-safe
+  rhm_epoch u_epoch (
+    .clk_i,
+    .rst_ni,
+    .obs_valid_i     (obs_valid_q),
+    .obs_i           (obs_q),
+    .cfg_i           (cfg),
+    .cold_boot_exit_i(cold_boot_exit),
+    .loss_i          (loss_all),
+    .epoch_o         (epoch),
+    .err_o           (err_epoch),
+    .stat_o          (stat_epoch)
+  );
+
+  // Group counters and table counters
+  rhm_gct u_gct (
+    .clk_i,
+    .rst_ni,
+    .obs_valid_i  (obs_valid_q),
+    .obs_i        (obs_q),
+    .epoch_i      (epoch),
+    .thr_i        (thr),
+    .cfg_i        (cfg),
+    .rcc_valid_o  (rcc_op_valid),
+    .rcc_ready_i  (rcc_op_ready),
+    .rcc_op_o     (rcc_op),
+    .cnt_valid_o  (gct_cnt_valid),
+    .cnt_ready_i  (gct_cnt_ready),
+    .cnt_o        (gct_cnt),
+    .dec_valid_i  (dec_gct_valid),
+    .dec_ready_o  (dec_gct_ready),
+    .dec_i        (dec_gct),
+    .fifo_meta_o  (fifo_meta),
+    .fifo_inj_o   (fifo_inj),
+    .fifo_hold_o  (fifo_hold),
+    .unres_o      (unres_gct),
+    .ram_inject_i (ram_inject),
+    .loss_o       (loss_gct),
+    .err_o        (err_gct),
+    .stat_o       (stat_gct)
+  );
+
+  // Row-count cache
+  rhm_rcc u_rcc (
+    .clk_i,
+    .rst_ni,
+    .epoch_i         (epoch),
+    .thr_i           (thr),
+    .cfg_i           (cfg),
+    .op_valid_i      (rcc_op_valid),
+    .op_ready_o      (rcc_op_ready),
+    .op_i            (rcc_op),
+    .cnt_valid_o     (rcc_cnt_valid),
+    .cnt_ready_i     (rcc_cnt_ready),
+    .cnt_o           (rcc_cnt),
+    .dec_valid_i     (dec_rcc_valid),
+    .dec_ready_o     (dec_rcc_ready),
+    .dec_i           (dec_rcc),
+    .meta_req_valid_o(creq_valid[CLIENT_RCC]),
+    .meta_req_ready_i(creq_ready[CLIENT_RCC]),
+    .meta_req_o      (creq[CLIENT_RCC]),
+    .meta_rsp_valid_i(crsp_valid[CLIENT_RCC]),
+    .meta_rsp_ready_o(crsp_ready[CLIENT_RCC]),
+    .meta_rsp_i      (crsp[CLIENT_RCC]),
+    .unres_o         (unres_rcc),
+    .ram_inject_i    (ram_inject),
+    .loss_o          (loss_rcc),
+    .err_o           (err_rcc),
+    .stat_o          (stat_rcc)
+  );
+
+  // Metadata port
+  rhm_meta u_meta (
+    .clk_i,
+    .rst_ni,
+    .cfg_i             (cfg),
+    .creq_valid_i      (creq_valid),
+    .creq_ready_o      (creq_ready),
+    .creq_i            (creq),
+    .crsp_valid_o      (crsp_valid),
+    .crsp_ready_i      (crsp_ready),
+    .crsp_o            (crsp),
+    .meta_req_valid_o,
+    .meta_req_ready_i,
+    .meta_req_o,
+    .meta_rsp_valid_i,
+    .meta_rsp_ready_o,
+    .meta_rsp_i,
+    .meta_idle_i,
+    .fifo_meta_i       (fifo_meta),
+    .due_query_valid_o (due_query_valid),
+    .due_query_o       (due_query),
+    .due_hit_i         (due_hit),
+    .err_o             (err_meta),
+    .stat_o            (stat_meta)
+  );
+
+  // Mitigation queue and throttle
+  rhm_mitq u_mitq (
+    .clk_i,
+    .rst_ni,
+    .obs_valid_i      (obs_valid_q),
+    .obs_i            (obs_q),
+    .epoch_i          (epoch),
+    .thr_i            (thr),
+    .cnt_valid_i      (cnt_valid),
+    .cnt_ready_o      (cnt_ready),
+    .cnt_i            (cnt),
+    .dec_rcc_valid_o  (dec_rcc_valid),
+    .dec_rcc_ready_i  (dec_rcc_ready),
+    .dec_rcc_o        (dec_rcc),
+    .dec_gct_valid_o  (dec_gct_valid),
+    .dec_gct_ready_i  (dec_gct_ready),
+    .dec_gct_o        (dec_gct),
+    .vref_job_valid_o (vref_job_valid),
+    .vref_job_ready_i (vref_job_ready),
+    .vref_job_o       (vref_job),
+    .vref_done_valid_i(vref_done_valid),
+    .vref_done_id_i   (vref_done_id),
+    .quar_job_valid_o (quar_job_valid),
+    .quar_job_ready_i (quar_job_ready),
+    .quar_job_take_i  (quar_job_take),
+    .quar_job_o       (quar_job),
+    .quar_done_valid_i(quar_done_valid),
+    .quar_done_id_i   (quar_done_id),
+    .unres_gct_i      (unres_gct),
+    .unres_rcc_i      (unres_rcc),
+    .fifo_hold_i      (fifo_hold),
+    .prac_hold_i      (prac_hold),
+    .act_allow_o      (mitq_act_allow),
+    .due_query_valid_i(due_query_valid),
+    .due_query_i      (due_query),
+    .due_hit_o        (due_hit),
+    .log_valid_o      (log_valid),
+    .log_o            (log_evt),
+    .loss_o           (loss_mitq),
+    .err_o            (err_mitq),
+    .stat_o           (stat_mitq)
+  );
+
+  // Victim refresh
+  rhm_vref u_vref (
+    .clk_i,
+    .rst_ni,
+    .obs_valid_i (obs_valid_q),
+    .obs_i       (obs_q),
+    .thr_i       (thr),
+    .cfg_i       (cfg),
+    .job_valid_i (vref_job_valid),
+    .job_ready_o (vref_job_ready),
+    .job_i       (vref_job),
+    .done_valid_o(vref_done_valid),
+    .done_id_o   (vref_done_id),
+    .inj_valid_o,
+    .inj_ready_i,
+    .inj_o,
+    .fifo_inj_i  (fifo_inj),
+    .stat_o      (stat_vref)
+  );
+
+  // Registers
+  rhm_regs u_regs (
+    .clk_i,
+    .rst_ni,
+    .psel_i,
+    .penable_i,
+    .pwrite_i,
+    .paddr_i,
+    .pwdata_i,
+    .pstrb_i,
+    .pprot_i,
+    .pready_o,
+    .prdata_o,
+    .pslverr_o,
+    .epoch_i         (epoch),
+    .thr_o           (thr),
+    .cfg_o           (cfg),
+    .cold_boot_exit_o(cold_boot_exit),
+    .ram_inject_o    (ram_inject),
+    .err_i           (err_all),
+    .stat_i          (stat_all),
+    .log_valid_i     (log_valid),
+    .log_i           (log_evt),
+    .irq_o
+  );
+
+  // Quarantine and remap are not part of this build yet
+  if (QUAR_EN) begin : g_quar
+    `RHM_ASSERT_INIT(quar_not_built, 1'b0)
+  end
+
+  // Without the quarantine the request path only flags reserved rows
+  logic req_reserved;
+  req_out_t req_flagged;
+
+  assign req_reserved = (req_i.row >= cfg.table_base) &&
+      (req_i.row < cfg.table_base + row_t'(TABLE_ROWS));
+
+  always_comb begin
+    req_flagged = '{
+        rank: req_i.rank,
+        bg: req_i.bg,
+        ba: req_i.ba,
+        row: req_i.row,
+        col: req_i.col,
+        tag: req_i.tag,
+        write: req_i.write,
+        error: req_reserved
+    };
+  end
+
+  rhm_reg_slice #(
+    .WIDTH($bits(req_out_t))
+  ) u_req_slice (
+    .clk_i,
+    .rst_ni,
+    .in_valid_i (req_valid_i),
+    .in_ready_o (req_ready_o),
+    .in_data_i  (req_flagged),
+    .out_valid_o(req_valid_o),
+    .out_ready_i(req_ready_i),
+    .out_data_o (req_o)
+  );
+
+  assign creq_valid[CLIENT_WALK] = 1'b0;
+  assign creq_valid[CLIENT_COPY] = 1'b0;
+  assign creq_valid[CLIENT_INIT] = 1'b0;
+  assign creq[CLIENT_WALK] = '0;
+  assign creq[CLIENT_COPY] = '0;
+  assign creq[CLIENT_INIT] = '0;
+  assign crsp_ready[CLIENT_WALK] = 1'b1;
+  assign crsp_ready[CLIENT_COPY] = 1'b1;
+  assign crsp_ready[CLIENT_INIT] = 1'b1;
+  assign quar_job_ready = 1'b1;
+  assign quar_job_take = 1'b0;
+  assign quar_done_valid = 1'b0;
+  assign quar_done_id = '0;
+  assign loss_quar = '0;
+
+  // PRAC is not part of this build yet
+  if (PRAC_EN) begin : g_prac
+    `RHM_ASSERT_INIT(prac_not_built, 1'b0)
+  end
+
+  assign prac_hold = '0;
+  assign act_stop_o = '0;
+
+  // Demand waits while the block is disabled
+  assign act_allow_o = mitq_act_allow & {NUM_BANKS{cfg.enable}};
+
+  // Top-level invariants
+  `RHM_ASSERT_HANDSHAKE(req_in_hs, req_valid_i, req_ready_o, req_i)
+  `RHM_ASSERT_HANDSHAKE(req_out_hs, req_valid_o, req_ready_i, req_o)
+  `RHM_ASSERT_HANDSHAKE(inj_hs, inj_valid_o, inj_ready_i, inj_o)
+  `RHM_ASSERT_HANDSHAKE(meta_req_hs, meta_req_valid_o, meta_req_ready_i, meta_req_o)
+  `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
+  `RHM_ASSERT_KNOWN(meta_req_valid_known, meta_req_valid_o)
+  `RHM_ASSERT_KNOWN(inj_valid_known, inj_valid_o)
+
+endmodule
