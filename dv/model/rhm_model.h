@@ -1,0 +1,147 @@
+/* Rumba-RHM reference model, C API for the testbench (DPI-C) */
+#ifndef RHM_MODEL_H
+#define RHM_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * Every address is logical, as on the observed command stream: rank, bank
+ * group, bank, row. Physical rows are used only where a function says so.
+ * Arguments are plain int so that SystemVerilog can import every function
+ * with int, output int and longint arguments.
+ */
+
+/* Observed command codes, as cmd_e in rhm_pkg */
+#define RHM_MODEL_CMD_ACT 0
+#define RHM_MODEL_CMD_PRE 1
+#define RHM_MODEL_CMD_PREAB 2
+#define RHM_MODEL_CMD_REFAB 3
+#define RHM_MODEL_CMD_REFSB 4
+#define RHM_MODEL_CMD_RFMAB 5
+#define RHM_MODEL_CMD_RFMSB 6
+#define RHM_MODEL_CMD_SRE 7
+#define RHM_MODEL_CMD_SRX 8
+#define RHM_MODEL_CMD_PDE 9
+#define RHM_MODEL_CMD_PDX 10
+
+/* Command sources, as src_e in rhm_pkg */
+#define RHM_MODEL_SRC_DEMAND 0
+#define RHM_MODEL_SRC_META 1
+#define RHM_MODEL_SRC_INJECT 2
+
+/* Causes of a fail-safe entry, as loss_e in rhm_pkg */
+#define RHM_MODEL_LOSS_GCT 0
+#define RHM_MODEL_LOSS_RCC 1
+#define RHM_MODEL_LOSS_MITQ 2
+#define RHM_MODEL_LOSS_EPOCH 3
+#define RHM_MODEL_LOSS_PTR 4
+
+/* Event bits returned by rhm_model_observe */
+#define RHM_MODEL_EV_BOUNDARY 0x1
+#define RHM_MODEL_EV_DUE 0x2
+#define RHM_MODEL_EV_FLIP 0x4
+#define RHM_MODEL_EV_VIOLATION 0x8
+#define RHM_MODEL_EV_UNDERESTIMATE 0x10
+#define RHM_MODEL_EV_FAILSAFE_END 0x20
+
+/* Outcome of rhm_model_mitigated */
+#define RHM_MODEL_MIT_MATCHED 0
+#define RHM_MODEL_MIT_PROACTIVE 1
+#define RHM_MODEL_MIT_UNEXPECTED 2
+
+/* Counter ids for rhm_model_counter */
+#define RHM_MODEL_CNT_ACTS 0
+#define RHM_MODEL_CNT_REFS 1
+#define RHM_MODEL_CNT_EPOCHS 2
+#define RHM_MODEL_CNT_DUE 3
+#define RHM_MODEL_CNT_OUTSTANDING 4
+#define RHM_MODEL_CNT_MATCHED 5
+#define RHM_MODEL_CNT_PROACTIVE 6
+#define RHM_MODEL_CNT_UNEXPECTED 7
+#define RHM_MODEL_CNT_MISSING 8
+#define RHM_MODEL_CNT_LATE 9
+#define RHM_MODEL_CNT_CANCELLED 10
+#define RHM_MODEL_CNT_VIOLATIONS 11
+#define RHM_MODEL_CNT_FLIPS 12
+#define RHM_MODEL_CNT_UNDERESTIMATES 13
+#define RHM_MODEL_CNT_FAILSAFE_ENTRIES 14
+#define RHM_MODEL_CNT_MAX_DISTURB 15
+#define RHM_MODEL_CNT_REMAP_MISMATCHES 16
+#define RHM_MODEL_CNT_ERRORS 17
+#define RHM_MODEL_NUM_CNT 18
+
+/* Setup. rhm_model_init returns 0, or -1 with a message for a bad geometry.
+ * The swizzle maps physical bit phys_bit from logical bit logical_bit, then
+ * XORs the mask, and is the identity until set. */
+int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per_bank,
+                   int group_rows, int refs_per_window, int device_radius, int seed);
+void rhm_model_free(void);
+void rhm_model_set_table(int table_base, int table_rows);
+void rhm_model_set_refs_per_epoch(int refs_per_epoch);
+void rhm_model_set_swizzle_bit(int rank, int phys_bit, int logical_bit);
+void rhm_model_set_swizzle_xor(int rank, int xor_mask);
+void rhm_model_set_refresh_offset(int rank, int bg, int ba, int phys_row);
+int rhm_model_get_refresh_offset(int rank, int bg, int ba);
+void rhm_model_set_device_threshold(int threshold);
+void rhm_model_set_verbose(int max_messages);
+void rhm_model_set_cycle(int64_t cycle);
+
+/* Thresholds. The reset values apply at once and after every rhm_model_reset,
+ * rhm_model_set_thresholds at the next epoch boundary. n_pro 0 means T_H/2. */
+void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast);
+void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast);
+
+/* Design state changes seen by the testbench. rhm_model_reset(1) when rst_ni
+ * falls and (0) when it rises: in between, commands still reach the device
+ * oracle but not the tracker, and the release enters fail-safe. */
+void rhm_model_reset(int asserted);
+void rhm_model_failsafe(int cause);
+void rhm_model_end_failsafe(void);
+void rhm_model_row_lost(int rank, int bg, int ba, int row);
+
+/* One observed command; returns RHM_MODEL_EV_* bits */
+int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row);
+
+/* A mitigation of the row, taken effect in the design: report it right after
+ * observing its last refresh ACT. count is the count the
+ * design dispatched (hot-row log), or -1 if unknown. Returns RHM_MODEL_MIT_*. */
+int rhm_model_mitigated(int rank, int bg, int ba, int row, int count);
+
+/* Flipped rows, oldest first; returns 1 and the logical address, or 0 */
+int rhm_model_pop_flip(int *rank, int *bg, int *ba, int *row);
+
+/* Queries */
+int64_t rhm_model_counter(int id);
+int rhm_model_epoch(void);
+int rhm_model_failsafe_active(void);
+int rhm_model_t_h(void);
+int rhm_model_estimate(int rank, int bg, int ba, int row);
+int rhm_model_true_count(int rank, int bg, int ba, int row);
+int rhm_model_is_due(int rank, int bg, int ba, int row);
+int rhm_model_disturbance(int rank, int bg, int ba, int row);
+int rhm_model_phys_row(int rank, int row);
+int rhm_model_logical_row(int rank, int phys_row);
+
+/* Remap table: the location that holds a row's data. Moving a row to its own
+ * home clears its entry. rhm_model_translate returns 1 if the row is away. */
+void rhm_model_remap_move(int rank, int bg, int ba, int row, int to_rank, int to_bg, int to_ba,
+                          int to_row);
+int rhm_model_translate(int rank, int bg, int ba, int row, int *to_rank, int *to_bg, int *to_ba,
+                        int *to_row);
+/* Returns 0 when the design's output matches the table, else 1 (counted) */
+int rhm_model_remap_check(int rank, int bg, int ba, int row, int out_rank, int out_bg, int out_ba,
+                          int out_row);
+
+/* End of test: prints the summary and returns the number of errors */
+int rhm_model_final_check(void);
+void rhm_model_summary(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
