@@ -88,7 +88,7 @@ void rhm_model_set_refresh_offset(int rank, int bg, int ba, int phys_row);
 int rhm_model_get_refresh_offset(int rank, int bg, int ba);
 void rhm_model_set_device_threshold(int threshold);
 void rhm_model_set_verbose(int max_messages);
-void rhm_model_set_cycle(int64_t cycle);
+void rhm_model_set_cycle(long long cycle);
 
 /* Thresholds. The reset values apply at once and after every rhm_model_reset,
  * rhm_model_set_thresholds at the next epoch boundary. n_pro 0 means T_H/2. */
@@ -115,7 +115,7 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count);
 int rhm_model_pop_flip(int *rank, int *bg, int *ba, int *row);
 
 /* Queries */
-int64_t rhm_model_counter(int id);
+long long rhm_model_counter(int id);
 int rhm_model_epoch(void);
 int rhm_model_failsafe_active(void);
 int rhm_model_t_h(void);

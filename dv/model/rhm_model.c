@@ -1,0 +1,1056 @@
+/* Rumba-RHM reference model: tracker, due rows, remap table and device oracle */
+#include "rhm_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define MAX_RANKS 16
+#define MAX_ROW_BITS 24
+#define MAX_RADIUS 4
+
+/* Row flags */
+#define ROW_EST_VALID 0x1u
+#define ROW_SEEN 0x2u
+
+/* Group flags */
+#define GROUP_HOT 0x1u
+#define GROUP_SEEN 0x2u
+
+/* Pair counter: low bits count, two sticky report bits */
+#define PAIR_COUNT_MASK 0x3fffu
+#define PAIR_VIOLATED 0x4000u
+#define PAIR_FLIPPED 0x8000u
+
+typedef struct {
+  int t_rh;
+  int slack;
+  int t_g;
+  int n_pro;
+  int blast;
+  int t_h;
+  int t_g_eff;
+  int n_pro_eff;
+} thresholds_t;
+
+/* Open-addressing map keyed by global row id */
+typedef struct {
+  uint32_t key;
+  uint32_t value;
+  uint32_t epoch;
+  uint16_t count;
+  uint16_t acts_after;
+  uint16_t slack;
+  uint8_t late;
+  uint8_t used;
+} entry_t;
+
+typedef struct {
+  entry_t *slots;
+  uint32_t size;
+  uint32_t used;
+} map_t;
+
+typedef struct {
+  int ready;
+
+  /* Geometry */
+  int ranks;
+  int bank_groups;
+  int banks_per_group;
+  int banks_per_rank;
+  int banks;
+  uint32_t rows;
+  int row_bits;
+  uint32_t group_rows;
+  int group_shift;
+  uint32_t groups_per_bank;
+  uint32_t total_rows;
+  uint32_t total_groups;
+  int refs_per_window;
+  int radius;
+  int slots_per_row;
+  uint32_t table_base;
+  uint32_t table_rows;
+  int refs_per_epoch;
+
+  /* Swizzle */
+  int perm[MAX_RANKS][MAX_ROW_BITS];
+  uint32_t xor_mask[MAX_RANKS];
+  uint32_t *to_phys[MAX_RANKS];
+  uint32_t *to_logical[MAX_RANKS];
+  int swizzle_dirty;
+
+  /* Thresholds */
+  thresholds_t active;
+  thresholds_t shadow;
+  thresholds_t reset_values;
+  int shadow_pending;
+  int prev_t_rh;
+  int violation_limit;
+  int device_threshold;
+
+  /* Epoch and mode */
+  uint32_t epoch;
+  uint32_t *bank_refs;
+  int banks_done;
+  int self_refresh[MAX_RANKS];
+  int in_reset;
+  int failsafe;
+  int failsafe_left;
+
+  /* Tracker, per logical row and per group */
+  uint16_t *estimate;
+  uint16_t *true_count;
+  uint16_t *row_tag;
+  uint16_t *pro_tag;
+  uint8_t *row_flags;
+  uint16_t *group_count;
+  uint16_t *group_tag;
+  uint8_t *group_flags;
+
+  /* Device, per physical row */
+  uint16_t *pair;
+  uint32_t *refresh_offset;
+  uint32_t *refresh_index;
+
+  map_t due;
+  map_t remap;
+
+  uint32_t *flips;
+  uint32_t flip_head;
+  uint32_t flip_tail;
+  uint32_t flip_size;
+
+  int64_t counter[RHM_MODEL_NUM_CNT];
+  int64_t config_errors;
+  int64_t cycle;
+  int max_messages;
+  int messages;
+} model_t;
+
+static model_t m;
+
+static void note(const char *format, ...) {
+  va_list args;
+  if (m.messages >= m.max_messages) {
+    if (m.messages == m.max_messages) printf("rhm_model: further messages suppressed\n");
+    m.messages++;
+    return;
+  }
+  m.messages++;
+  printf("rhm_model: cycle %lld: ", (long long)m.cycle);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static int log2_exact(uint32_t value) {
+  int bits = 0;
+  if (value == 0 || (value & (value - 1)) != 0) return -1;
+  while ((1u << bits) != value) bits++;
+  return bits;
+}
+
+/* Maps */
+
+static uint32_t map_hash(uint32_t key, uint32_t size) {
+  uint32_t h = key * 2654435761u;
+  h ^= h >> 15;
+  return h & (size - 1);
+}
+
+static void map_init(map_t *map, uint32_t size) {
+  map->slots = (entry_t *)calloc(size, sizeof(entry_t));
+  map->size = map->slots ? size : 0;
+  map->used = 0;
+}
+
+static entry_t *map_find(map_t *map, uint32_t key) {
+  uint32_t i;
+  if (map->size == 0) return NULL;
+  for (i = map_hash(key, map->size);; i = (i + 1) & (map->size - 1)) {
+    if (!map->slots[i].used) return NULL;
+    if (map->slots[i].key == key) return &map->slots[i];
+  }
+}
+
+static entry_t *map_insert(map_t *map, uint32_t key);
+
+static void map_grow(map_t *map) {
+  map_t bigger;
+  uint32_t i;
+  map_init(&bigger, map->size * 2);
+  if (!bigger.slots) {
+    fprintf(stderr, "rhm_model: out of memory\n");
+    exit(2);
+  }
+  for (i = 0; i < map->size; i++) {
+    if (map->slots[i].used) *map_insert(&bigger, map->slots[i].key) = map->slots[i];
+  }
+  free(map->slots);
+  *map = bigger;
+}
+
+static entry_t *map_insert(map_t *map, uint32_t key) {
+  uint32_t i;
+  if ((map->used + 1) * 2 > map->size) map_grow(map);
+  for (i = map_hash(key, map->size);; i = (i + 1) & (map->size - 1)) {
+    if (!map->slots[i].used) break;
+    if (map->slots[i].key == key) return &map->slots[i];
+  }
+  memset(&map->slots[i], 0, sizeof(entry_t));
+  map->slots[i].used = 1;
+  map->slots[i].key = key;
+  map->used++;
+  return &map->slots[i];
+}
+
+/* Linear probing needs the later entries of a run shifted back on removal */
+static void map_remove(map_t *map, entry_t *entry) {
+  uint32_t mask = map->size - 1;
+  uint32_t hole = (uint32_t)(entry - map->slots);
+  uint32_t i = hole;
+  for (;;) {
+    uint32_t home;
+    i = (i + 1) & mask;
+    if (!map->slots[i].used) break;
+    home = map_hash(map->slots[i].key, map->size);
+    if (((i - home) & mask) >= ((i - hole) & mask)) {
+      map->slots[hole] = map->slots[i];
+      hole = i;
+    }
+  }
+  map->slots[hole].used = 0;
+  map->used--;
+}
+
+static void map_clear(map_t *map) {
+  if (map->slots) memset(map->slots, 0, map->size * sizeof(entry_t));
+  map->used = 0;
+}
+
+/* Addresses */
+
+static int bank_of(int rank, int bg, int ba) {
+  if (rank < 0 || rank >= m.ranks || bg < 0 || bg >= m.bank_groups || ba < 0 ||
+      ba >= m.banks_per_group)
+    return -1;
+  return (rank * m.bank_groups + bg) * m.banks_per_group + ba;
+}
+
+static int row_id(int rank, int bg, int ba, int row, uint32_t *id) {
+  int bank = bank_of(rank, bg, ba);
+  if (!m.ready || bank < 0 || row < 0 || (uint32_t)row >= m.rows) {
+    m.config_errors++;
+    note("address out of range: rank %d bg %d ba %d row %d", rank, bg, ba, row);
+    return -1;
+  }
+  *id = (uint32_t)bank * m.rows + (uint32_t)row;
+  return bank;
+}
+
+static void split_id(uint32_t id, int *rank, int *bg, int *ba, int *row) {
+  uint32_t bank = id / m.rows;
+  *row = (int)(id % m.rows);
+  *ba = (int)(bank % (uint32_t)m.banks_per_group);
+  *bg = (int)((bank / (uint32_t)m.banks_per_group) % (uint32_t)m.bank_groups);
+  *rank = (int)(bank / (uint32_t)m.banks_per_rank);
+}
+
+static void swizzle_build(void) {
+  int rank;
+  for (rank = 0; rank < m.ranks; rank++) {
+    uint32_t used = 0;
+    uint32_t logical;
+    int bit;
+    for (bit = 0; bit < m.row_bits; bit++) used |= 1u << m.perm[rank][bit];
+    if (used != m.rows - 1) {
+      m.config_errors++;
+      note("rank %d swizzle is not a permutation, identity used", rank);
+      for (bit = 0; bit < m.row_bits; bit++) m.perm[rank][bit] = bit;
+    }
+    for (logical = 0; logical < m.rows; logical++) {
+      uint32_t phys = 0;
+      for (bit = 0; bit < m.row_bits; bit++) phys |= ((logical >> m.perm[rank][bit]) & 1u) << bit;
+      phys ^= m.xor_mask[rank] & (m.rows - 1);
+      m.to_phys[rank][logical] = phys;
+      m.to_logical[rank][phys] = logical;
+    }
+  }
+  m.swizzle_dirty = 0;
+}
+
+static uint32_t phys_of(int rank, uint32_t row) {
+  if (m.swizzle_dirty) swizzle_build();
+  return m.to_phys[rank][row];
+}
+
+static uint32_t logical_of(int rank, uint32_t phys) {
+  if (m.swizzle_dirty) swizzle_build();
+  return m.to_logical[rank][phys];
+}
+
+/* Thresholds */
+
+static thresholds_t make_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast) {
+  thresholds_t t;
+  t.t_rh = t_rh;
+  t.slack = slack;
+  t.t_g = t_g;
+  t.n_pro = n_pro;
+  t.blast = blast;
+  t.t_h = t_rh / 2 - slack;
+  if (t.t_h < 2) t.t_h = 2;
+  t.t_g_eff = t_g < t.t_h - 1 ? t_g : t.t_h - 1;
+  if (t.t_g_eff < 1) t.t_g_eff = 1;
+  t.n_pro_eff = n_pro > 0 ? n_pro : t.t_h / 2;
+  return t;
+}
+
+static void update_limit(void) {
+  m.violation_limit = (m.prev_t_rh + m.active.t_rh) / 2;
+}
+
+static int device_limit(void) {
+  return m.device_threshold > 0 ? m.device_threshold : m.reset_values.t_rh;
+}
+
+/* Epochs. Tags are 16 bits, and every tag array is cleared before they wrap. */
+
+static uint16_t tag_now(void) { return (uint16_t)m.epoch; }
+
+static void next_epoch(void) {
+  m.epoch++;
+  if ((uint16_t)m.epoch == 0) {
+    memset(m.row_tag, 0, m.total_rows * sizeof(uint16_t));
+    memset(m.pro_tag, 0, m.total_rows * sizeof(uint16_t));
+    memset(m.group_tag, 0, m.total_groups * sizeof(uint16_t));
+    m.epoch += 2;
+  }
+}
+
+static void failsafe_clear_seen(void) {
+  uint32_t group;
+  uint32_t id;
+  for (group = 0; group < m.total_groups; group++) m.group_flags[group] &= (uint8_t)~GROUP_SEEN;
+  for (id = 0; id < m.total_rows; id += m.rows) {
+    uint32_t row;
+    for (row = m.table_base; row < m.table_base + m.table_rows && row < m.rows; row++)
+      m.row_flags[id + row] &= (uint8_t)~ROW_SEEN;
+  }
+}
+
+static void cancel_due(void) {
+  m.counter[RHM_MODEL_CNT_CANCELLED] += m.due.used;
+  map_clear(&m.due);
+}
+
+static int boundary(void) {
+  int events = RHM_MODEL_EV_BOUNDARY;
+  next_epoch();
+  m.prev_t_rh = m.active.t_rh;
+  if (m.shadow_pending) {
+    m.active = m.shadow;
+    m.shadow_pending = 0;
+  }
+  update_limit();
+  memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
+  m.banks_done = 0;
+  m.counter[RHM_MODEL_CNT_EPOCHS]++;
+  if (m.failsafe && --m.failsafe_left <= 0) {
+    m.failsafe = 0;
+    events |= RHM_MODEL_EV_FAILSAFE_END;
+  }
+  return events;
+}
+
+static void enter_failsafe(void) {
+  m.failsafe = 1;
+  m.failsafe_left = 2;
+  failsafe_clear_seen();
+  m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
+}
+
+/* Tracker */
+
+static int is_table_row(uint32_t row) {
+  return row >= m.table_base && row - m.table_base < m.table_rows;
+}
+
+static void row_touch(uint32_t id) {
+  if (m.row_tag[id] != tag_now()) {
+    m.row_tag[id] = tag_now();
+    m.true_count[id] = 0;
+    m.row_flags[id] &= (uint8_t)~ROW_EST_VALID;
+  }
+}
+
+static void group_touch(uint32_t group) {
+  if (m.group_tag[group] != tag_now()) {
+    m.group_tag[group] = tag_now();
+    m.group_count[group] = 0;
+    m.group_flags[group] &= (uint8_t)~GROUP_HOT;
+  }
+}
+
+static int row_valid(uint32_t id) {
+  return m.row_tag[id] == tag_now() && (m.row_flags[id] & ROW_EST_VALID);
+}
+
+static int estimate_of(uint32_t id) {
+  uint32_t row = id % m.rows;
+  uint32_t group;
+  int unseen_value = m.active.t_h - 1;
+  if (is_table_row(row)) {
+    if (row_valid(id)) return m.estimate[id];
+    return (m.failsafe && !(m.row_flags[id] & ROW_SEEN)) ? unseen_value : 0;
+  }
+  group = (id / m.rows) * m.groups_per_bank + (row >> m.group_shift);
+  if (m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) {
+    int value = row_valid(id) ? m.estimate[id] : 0;
+    return value > unseen_value ? value : unseen_value;
+  }
+  if (m.group_tag[group] != tag_now()) return 0;
+  if (m.group_flags[group] & GROUP_HOT) return row_valid(id) ? m.estimate[id] : m.active.t_g_eff;
+  return m.group_count[group];
+}
+
+static void make_hot(uint32_t bank, uint32_t group, int value) {
+  uint32_t first = (group - bank * m.groups_per_bank) << m.group_shift;
+  uint32_t row;
+  m.group_flags[group] |= GROUP_HOT;
+  for (row = first; row < first + m.group_rows; row++) {
+    uint32_t id = bank * m.rows + row;
+    if (is_table_row(row)) continue;
+    row_touch(id);
+    if (!(m.row_flags[id] & ROW_EST_VALID) || m.estimate[id] < value) m.estimate[id] = (uint16_t)value;
+    m.row_flags[id] |= ROW_EST_VALID;
+  }
+}
+
+static int tracker_act(uint32_t bank, uint32_t id) {
+  uint32_t row = id % m.rows;
+  int estimate;
+  int events = 0;
+  entry_t *due;
+  row_touch(id);
+
+  /* Table rows count exactly */
+  if (is_table_row(row)) {
+    if (!(m.row_flags[id] & ROW_EST_VALID)) {
+      m.estimate[id] = 0;
+      m.row_flags[id] |= ROW_EST_VALID;
+    }
+    if (m.failsafe && !(m.row_flags[id] & ROW_SEEN) && m.estimate[id] < m.active.t_h - 1)
+      m.estimate[id] = (uint16_t)(m.active.t_h - 1);
+    m.row_flags[id] |= ROW_SEEN;
+    m.estimate[id]++;
+  } else {
+    uint32_t group = bank * m.groups_per_bank + (row >> m.group_shift);
+    group_touch(group);
+    if (m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) make_hot(bank, group, m.active.t_h - 1);
+    m.group_flags[group] |= GROUP_SEEN;
+    if (m.group_flags[group] & GROUP_HOT) {
+      if (m.estimate[id] < 0xffffu) m.estimate[id]++;
+    } else {
+      m.group_count[group]++;
+      if (m.group_count[group] >= m.active.t_g_eff) make_hot(bank, group, m.group_count[group]);
+    }
+  }
+  if (m.true_count[id] < 0xffffu) m.true_count[id]++;
+  estimate = estimate_of(id);
+
+  /* Checks on the new count */
+  if (estimate >= m.active.n_pro_eff) m.pro_tag[id] = tag_now();
+  if (estimate < m.true_count[id]) {
+    m.counter[RHM_MODEL_CNT_UNDERESTIMATES]++;
+    events |= RHM_MODEL_EV_UNDERESTIMATE;
+    note("estimate %d below true count %d, bank %u row %u", estimate, m.true_count[id], bank, row);
+  }
+
+  /* A due row may take slack - 1 more activations before its mitigation takes effect */
+  due = map_find(&m.due, id);
+  if (due) {
+    due->acts_after++;
+    if (due->acts_after >= due->slack && !due->late) {
+      due->late = 1;
+      m.counter[RHM_MODEL_CNT_LATE]++;
+      note("bank %u row %u took %u activations after becoming due", bank, row, due->acts_after);
+    }
+  } else if (estimate >= m.active.t_h) {
+    due = map_insert(&m.due, id);
+    due->epoch = m.epoch;
+    due->count = (uint16_t)estimate;
+    due->slack = (uint16_t)(m.active.slack > 0 ? m.active.slack : 1);
+    m.counter[RHM_MODEL_CNT_DUE]++;
+    events |= RHM_MODEL_EV_DUE;
+  }
+  return events;
+}
+
+/* Device oracle */
+
+static uint16_t *pairs_of(uint32_t bank, uint32_t phys) {
+  return &m.pair[((size_t)bank * m.rows + phys) * (size_t)m.slots_per_row];
+}
+
+static void restore(uint32_t bank, uint32_t phys) {
+  memset(pairs_of(bank, phys), 0, (size_t)m.slots_per_row * sizeof(uint16_t));
+}
+
+static void push_flip(uint32_t id) {
+  if (m.flip_tail - m.flip_head == m.flip_size) {
+    uint32_t size = m.flip_size ? m.flip_size * 2 : 64;
+    uint32_t *bigger = (uint32_t *)malloc(size * sizeof(uint32_t));
+    uint32_t i;
+    if (!bigger) {
+      fprintf(stderr, "rhm_model: out of memory\n");
+      exit(2);
+    }
+    for (i = 0; i < m.flip_tail - m.flip_head; i++)
+      bigger[i] = m.flips[(m.flip_head + i) % (m.flip_size ? m.flip_size : 1)];
+    free(m.flips);
+    m.flips = bigger;
+    m.flip_tail -= m.flip_head;
+    m.flip_head = 0;
+    m.flip_size = size;
+  }
+  m.flips[m.flip_tail % m.flip_size] = id;
+  m.flip_tail++;
+}
+
+static int oracle_act(int rank, uint32_t bank, uint32_t row) {
+  uint32_t phys = phys_of(rank, row);
+  int events = 0;
+  int distance;
+  restore(bank, phys);
+  for (distance = -m.radius; distance <= m.radius; distance++) {
+    int64_t victim = (int64_t)phys + distance;
+    int offset;
+    int slot;
+    uint16_t *cell;
+    uint32_t count;
+    if (distance == 0 || victim < 0 || victim >= (int64_t)m.rows) continue;
+
+    /* Slot by the aggressor's offset from the victim */
+    offset = -distance;
+    slot = offset < 0 ? offset + m.radius : offset + m.radius - 1;
+    cell = &pairs_of(bank, (uint32_t)victim)[slot];
+    count = (*cell & PAIR_COUNT_MASK) + 1u;
+    if (count > PAIR_COUNT_MASK) count = PAIR_COUNT_MASK;
+    *cell = (uint16_t)((*cell & ~PAIR_COUNT_MASK) | count);
+    if ((int64_t)count > m.counter[RHM_MODEL_CNT_MAX_DISTURB])
+      m.counter[RHM_MODEL_CNT_MAX_DISTURB] = count;
+
+    if ((int)count >= m.violation_limit && !(*cell & PAIR_VIOLATED)) {
+      *cell |= PAIR_VIOLATED;
+      m.counter[RHM_MODEL_CNT_VIOLATIONS]++;
+      events |= RHM_MODEL_EV_VIOLATION;
+      note("violation: bank %u physical row %lld has %u activations of physical row %u", bank,
+           (long long)victim, count, phys);
+    }
+    if ((int)count >= device_limit() && !(*cell & PAIR_FLIPPED)) {
+      *cell |= PAIR_FLIPPED;
+      m.counter[RHM_MODEL_CNT_FLIPS]++;
+      events |= RHM_MODEL_EV_FLIP;
+      push_flip(bank * m.rows + logical_of(rank, (uint32_t)victim));
+    }
+  }
+  return events;
+}
+
+/* Rows refreshed by REF n of a window are spread evenly, so a window covers the bank once */
+static void device_refresh(uint32_t bank) {
+  uint64_t index = m.refresh_index[bank];
+  uint64_t first = index * m.rows / (uint64_t)m.refs_per_window;
+  uint64_t last = (index + 1) * m.rows / (uint64_t)m.refs_per_window;
+  uint64_t k;
+  for (k = first; k < last; k++) restore(bank, (uint32_t)((m.refresh_offset[bank] + k) % m.rows));
+  m.refresh_index[bank] = (uint32_t)((index + 1) % (uint64_t)m.refs_per_window);
+}
+
+static int count_ref(int rank, uint32_t bank) {
+  m.counter[RHM_MODEL_CNT_REFS]++;
+  if (m.in_reset || m.self_refresh[rank]) return 0;
+  if (++m.bank_refs[bank] == (uint32_t)m.refs_per_epoch && ++m.banks_done == m.banks)
+    return boundary();
+  return 0;
+}
+
+/* Setup */
+
+void rhm_model_free(void) {
+  int rank;
+  for (rank = 0; rank < MAX_RANKS; rank++) {
+    free(m.to_phys[rank]);
+    free(m.to_logical[rank]);
+  }
+  free(m.estimate);
+  free(m.true_count);
+  free(m.row_tag);
+  free(m.pro_tag);
+  free(m.row_flags);
+  free(m.group_count);
+  free(m.group_tag);
+  free(m.group_flags);
+  free(m.pair);
+  free(m.bank_refs);
+  free(m.refresh_offset);
+  free(m.refresh_index);
+  free(m.due.slots);
+  free(m.remap.slots);
+  free(m.flips);
+  memset(&m, 0, sizeof(m));
+}
+
+int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per_bank,
+                   int group_rows, int refs_per_window, int device_radius, int seed) {
+  int rank;
+  int bit;
+  uint32_t bank;
+  uint32_t random_state;
+  rhm_model_free();
+  m.max_messages = 20;
+
+  /* Geometry checks */
+  if (ranks < 1 || ranks > MAX_RANKS || bank_groups < 1 || banks_per_group < 1 ||
+      rows_per_bank < 2 || group_rows < 1 || refs_per_window < 1 || device_radius < 1 ||
+      device_radius > MAX_RADIUS) {
+    printf("rhm_model: bad geometry\n");
+    return -1;
+  }
+  m.row_bits = log2_exact((uint32_t)rows_per_bank);
+  m.group_shift = log2_exact((uint32_t)group_rows);
+  if (m.row_bits < 1 || m.row_bits > MAX_ROW_BITS || m.group_shift < 0 ||
+      group_rows > rows_per_bank) {
+    printf("rhm_model: rows per bank and group rows must be powers of two\n");
+    return -1;
+  }
+  m.ranks = ranks;
+  m.bank_groups = bank_groups;
+  m.banks_per_group = banks_per_group;
+  m.banks_per_rank = bank_groups * banks_per_group;
+  m.banks = ranks * m.banks_per_rank;
+  m.rows = (uint32_t)rows_per_bank;
+  m.group_rows = (uint32_t)group_rows;
+  m.groups_per_bank = m.rows / m.group_rows;
+  m.total_rows = (uint32_t)m.banks * m.rows;
+  m.total_groups = (uint32_t)m.banks * m.groups_per_bank;
+  m.refs_per_window = refs_per_window;
+  m.radius = device_radius;
+  m.slots_per_row = 2 * device_radius;
+  m.refs_per_epoch = 8192;
+  m.table_base = m.rows;
+  m.table_rows = 0;
+
+  /* Arrays */
+  m.estimate = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
+  m.true_count = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
+  m.row_tag = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
+  m.pro_tag = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
+  m.row_flags = (uint8_t *)calloc(m.total_rows, sizeof(uint8_t));
+  m.group_count = (uint16_t *)calloc(m.total_groups, sizeof(uint16_t));
+  m.group_tag = (uint16_t *)calloc(m.total_groups, sizeof(uint16_t));
+  m.group_flags = (uint8_t *)calloc(m.total_groups, sizeof(uint8_t));
+  m.pair = (uint16_t *)calloc((size_t)m.total_rows * (size_t)m.slots_per_row, sizeof(uint16_t));
+  m.bank_refs = (uint32_t *)calloc((size_t)m.banks, sizeof(uint32_t));
+  m.refresh_offset = (uint32_t *)calloc((size_t)m.banks, sizeof(uint32_t));
+  m.refresh_index = (uint32_t *)calloc((size_t)m.banks, sizeof(uint32_t));
+  for (rank = 0; rank < ranks; rank++) {
+    m.to_phys[rank] = (uint32_t *)malloc(m.rows * sizeof(uint32_t));
+    m.to_logical[rank] = (uint32_t *)malloc(m.rows * sizeof(uint32_t));
+    if (!m.to_phys[rank] || !m.to_logical[rank]) break;
+    for (bit = 0; bit < m.row_bits; bit++) m.perm[rank][bit] = bit;
+  }
+  map_init(&m.due, 1024);
+  map_init(&m.remap, 1024);
+  if (!m.estimate || !m.true_count || !m.row_tag || !m.pro_tag || !m.row_flags ||
+      !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
+      !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots) {
+    printf("rhm_model: out of memory\n");
+    rhm_model_free();
+    return -1;
+  }
+  m.swizzle_dirty = 1;
+
+  /* Refresh offsets from the seed (xorshift) */
+  random_state = (uint32_t)seed * 2654435761u + 0x9e3779b9u;
+  for (bank = 0; bank < (uint32_t)m.banks; bank++) {
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    m.refresh_offset[bank] = random_state % m.rows;
+  }
+
+  /* Epoch 2 onward, so that zeroed tags never look current or previous */
+  m.epoch = 2;
+  m.ready = 1;
+  rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
+  return 0;
+}
+
+void rhm_model_set_table(int table_base, int table_rows) {
+  if (!m.ready || table_base < 0 || table_rows < 0) return;
+  m.table_base = (uint32_t)table_base;
+  m.table_rows = (uint32_t)table_rows;
+}
+
+void rhm_model_set_refs_per_epoch(int refs_per_epoch) {
+  if (m.ready && refs_per_epoch > 0) m.refs_per_epoch = refs_per_epoch;
+}
+
+void rhm_model_set_swizzle_bit(int rank, int phys_bit, int logical_bit) {
+  if (!m.ready || rank < 0 || rank >= m.ranks || phys_bit < 0 || phys_bit >= m.row_bits ||
+      logical_bit < 0 || logical_bit >= m.row_bits) {
+    m.config_errors++;
+    return;
+  }
+  m.perm[rank][phys_bit] = logical_bit;
+  m.swizzle_dirty = 1;
+}
+
+void rhm_model_set_swizzle_xor(int rank, int xor_mask) {
+  if (!m.ready || rank < 0 || rank >= m.ranks) return;
+  m.xor_mask[rank] = (uint32_t)xor_mask;
+  m.swizzle_dirty = 1;
+}
+
+void rhm_model_set_refresh_offset(int rank, int bg, int ba, int phys_row) {
+  int bank = m.ready ? bank_of(rank, bg, ba) : -1;
+  if (bank < 0 || phys_row < 0) return;
+  m.refresh_offset[bank] = (uint32_t)phys_row % m.rows;
+}
+
+int rhm_model_get_refresh_offset(int rank, int bg, int ba) {
+  int bank = m.ready ? bank_of(rank, bg, ba) : -1;
+  return bank < 0 ? -1 : (int)m.refresh_offset[bank];
+}
+
+void rhm_model_set_device_threshold(int threshold) { m.device_threshold = threshold; }
+
+void rhm_model_set_verbose(int max_messages) { m.max_messages = max_messages; }
+
+void rhm_model_set_cycle(long long cycle) { m.cycle = cycle; }
+
+void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast) {
+  m.reset_values = make_thresholds(t_rh, slack, t_g, n_pro, blast);
+  m.active = m.reset_values;
+  m.shadow_pending = 0;
+  m.prev_t_rh = t_rh;
+  update_limit();
+}
+
+void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast) {
+  m.shadow = make_thresholds(t_rh, slack, t_g, n_pro, blast);
+  m.shadow_pending = 1;
+}
+
+/* Design state changes */
+
+void rhm_model_reset(int asserted) {
+  int rank;
+  if (!m.ready) return;
+  if (asserted) {
+    if (!m.in_reset) cancel_due();
+    m.in_reset = 1;
+    return;
+  }
+  if (!m.in_reset) cancel_due();
+  m.in_reset = 0;
+
+  /* Everything the design held is gone, so a new epoch starts from zero */
+  next_epoch();
+  m.prev_t_rh = m.active.t_rh;
+  m.active = m.reset_values;
+  m.shadow_pending = 0;
+  update_limit();
+  memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
+  m.banks_done = 0;
+  for (rank = 0; rank < m.ranks; rank++) m.self_refresh[rank] = 0;
+  enter_failsafe();
+}
+
+void rhm_model_failsafe(int cause) {
+  if (!m.ready) return;
+  if (cause == RHM_MODEL_LOSS_MITQ) cancel_due();
+  if (cause == RHM_MODEL_LOSS_EPOCH) {
+    memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
+    m.banks_done = 0;
+  }
+  enter_failsafe();
+}
+
+void rhm_model_end_failsafe(void) { m.failsafe = 0; }
+
+void rhm_model_row_lost(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  int bank = row_id(rank, bg, ba, row, &id);
+  int value;
+  if (bank < 0) return;
+  value = estimate_of(id);
+  if (value < m.active.t_h - 1) value = m.active.t_h - 1;
+  if (!is_table_row((uint32_t)row)) {
+    uint32_t group = (uint32_t)bank * m.groups_per_bank + ((uint32_t)row >> m.group_shift);
+    if (m.group_tag[group] != tag_now() || !(m.group_flags[group] & GROUP_HOT)) return;
+  }
+  row_touch(id);
+  m.estimate[id] = (uint16_t)value;
+  m.row_flags[id] |= ROW_EST_VALID;
+}
+
+/* Observed commands */
+
+int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row) {
+  int events = 0;
+  int bank;
+  int i;
+  (void)src;
+  if (!m.ready) return 0;
+  if (rank < 0 || rank >= m.ranks) {
+    m.config_errors++;
+    note("command %d to rank %d out of range", cmd, rank);
+    return 0;
+  }
+
+  switch (cmd) {
+    case RHM_MODEL_CMD_ACT: {
+      uint32_t id;
+      bank = row_id(rank, bg, ba, row, &id);
+      if (bank < 0) return 0;
+      m.counter[RHM_MODEL_CNT_ACTS]++;
+      events |= oracle_act(rank, (uint32_t)bank, (uint32_t)row);
+      if (!m.in_reset) events |= tracker_act((uint32_t)bank, id);
+      break;
+    }
+    case RHM_MODEL_CMD_REFAB:
+      for (i = 0; i < m.banks_per_rank; i++) {
+        bank = rank * m.banks_per_rank + i;
+        device_refresh((uint32_t)bank);
+        events |= count_ref(rank, (uint32_t)bank);
+      }
+      break;
+    case RHM_MODEL_CMD_REFSB:
+      if (ba < 0 || ba >= m.banks_per_group) {
+        m.config_errors++;
+        return 0;
+      }
+      for (i = 0; i < m.bank_groups; i++) {
+        bank = bank_of(rank, i, ba);
+        device_refresh((uint32_t)bank);
+        events |= count_ref(rank, (uint32_t)bank);
+      }
+      break;
+    case RHM_MODEL_CMD_SRE:
+      m.self_refresh[rank] = 1;
+      break;
+    case RHM_MODEL_CMD_SRX:
+      m.self_refresh[rank] = 0;
+      break;
+    default:
+      break;
+  }
+  return events;
+}
+
+int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
+  uint32_t id;
+  int bank = row_id(rank, bg, ba, row, &id);
+  entry_t *due;
+  int estimate;
+  int decrement = 0;
+  int outcome;
+  if (bank < 0) return RHM_MODEL_MIT_UNEXPECTED;
+  if (m.in_reset) {
+    m.counter[RHM_MODEL_CNT_UNEXPECTED]++;
+    note("mitigation of bank %d row %d reported during reset", bank, row);
+    return RHM_MODEL_MIT_UNEXPECTED;
+  }
+  estimate = estimate_of(id);
+  due = map_find(&m.due, id);
+
+  /* Classify, and mirror the design's decrement where its epoch is known */
+  if (due) {
+    outcome = RHM_MODEL_MIT_MATCHED;
+    m.counter[RHM_MODEL_CNT_MATCHED]++;
+    if (due->epoch == m.epoch) decrement = count >= 0 ? count : due->count;
+    map_remove(&m.due, due);
+  } else {
+    if ((uint16_t)(tag_now() - m.pro_tag[id]) <= 1u) {
+      outcome = RHM_MODEL_MIT_PROACTIVE;
+      m.counter[RHM_MODEL_CNT_PROACTIVE]++;
+    } else {
+      outcome = RHM_MODEL_MIT_UNEXPECTED;
+      m.counter[RHM_MODEL_CNT_UNEXPECTED]++;
+      note("unexpected mitigation of bank %d row %d, estimate %d", bank, row, estimate);
+    }
+    if (count >= 0 && count <= estimate) decrement = count;
+  }
+  if (decrement > estimate) decrement = estimate;
+  if (decrement > 0 && row_valid(id)) m.estimate[id] = (uint16_t)(m.estimate[id] - decrement);
+  row_touch(id);
+  m.true_count[id] = 0;
+  return outcome;
+}
+
+int rhm_model_pop_flip(int *rank, int *bg, int *ba, int *row) {
+  if (!m.ready || m.flip_head == m.flip_tail) return 0;
+  split_id(m.flips[m.flip_head % m.flip_size], rank, bg, ba, row);
+  m.flip_head++;
+  return 1;
+}
+
+/* Queries */
+
+static int64_t error_count(void) {
+  return m.counter[RHM_MODEL_CNT_VIOLATIONS] + m.counter[RHM_MODEL_CNT_FLIPS] +
+         m.counter[RHM_MODEL_CNT_UNDERESTIMATES] + m.counter[RHM_MODEL_CNT_UNEXPECTED] +
+         m.counter[RHM_MODEL_CNT_MISSING] + m.counter[RHM_MODEL_CNT_LATE] +
+         m.counter[RHM_MODEL_CNT_REMAP_MISMATCHES] + m.config_errors;
+}
+
+long long rhm_model_counter(int id) {
+  if (id == RHM_MODEL_CNT_OUTSTANDING) return m.due.used;
+  if (id == RHM_MODEL_CNT_ERRORS) return error_count();
+  if (id < 0 || id >= RHM_MODEL_NUM_CNT) return -1;
+  return m.counter[id];
+}
+
+int rhm_model_epoch(void) { return (int)m.counter[RHM_MODEL_CNT_EPOCHS]; }
+
+int rhm_model_failsafe_active(void) { return m.failsafe; }
+
+int rhm_model_t_h(void) { return m.active.t_h; }
+
+int rhm_model_estimate(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  if (row_id(rank, bg, ba, row, &id) < 0) return -1;
+  return estimate_of(id);
+}
+
+int rhm_model_true_count(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  if (row_id(rank, bg, ba, row, &id) < 0) return -1;
+  return m.row_tag[id] == tag_now() ? m.true_count[id] : 0;
+}
+
+int rhm_model_is_due(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  if (row_id(rank, bg, ba, row, &id) < 0) return 0;
+  return map_find(&m.due, id) != NULL;
+}
+
+int rhm_model_disturbance(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  int bank = row_id(rank, bg, ba, row, &id);
+  const uint16_t *cells;
+  int highest = 0;
+  int slot;
+  if (bank < 0) return -1;
+  cells = pairs_of((uint32_t)bank, phys_of(rank, (uint32_t)row));
+  for (slot = 0; slot < m.slots_per_row; slot++) {
+    int count = cells[slot] & PAIR_COUNT_MASK;
+    if (count > highest) highest = count;
+  }
+  return highest;
+}
+
+int rhm_model_phys_row(int rank, int row) {
+  if (!m.ready || rank < 0 || rank >= m.ranks || row < 0 || (uint32_t)row >= m.rows) return -1;
+  return (int)phys_of(rank, (uint32_t)row);
+}
+
+int rhm_model_logical_row(int rank, int phys_row) {
+  if (!m.ready || rank < 0 || rank >= m.ranks || phys_row < 0 || (uint32_t)phys_row >= m.rows)
+    return -1;
+  return (int)logical_of(rank, (uint32_t)phys_row);
+}
+
+/* Remap table */
+
+void rhm_model_remap_move(int rank, int bg, int ba, int row, int to_rank, int to_bg, int to_ba,
+                          int to_row) {
+  uint32_t id;
+  uint32_t to_id;
+  entry_t *entry;
+  if (row_id(rank, bg, ba, row, &id) < 0 || row_id(to_rank, to_bg, to_ba, to_row, &to_id) < 0)
+    return;
+  entry = map_find(&m.remap, id);
+  if (to_id == id) {
+    if (entry) map_remove(&m.remap, entry);
+    return;
+  }
+  map_insert(&m.remap, id)->value = to_id;
+}
+
+int rhm_model_translate(int rank, int bg, int ba, int row, int *to_rank, int *to_bg, int *to_ba,
+                        int *to_row) {
+  uint32_t id;
+  entry_t *entry;
+  *to_rank = rank;
+  *to_bg = bg;
+  *to_ba = ba;
+  *to_row = row;
+  if (row_id(rank, bg, ba, row, &id) < 0) return 0;
+  entry = map_find(&m.remap, id);
+  if (!entry) return 0;
+  split_id(entry->value, to_rank, to_bg, to_ba, to_row);
+  return 1;
+}
+
+int rhm_model_remap_check(int rank, int bg, int ba, int row, int out_rank, int out_bg, int out_ba,
+                          int out_row) {
+  int want_rank;
+  int want_bg;
+  int want_ba;
+  int want_row;
+  rhm_model_translate(rank, bg, ba, row, &want_rank, &want_bg, &want_ba, &want_row);
+  if (want_rank == out_rank && want_bg == out_bg && want_ba == out_ba && want_row == out_row)
+    return 0;
+  m.counter[RHM_MODEL_CNT_REMAP_MISMATCHES]++;
+  note("row %d/%d/%d/%d translated to %d/%d/%d/%d, expected %d/%d/%d/%d", rank, bg, ba, row,
+       out_rank, out_bg, out_ba, out_row, want_rank, want_bg, want_ba, want_row);
+  return 1;
+}
+
+/* End of test */
+
+void rhm_model_summary(void) {
+  static const char *const names[RHM_MODEL_NUM_CNT] = {
+      "activations",        "refreshes",      "epoch boundaries",   "rows due",
+      "due outstanding",    "matched",        "proactive",          "unexpected",
+      "missing",            "late",           "cancelled by reset", "oracle violations",
+      "device flips",       "underestimates", "fail-safe entries",  "highest disturbance",
+      "remap mismatches",   "errors"};
+  int id;
+  printf("rhm_model: summary\n");
+  for (id = 0; id < RHM_MODEL_NUM_CNT; id++)
+    printf("rhm_model:   %-20s %lld\n", names[id], (long long)rhm_model_counter(id));
+  if (m.config_errors) printf("rhm_model:   %-20s %lld\n", "setup errors", (long long)m.config_errors);
+}
+
+int rhm_model_final_check(void) {
+  uint32_t i;
+  int64_t errors;
+  if (!m.ready) {
+    printf("rhm_model: final check without init\n");
+    return 1;
+  }
+  m.counter[RHM_MODEL_CNT_MISSING] = m.due.used;
+  for (i = 0; i < m.due.size; i++) {
+    if (m.due.slots[i].used) {
+      int rank;
+      int bg;
+      int ba;
+      int row;
+      split_id(m.due.slots[i].key, &rank, &bg, &ba, &row);
+      note("missing mitigation: rank %d bg %d ba %d row %d, due in epoch %u", rank, bg, ba, row,
+           m.due.slots[i].epoch);
+    }
+  }
+  rhm_model_summary();
+  errors = error_count();
+  return errors > 0x7fffffff ? 0x7fffffff : (int)errors;
+}

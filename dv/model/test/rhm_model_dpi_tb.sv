@@ -1,0 +1,42 @@
+// Smoke test of the model's DPI-C imports
+module rhm_model_dpi_tb;
+  import rhm_model_dpi::*;
+
+  int errors;
+  int events;
+  int rank;
+  int bg;
+  int ba;
+  int row;
+
+  initial begin
+    errors = 0;
+    if (rhm_model_init(1, 1, 1, 1024, 128, 8, 1, 1) != 0) errors++;
+    rhm_model_set_verbose(0);
+    rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
+    rhm_model_set_cycle(64'd5);
+
+    // 242 ACTs of row 9 make it due, T_H = 242
+    events = 0;
+    for (int i = 0; i < 242; i++) events |= rhm_model_observe(0, 0, 0, 0, 0, 9);
+    if ((events & EV_DUE) == 0) errors++;
+    if (rhm_model_estimate(0, 0, 0, 9) != 242) errors++;
+    if (rhm_model_disturbance(0, 0, 0, 10) != 242) errors++;
+    void'(rhm_model_observe(0, 2, 0, 0, 0, 8));
+    void'(rhm_model_observe(0, 2, 0, 0, 0, 10));
+    if (rhm_model_mitigated(0, 0, 0, 9, 242) != MIT_MATCHED) errors++;
+    if (rhm_model_counter(CNT_MATCHED) != 64'd1) errors++;
+    if (rhm_model_pop_flip(rank, bg, ba, row) != 0) errors++;
+
+    // Remap table
+    rhm_model_remap_move(0, 0, 0, 5, 0, 0, 0, 900);
+    if (rhm_model_translate(0, 0, 0, 5, rank, bg, ba, row) != 1) errors++;
+    if (rank != 0 || bg != 0 || ba != 0 || row != 900) errors++;
+    if (rhm_model_final_check() != 0) errors++;
+    rhm_model_free();
+
+    if (errors != 0) $fatal(1, "model DPI smoke test: %0d errors", errors);
+    $display("PASS: model DPI smoke test");
+    $finish;
+  end
+endmodule

@@ -1,0 +1,478 @@
+/* Unit test of the reference model against hand-computed cases */
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "rhm_model.h"
+
+static int failures;
+static int checks;
+
+#define CHECK_EQ(actual, expected)                                                         \
+  do {                                                                                     \
+    long long got_ = (long long)(actual);                                                  \
+    long long want_ = (long long)(expected);                                               \
+    checks++;                                                                              \
+    if (got_ != want_) {                                                                   \
+      failures++;                                                                          \
+      printf("FAIL %s:%d: %s is %lld, expected %lld\n", __FILE__, __LINE__, #actual, got_, \
+             want_);                                                                       \
+    }                                                                                      \
+  } while (0)
+
+#define ACT(row) rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_DEMAND, 0, 0, 0, (row))
+#define INJECT(row) rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_INJECT, 0, 0, 0, (row))
+#define REFAB() rhm_model_observe(RHM_MODEL_CMD_REFAB, RHM_MODEL_SRC_DEMAND, 0, 0, 0, 0)
+#define EST(row) rhm_model_estimate(0, 0, 0, (row))
+#define COUNTER(name) rhm_model_counter(RHM_MODEL_CNT_##name)
+
+/* One bank of 1024 rows, eight REFs per window and per epoch, refresh from row 512 */
+static void small_bank(int radius, int t_g, int blast) {
+  if (rhm_model_init(1, 1, 1, 1024, 128, 8, radius, 1) != 0) {
+    printf("FAIL init\n");
+    exit(1);
+  }
+  rhm_model_set_verbose(0);
+  rhm_model_set_refs_per_epoch(8);
+  rhm_model_set_refresh_offset(0, 0, 0, 512);
+  rhm_model_set_reset_thresholds(500, 8, t_g, 0, blast);
+}
+
+/* Victim refresh as the design issues it: every physical neighbor, then the report */
+static int victim_refresh(int row, int radius, int count, int *events) {
+  int phys = rhm_model_phys_row(0, row);
+  int distance;
+  for (distance = -radius; distance <= radius; distance++) {
+    int victim = phys + distance;
+    if (distance == 0 || victim < 0 || victim >= 1024) continue;
+    *events |= INJECT(rhm_model_logical_row(0, victim));
+  }
+  return rhm_model_mitigated(0, 0, 0, row, count);
+}
+
+static void test_hydra_estimate(void) {
+  int i;
+  int events = 0;
+  small_bank(1, 200, 1);
+
+  /* T_H = 500/2 - 8 = 242, T_G = 200 */
+  CHECK_EQ(rhm_model_t_h(), 242);
+  for (i = 0; i < 199; i++) events |= ACT(5);
+  CHECK_EQ(EST(5), 199);
+  CHECK_EQ(EST(6), 199);
+  CHECK_EQ(EST(200), 0);
+  CHECK_EQ(rhm_model_true_count(0, 0, 0, 5), 199);
+  CHECK_EQ(rhm_model_true_count(0, 0, 0, 6), 0);
+  events |= ACT(6);
+  CHECK_EQ(EST(5), 200);
+  CHECK_EQ(EST(6), 200);
+  CHECK_EQ(EST(127), 200);
+  CHECK_EQ(EST(128), 0);
+  events |= ACT(6);
+  CHECK_EQ(EST(6), 201);
+  CHECK_EQ(EST(5), 200);
+  CHECK_EQ(rhm_model_true_count(0, 0, 0, 6), 2);
+  CHECK_EQ(events & RHM_MODEL_EV_DUE, 0);
+
+  /* T_G above T_H - 1 is cut to 241 */
+  small_bank(1, 250, 1);
+  for (i = 0; i < 240; i++) ACT(300);
+  CHECK_EQ(EST(301), 240);
+  ACT(300);
+  CHECK_EQ(EST(301), 241);
+  CHECK_EQ(EST(300), 241);
+  CHECK_EQ(ACT(300) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(EST(300), 242);
+
+  /* A lost RCT line comes back at T_H - 1 */
+  rhm_model_row_lost(0, 0, 0, 301);
+  CHECK_EQ(EST(301), 241);
+  rhm_model_row_lost(0, 0, 0, 5);
+  CHECK_EQ(EST(5), 0);
+}
+
+static void test_double_sided(void) {
+  int pair;
+  int events = 0;
+  int first_due = -1;
+  int i;
+  small_bank(1, 200, 1);
+
+  /* Rows 9 and 11 around victim 10: hot after 100 pairs, row 9 due in pair 142 */
+  for (pair = 1; pair <= 142; pair++) {
+    if ((ACT(9) & RHM_MODEL_EV_DUE) && first_due < 0) first_due = pair;
+    if (pair < 142) events |= ACT(11);
+  }
+  CHECK_EQ(first_due, 142);
+  CHECK_EQ(events & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(EST(9), 242);
+  CHECK_EQ(EST(11), 241);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 10), 142);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 8), 142);
+  CHECK_EQ(rhm_model_is_due(0, 0, 0, 9), 1);
+
+  /* Refreshes of 8 and 10 count, and the design's count is taken off */
+  CHECK_EQ(victim_refresh(9, 1, 242, &events), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(EST(9), 0);
+  CHECK_EQ(EST(8), 201);
+  CHECK_EQ(EST(10), 201);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 10), 0);
+  CHECK_EQ(ACT(11) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(victim_refresh(11, 1, -1, &events), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(EST(11), 0);
+  CHECK_EQ(EST(10), 202);
+  CHECK_EQ(EST(12), 201);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 9), 2);
+  CHECK_EQ(COUNTER(OUTSTANDING), 0);
+  CHECK_EQ(COUNTER(MATCHED), 2);
+
+  /* Slack 8: seven more activations after due are allowed, the eighth is late */
+  for (i = 0; i < 241; i++) CHECK_EQ(ACT(9) & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(ACT(9) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  for (i = 0; i < 7; i++) ACT(9);
+  CHECK_EQ(COUNTER(LATE), 0);
+  ACT(9);
+  CHECK_EQ(COUNTER(LATE), 1);
+  CHECK_EQ(victim_refresh(9, 1, 250, &events), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(EST(9), 0);
+
+  /* Proactive needs N_PRO = 121; row 300 was never activated */
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 12, 201), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(EST(12), 0);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 300, -1), RHM_MODEL_MIT_UNEXPECTED);
+
+  /* A due row never reported is missing */
+  for (i = 0; i < 242; i++) ACT(9);
+  CHECK_EQ(COUNTER(OUTSTANDING), 1);
+  CHECK_EQ(COUNTER(VIOLATIONS), 0);
+  CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
+  CHECK_EQ(rhm_model_final_check(), 3);
+  CHECK_EQ(COUNTER(MISSING), 1);
+  CHECK_EQ(COUNTER(UNEXPECTED), 1);
+}
+
+static void test_epoch_boundary(void) {
+  int i;
+  int events = 0;
+  int rank;
+  int bg;
+  int ba;
+  int row;
+  small_bank(1, 200, 1);
+
+  /* REF 4 refreshes rows 0 to 127, so victim 10 starts clean */
+  for (i = 0; i < 5; i++) events |= REFAB();
+  CHECK_EQ(events, 0);
+  rhm_model_set_thresholds(300, 8, 200, 0, 1);
+  for (i = 0; i < 241; i++) events |= ACT(9);
+  CHECK_EQ(events & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(rhm_model_t_h(), 242);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 10), 241);
+
+  /* The eighth REF ends the epoch: the counts restart and T_H = 150 - 8 = 142 */
+  CHECK_EQ(REFAB(), 0);
+  CHECK_EQ(REFAB(), 0);
+  CHECK_EQ(REFAB(), RHM_MODEL_EV_BOUNDARY);
+  CHECK_EQ(rhm_model_epoch(), 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
+  CHECK_EQ(EST(9), 0);
+  CHECK_EQ(rhm_model_true_count(0, 0, 0, 9), 0);
+
+  /* T_H - 1 on each side of the boundary: 241 + 141 stays under (500 + 300) / 2 */
+  for (i = 0; i < 141; i++) events |= ACT(9);
+  CHECK_EQ(events & (RHM_MODEL_EV_DUE | RHM_MODEL_EV_VIOLATION), 0);
+  CHECK_EQ(EST(9), 141);
+  CHECK_EQ(EST(10), 141);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 10), 382);
+  CHECK_EQ(ACT(9), RHM_MODEL_EV_DUE);
+
+  /* Unmitigated, the victims reach 400 after 17 more and the device flips at 500 */
+  for (i = 0; i < 16; i++) CHECK_EQ(ACT(9) & RHM_MODEL_EV_VIOLATION, 0);
+  CHECK_EQ(ACT(9) & RHM_MODEL_EV_VIOLATION, RHM_MODEL_EV_VIOLATION);
+  CHECK_EQ(COUNTER(VIOLATIONS), 2);
+  CHECK_EQ(COUNTER(LATE), 1);
+  for (i = 0; i < 99; i++) events |= ACT(9);
+  CHECK_EQ(events & RHM_MODEL_EV_FLIP, 0);
+  CHECK_EQ(ACT(9) & RHM_MODEL_EV_FLIP, RHM_MODEL_EV_FLIP);
+  CHECK_EQ(COUNTER(FLIPS), 2);
+  CHECK_EQ(rhm_model_pop_flip(&rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 8);
+  CHECK_EQ(rhm_model_pop_flip(&rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 10);
+  CHECK_EQ(rhm_model_pop_flip(&rank, &bg, &ba, &row), 0);
+
+  /* N_PRO is 71 now; row 700 qualifies this epoch and the next, not after */
+  for (i = 0; i < 71; i++) ACT(700);
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 700, -1), RHM_MODEL_MIT_PROACTIVE);
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 700, -1), RHM_MODEL_MIT_UNEXPECTED);
+  CHECK_EQ(rhm_model_epoch(), 3);
+
+  /* A row due before a boundary is still owed after it, and its decrement is dropped */
+  for (i = 0; i < 142; i++) events |= ACT(900);
+  CHECK_EQ(rhm_model_is_due(0, 0, 0, 900), 1);
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_is_due(0, 0, 0, 900), 1);
+  for (i = 0; i < 141; i++) ACT(901);
+  CHECK_EQ(EST(900), 141);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 900, 142), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(EST(900), 141);
+  CHECK_EQ(COUNTER(OUTSTANDING), 1); /* row 9 from above */
+  CHECK_EQ(COUNTER(LATE), 1);
+  rhm_model_free();
+}
+
+static void test_ref_counting(void) {
+  int i;
+
+  /* Two bank groups of two banks, two rows per REF, bank (1, 1) refreshing from row 1023 */
+  if (rhm_model_init(1, 2, 2, 1024, 128, 512, 1, 3) != 0) {
+    printf("FAIL init\n");
+    exit(1);
+  }
+  rhm_model_set_verbose(0);
+  rhm_model_set_refs_per_epoch(2);
+  rhm_model_set_refresh_offset(0, 1, 1, 1023);
+  rhm_model_observe(RHM_MODEL_CMD_ACT, 0, 0, 1, 1, 1);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 0), 1);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 2), 1);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 1, 2), 0);
+
+  /* REFsb covers bank ba of both bank groups */
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 0, 1, 0), 0);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 0), 0);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 2), 1);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 0, 1, 0), 0);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 2), 0);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 1, 0, 0), 0);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 1, 0, 0), RHM_MODEL_EV_BOUNDARY);
+
+  /* REFs in self-refresh do not count */
+  rhm_model_observe(RHM_MODEL_CMD_SRE, 0, 0, 0, 0, 0);
+  for (i = 0; i < 2; i++) CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), 0);
+  rhm_model_observe(RHM_MODEL_CMD_SRX, 0, 0, 0, 0, 0);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), 0);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), RHM_MODEL_EV_BOUNDARY);
+  CHECK_EQ(rhm_model_epoch(), 2);
+  rhm_model_free();
+}
+
+static void test_half_double(void) {
+  int act;
+  int cycle;
+  int events = 0;
+  int first_violation = -1;
+  int rank;
+  int bg;
+  int ba;
+  int row;
+  int i;
+
+  /* Rank 0 swaps row bits 0 and 1, then XORs 4: logical 16, 18, 17 sit at physical 20, 21, 22 */
+  small_bank(2, 200, 2);
+  rhm_model_set_swizzle_bit(0, 0, 1);
+  rhm_model_set_swizzle_bit(0, 1, 0);
+  rhm_model_set_swizzle_xor(0, 4);
+  CHECK_EQ(rhm_model_phys_row(0, 16), 20);
+  CHECK_EQ(rhm_model_phys_row(0, 18), 21);
+  CHECK_EQ(rhm_model_phys_row(0, 17), 22);
+  CHECK_EQ(rhm_model_logical_row(0, 22), 17);
+  CHECK_EQ(rhm_model_logical_row(0, 18), 21);
+  CHECK_EQ(rhm_model_logical_row(0, 19), 23);
+
+  /* Far aggressor 16 with a blast radius of 2 in the design */
+  for (cycle = 1; cycle <= 41; cycle++) {
+    for (i = 0; i < 241; i++) events |= ACT(16);
+    CHECK_EQ(ACT(16) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+    if (cycle == 1) {
+      CHECK_EQ(rhm_model_disturbance(0, 0, 0, 17), 242);
+      CHECK_EQ(rhm_model_disturbance(0, 0, 0, 18), 242);
+      CHECK_EQ(rhm_model_disturbance(0, 0, 0, 21), 242);
+      CHECK_EQ(rhm_model_disturbance(0, 0, 0, 28), 0);
+    }
+    CHECK_EQ(victim_refresh(16, 2, 242, &events), RHM_MODEL_MIT_MATCHED);
+  }
+
+  /* Each refresh counts, so the near row 18 has 200 + 41 and its 42nd refresh makes it due */
+  CHECK_EQ(EST(18), 241);
+  CHECK_EQ(events & (RHM_MODEL_EV_DUE | RHM_MODEL_EV_VIOLATION), 0);
+  for (i = 0; i < 242; i++) ACT(16);
+  CHECK_EQ(INJECT(21) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(INJECT(23) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(INJECT(18) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(INJECT(17) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(COUNTER(VIOLATIONS), 0);
+  CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
+
+  /* With a blast radius of 1 in the design, the far victims 17 and 21 flip at 500 */
+  small_bank(2, 200, 1);
+  rhm_model_set_swizzle_bit(0, 0, 1);
+  rhm_model_set_swizzle_bit(0, 1, 0);
+  rhm_model_set_swizzle_xor(0, 4);
+  for (act = 1, cycle = 1; cycle <= 3; cycle++) {
+    for (i = 0; i < 242; i++, act++) {
+      if ((ACT(16) & RHM_MODEL_EV_VIOLATION) && first_violation < 0) first_violation = act;
+    }
+    victim_refresh(16, 1, 242, &events);
+  }
+  CHECK_EQ(first_violation, 500);
+  CHECK_EQ(COUNTER(VIOLATIONS), 2);
+  CHECK_EQ(COUNTER(FLIPS), 2);
+  CHECK_EQ(rhm_model_pop_flip(&rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 21);
+  CHECK_EQ(rhm_model_pop_flip(&rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 17);
+  rhm_model_free();
+}
+
+static void test_failsafe_chain(void) {
+  int work[256];
+  int head = 0;
+  int tail = 0;
+  int events;
+  int row;
+  int i;
+  int highest = 0;
+
+  /* Two banks of 64 rows in groups of 16, table rows 56 to 63 */
+  if (rhm_model_init(1, 1, 2, 64, 16, 8, 1, 5) != 0) {
+    printf("FAIL init\n");
+    exit(1);
+  }
+  rhm_model_set_verbose(0);
+  rhm_model_set_refs_per_epoch(8);
+  rhm_model_set_table(56, 8);
+  rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
+
+  /* A due row is cancelled by reset, and ACTs in reset reach only the device */
+  for (i = 0; i < 242; i++) ACT(40);
+  CHECK_EQ(COUNTER(OUTSTANDING), 1);
+  rhm_model_reset(1);
+  CHECK_EQ(COUNTER(CANCELLED), 1);
+  ACT(30);
+  rhm_model_reset(0);
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  CHECK_EQ(rhm_model_true_count(0, 0, 0, 30), 0);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 31), 1);
+  CHECK_EQ(EST(20), 241);
+  CHECK_EQ(EST(60), 241);
+
+  /* The first ACT of any row makes it due, and each victim refresh spreads the chain */
+  events = ACT(20);
+  CHECK_EQ(events & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(EST(20), 242);
+  CHECK_EQ(EST(21), 241);
+  work[tail++] = 20;
+  while (head < tail) {
+    int aggressor = work[head++];
+    int phys = rhm_model_phys_row(0, aggressor);
+    int distance;
+    for (distance = -1; distance <= 1; distance += 2) {
+      int victim = phys + distance;
+      if (victim < 0 || victim >= 64) continue;
+      if (INJECT(rhm_model_logical_row(0, victim)) & RHM_MODEL_EV_DUE) work[tail++] = victim;
+    }
+    CHECK_EQ(rhm_model_mitigated(0, 0, 0, aggressor, 242), RHM_MODEL_MIT_MATCHED);
+  }
+
+  /* Every row of the bank, table rows included, is mitigated exactly once */
+  CHECK_EQ(tail, 64);
+  CHECK_EQ(COUNTER(OUTSTANDING), 0);
+  for (row = 0; row < 64; row++) {
+    if (EST(row) > highest) highest = EST(row);
+  }
+  CHECK_EQ(highest, 2);
+  CHECK_EQ(EST(20), 2);
+  CHECK_EQ(EST(19), 1);
+  CHECK_EQ(EST(0), 0);
+  CHECK_EQ(EST(63), 0);
+
+  /* Unseen groups stay at T_H - 1 until the second boundary */
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_ACT, 0, 0, 0, 1, 3) & RHM_MODEL_EV_DUE,
+           RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_estimate(0, 0, 0, 5), 0);
+  for (i = 0; i < 7; i++) REFAB();
+  CHECK_EQ(REFAB(), RHM_MODEL_EV_BOUNDARY | RHM_MODEL_EV_FAILSAFE_END);
+  CHECK_EQ(rhm_model_failsafe_active(), 0);
+  CHECK_EQ(rhm_model_estimate(0, 0, 1, 40), 0);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_ACT, 0, 0, 0, 1, 40), 0);
+  CHECK_EQ(rhm_model_estimate(0, 0, 1, 40), 1);
+
+  /* The missed row of bank 1 is still owed */
+  CHECK_EQ(COUNTER(OUTSTANDING), 1);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 1, 3, -1), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
+  CHECK_EQ(COUNTER(VIOLATIONS), 0);
+
+  /* Software ends fail-safe at cold boot */
+  rhm_model_reset(1);
+  rhm_model_reset(0);
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  rhm_model_end_failsafe();
+  CHECK_EQ(ACT(10), 0);
+  CHECK_EQ(EST(10), 1);
+  CHECK_EQ(rhm_model_final_check(), 0);
+  rhm_model_free();
+}
+
+static void test_remap(void) {
+  int rank;
+  int bg;
+  int ba;
+  int row;
+  small_bank(1, 200, 1);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 0);
+  CHECK_EQ(row, 5);
+  rhm_model_remap_move(0, 0, 0, 5, 0, 0, 0, 900);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 900);
+  CHECK_EQ(rhm_model_remap_check(0, 0, 0, 5, 0, 0, 0, 900), 0);
+  CHECK_EQ(rhm_model_remap_check(0, 0, 0, 5, 0, 0, 0, 5), 1);
+  rhm_model_remap_move(0, 0, 0, 5, 0, 0, 0, 5);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 0);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 1);
+  rhm_model_free();
+}
+
+static void test_full_geometry(void) {
+  int i;
+  int events = 0;
+
+  /* 2 ranks, 8 x 4 banks, 128K rows; the table rows at the top count exactly */
+  CHECK_EQ(rhm_model_init(2, 8, 4, 131072, 128, 8192, 2, 7), 0);
+  rhm_model_set_verbose(0);
+  rhm_model_set_table(131072 - 256, 256);
+  for (i = 0; i < 241; i++)
+    events |= rhm_model_observe(RHM_MODEL_CMD_ACT, 1, 1, 7, 3, 131071);
+  CHECK_EQ(events, 0);
+  CHECK_EQ(rhm_model_estimate(1, 7, 3, 131071), 241);
+  CHECK_EQ(rhm_model_estimate(1, 7, 3, 131070), 0);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_ACT, 1, 1, 7, 3, 131071), RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 242);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131069), 242);
+  CHECK_EQ(rhm_model_disturbance(0, 7, 3, 131070), 0);
+
+  /* 16 rows per REF: the bank's refresh reaches the top row after REF 8191 - offset / 16 */
+  rhm_model_set_refresh_offset(1, 7, 3, 0);
+  for (i = 0; i < 8191; i++) rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 1, 0, 0, 0);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 242);
+  rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 1, 0, 0, 0);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 0);
+  CHECK_EQ(rhm_model_epoch(), 0);
+  rhm_model_free();
+}
+
+int main(void) {
+  test_hydra_estimate();
+  test_double_sided();
+  test_epoch_boundary();
+  test_ref_counting();
+  test_half_double();
+  test_failsafe_chain();
+  test_remap();
+  test_full_geometry();
+  printf("%s: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
+  return failures ? 1 : 0;
+}
