@@ -1,0 +1,136 @@
+// rhm_ram_1p against an array model: random reads and writes and parity errors
+
+module tb_rhm_ram_1p;
+
+`ifdef TB_RAM_WIDTH
+  localparam int unsigned WIDTH = `TB_RAM_WIDTH;
+`else
+  localparam int unsigned WIDTH = 9;
+`endif
+`ifdef TB_RAM_DEPTH
+  localparam int unsigned DEPTH = `TB_RAM_DEPTH;
+`else
+  localparam int unsigned DEPTH = 20;
+`endif
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CYCLES = 30000;
+  localparam int unsigned WATCHDOG_CYCLES = 2 * CYCLES;
+
+  logic clk;
+  logic req;
+  logic write_en;
+  logic [ADDR_W-1:0] addr;
+  logic [WIDTH-1:0] write_data;
+  logic [WIDTH-1:0] read_data;
+  logic read_err;
+  logic err_inject;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  rhm_ram_1p #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) dut (
+      .clk_i       (clk),
+      .req_i       (req),
+      .we_i        (write_en),
+      .addr_i      (addr),
+      .wdata_i     (write_data),
+      .rdata_o     (read_data),
+      .rerr_o      (read_err),
+      .err_inject_i(err_inject)
+  );
+
+  // Array model with a bad-parity flag per word
+  logic [WIDTH-1:0] model_data[DEPTH];
+  bit model_bad[DEPTH];
+  bit model_written[DEPTH];
+
+  // Expected result of the last read, which the RAM holds
+  bit expect_valid;
+  logic [WIDTH-1:0] expect_data;
+  bit expect_err;
+
+  int unsigned seed;
+  int unsigned reads_checked;
+  int unsigned errors_seen;
+  int unsigned holds_checked;
+
+  // Watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: tb_rhm_ram_1p still running after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  initial begin
+    bit read_last;
+    logic [ADDR_W-1:0] last_write_addr;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    process::self().srandom(seed);
+
+    req = 1'b0;
+    write_en = 1'b0;
+    addr = '0;
+    write_data = '0;
+    err_inject = 1'b0;
+    read_last = 1'b0;
+    last_write_addr = '0;
+
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+
+      // Result of the read issued one cycle ago, or the held word
+      if (expect_valid) begin
+        if (read_data !== expect_data || read_err !== expect_err) begin
+          $fatal(1, "read data %h error %b, expected %h error %b", read_data, read_err,
+                 expect_data, expect_err);
+        end
+        if (read_last) begin
+          reads_checked++;
+          errors_seen += expect_err;
+        end else begin
+          holds_checked++;
+        end
+      end
+
+      // Next access, often to the word written last
+      req = chance(80);
+      write_en = chance(50);
+      addr = chance(40) ? last_write_addr : ADDR_W'($urandom_range(DEPTH - 1));
+      write_data = WIDTH'($urandom);
+      err_inject = chance(5);
+
+      // Model the edge to come
+      read_last = req && !write_en;
+      if (read_last) begin
+        expect_valid = model_written[addr];
+        expect_data  = model_data[addr];
+        expect_err   = model_bad[addr];
+      end
+      if (req && write_en) begin
+        model_data[addr] = write_data;
+        model_bad[addr] = err_inject;
+        model_written[addr] = 1'b1;
+        last_write_addr = addr;
+      end
+    end
+
+    if (reads_checked < CYCLES / 4 || errors_seen < 100 || holds_checked < 1000) begin
+      $fatal(1, "weak stimulus: %0d reads, %0d errors, %0d holds", reads_checked, errors_seen,
+             holds_checked);
+    end
+    $display("tb_rhm_ram_1p: %0d x %0d, %0d reads, %0d errors", DEPTH, WIDTH, reads_checked,
+             errors_seen);
+    $display("PASS tb_rhm_ram_1p");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/prim/rhm_ram_1r1w.sv
+dv/prim/tb_rhm_ram_1r1w.sv

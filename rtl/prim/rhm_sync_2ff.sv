@@ -1,0 +1,31 @@
+// Two-flop synchronizer for a single asynchronous level
+`include "rhm_assert.svh"
+
+module rhm_sync_2ff #(
+    parameter logic RESET_VALUE = 1'b0
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic d_i,
+    output logic q_o
+);
+
+  logic meta_q;
+  logic sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= RESET_VALUE;
+      sync_q <= RESET_VALUE;
+    end else begin
+      meta_q <= d_i;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign q_o = sync_q;
+
+  `RHM_ASSERT_INIT(ResetValueKnown, !$isunknown(RESET_VALUE))
+  `RHM_ASSERT_KNOWN(OutputKnown, q_o)
+
+endmodule
