@@ -1,0 +1,90 @@
+# Rumba-RHM build, lint and test targets
+
+BUILD ?= build
+TESTS ?=
+JOBS ?= $(shell nproc)
+TOP ?= rhm_top
+
+# Shipped builds, each linted and elaborated on its own
+SHIPPED_BUILDS ?= rtl/rhm_base.f
+
+include tools/tools.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+TEST_LISTS := $(sort $(shell find dv -name tests.list))
+TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF {print $$1}' | \
+	grep -E -e '$(TESTS)')
+MODELS := $(wildcard model/*.m)
+SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh')
+
+.PHONY: help ci lint test elab mutants model format clean check-tools FORCE
+
+help:
+	@echo "targets: lint test elab mutants model format ci clean"
+	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
+
+# The test summary comes last, so its closing line ends the log
+ci:
+	@$(MAKE) --no-print-directory check-tools
+	@$(MAKE) --no-print-directory lint
+	@$(MAKE) --no-print-directory elab
+	@$(MAKE) --no-print-directory mutants
+	@$(MAKE) --no-print-directory -j$(JOBS) test
+
+check-tools:
+	@for tool in verilator slang $(TOOLS_PROPRIETARY); do \
+	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
+	done
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for build in $(SHIPPED_BUILDS); do \
+	  echo "lint $$build"; \
+	  verilator --lint-only --quiet -Wall --top-module $(TOP) dv/lint/verilator.vlt -f $$build || exit 1; \
+	  slang -q -f dv/lint/slang.f --top $(TOP) -f $$build || exit 1; \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(SHIPPED_BUILDS); do \
+	  log=$(BUILD)/elab/$$(basename $$build .f).log; \
+	  echo "elab $$build"; \
+	  $(call elab_cmd,$$build,$(TOP),$$log) || { cat $$log; exit 1; }; \
+	  grep -i '^warning' $$log || true; \
+	done
+
+# One result file per test, so that -j runs them side by side
+test: $(TEST_NAMES:%=$(BUILD)/%/result)
+	@dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES)
+
+$(BUILD)/%/result: FORCE
+	@BUILD=$(BUILD) dv/scripts/run_test.sh $* || true
+
+mutants:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutant_run.sh
+
+model:
+	@test -n "$(MODELS)" || { echo "error: no model/*.m to check"; exit 1; }
+	@command -v rumur >/dev/null || { echo "error: rumur not found on PATH"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	@for model in $(MODELS); do \
+	  name=$(BUILD)/model/$$(basename $$model .m); \
+	  echo "model $$model"; \
+	  rumur --output $$name.c $$model || exit 1; \
+	  cc -O2 -mcx16 -o $$name $$name.c -lpthread || exit 1; \
+	  timeout 300 $$name >$$name.log 2>&1; status=$$?; \
+	  tail -n 5 $$name.log; \
+	  if [ $$status -eq 124 ]; then echo "error: $$model ran past 5 minutes"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then echo "error: $$model failed, see $$name.log"; exit 1; fi; \
+	done
+
+format:
+	verible-verilog-format --inplace $(SOURCES)
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,95 @@
+#!/usr/bin/env bash
+# Build one test from the tests.list files and run it on its seeds.
+#
+#   dv/scripts/run_test.sh NAME [SEED...]
+#
+# BUILD is the build folder (default build). SRC_ROOT, if set, is the tree whose
+# rtl/ and dv/ the test is built from (the mutation flow points it at a copy).
+# Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
+# time-out, 4 crash, 5 set-up error.
+set -uo pipefail
+
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+src_root=$(cd "${SRC_ROOT:-$repo}" && pwd)
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$PWD/$build
+
+name=${1:?usage: run_test.sh NAME [SEED...]}
+shift
+out=$build/$name
+mkdir -p "$out"
+rm -f "$out/result"
+
+finish() {
+  local code=$1 reason=$2
+  if ((code == 0)); then
+    echo "pass" >"$out/result"
+    echo "ok    $name"
+  else
+    echo "fail $code $reason" >"$out/result"
+    echo "FAIL  $name: $reason"
+  fi
+  exit "$code"
+}
+
+# Test line: name top file-list defines seeds simulators timeout comment
+line=$(find "$repo/dv" -name tests.list -print0 | sort -z | xargs -0 cat |
+  awk -v n="$name" '$1 == n && $1 !~ /^#/' | head -n 1)
+[[ -n $line ]] || finish 5 "no such test in any tests.list"
+read -r _ top flist defines seeds sims timeout_s _ <<<"$line"
+[[ $timeout_s =~ ^[1-9][0-9]*$ ]] || finish 5 "bad tests.list line"
+(($# > 0)) && seeds=$(IFS=,; echo "$*")
+[[ -f $src_root/$flist ]] || finish 5 "missing file list $flist"
+
+define_args=()
+if [[ $defines != - ]]; then
+  for define in ${defines//,/ }; do define_args+=("+define+$define"); done
+fi
+
+case $sims in
+  verilator) run_verilator=1 run_other=0 ;;
+  both) run_verilator=1 run_other=1 ;;
+  *) run_verilator=0 run_other=1 ;;
+esac
+
+# Verilator build, from random initial state with assertions on
+cd "$src_root" || finish 5 "no source tree"
+if ((run_verilator)); then
+  command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
+  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+    -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
+    -Mdir "$out/verilator" -o sim >"$out/build.log" 2>&1; then
+    finish 2 "build error, see $out/build.log"
+  fi
+fi
+
+# Each seed on each simulator; pass needs exit 0 and the PASS line
+for seed in ${seeds//,/ }; do
+  runs=()
+  ((run_verilator)) && runs+=(verilator)
+  ((run_other)) && runs+=(other)
+  for sim in "${runs[@]}"; do
+    log=$out/$sim-seed$seed.log
+    if [[ $sim == verilator ]]; then
+      timeout "$timeout_s" "$out/verilator/sim" "+seed=$seed" +verilator+rand+reset+2 \
+        "+verilator+seed+$seed" >"$log" 2>&1
+    else
+      # The second simulator compiles on every run, so it gets five more minutes
+      timeout $((timeout_s + 300)) "$repo/tools/simulate.sh" "$top" "$flist" "$seed" \
+        "$out/other" "${define_args[@]}" >"$log" 2>&1
+    fi
+    status=$?
+    if ((status == 124)); then
+      finish 3 "time-out after ${timeout_s}s, $sim seed $seed, see $log"
+    elif [[ $sim == other ]] && ((status == 2)); then
+      finish 2 "build error in the second simulator, see $log"
+    elif ((status == 125 || status == 126 || status == 127)); then
+      finish 5 "could not start $sim, see $log"
+    elif ((status > 128)); then
+      finish 4 "crashed with status $status, $sim seed $seed, see $log"
+    elif ((status != 0)) || ! grep -qx "PASS $top" "$log"; then
+      finish 1 "$sim seed $seed, see $log"
+    fi
+  done
+done
+finish 0 ""

@@ -1,0 +1,18 @@
++define+RHM_NO_QUAR
++define+RHM_NO_PRAC
++incdir+rtl/include
+rtl/pkg/rhm_cfg_pkg.sv
+rtl/pkg/rhm_pkg.sv
+rtl/prim/rhm_ram_1r1w.sv
+rtl/prim/rhm_ram_1p.sv
+rtl/prim/rhm_fifo.sv
+rtl/prim/rhm_reg_slice.sv
+rtl/prim/rhm_sync_2ff.sv
+rtl/rhm_epoch.sv
+rtl/rhm_gct.sv
+rtl/rhm_rcc.sv
+rtl/rhm_meta.sv
+rtl/rhm_mitq.sv
+rtl/rhm_vref.sv
+rtl/rhm_regs.sv
+rtl/rhm_top.sv
