@@ -23,6 +23,15 @@
 #define PAIR_VIOLATED 0x4000u
 #define PAIR_FLIPPED 0x8000u
 
+/* Tracker state of one logical row, kept together for one cache miss per ACT */
+typedef struct {
+  uint16_t estimate;
+  uint16_t true_count;
+  uint16_t tag;
+  uint16_t pro_tag;
+  uint8_t flags;
+} row_state_t;
+
 typedef struct {
   int t_rh;
   int slack;
@@ -101,11 +110,7 @@ typedef struct {
   int failsafe_left;
 
   /* Tracker, per logical row and per group */
-  uint16_t *estimate;
-  uint16_t *true_count;
-  uint16_t *row_tag;
-  uint16_t *pro_tag;
-  uint8_t *row_flags;
+  row_state_t *row;
   uint16_t *group_count;
   uint16_t *group_tag;
   uint8_t *group_flags;
@@ -325,8 +330,11 @@ static uint16_t tag_now(void) { return (uint16_t)m.epoch; }
 static void next_epoch(void) {
   m.epoch++;
   if ((uint16_t)m.epoch == 0) {
-    memset(m.row_tag, 0, m.total_rows * sizeof(uint16_t));
-    memset(m.pro_tag, 0, m.total_rows * sizeof(uint16_t));
+    uint32_t id;
+    for (id = 0; id < m.total_rows; id++) {
+      m.row[id].tag = 0;
+      m.row[id].pro_tag = 0;
+    }
     memset(m.group_tag, 0, m.total_groups * sizeof(uint16_t));
     m.epoch += 2;
   }
@@ -339,7 +347,7 @@ static void failsafe_clear_seen(void) {
   for (id = 0; id < m.total_rows; id += m.rows) {
     uint32_t row;
     for (row = m.table_base; row < m.table_base + m.table_rows && row < m.rows; row++)
-      m.row_flags[id + row] &= (uint8_t)~ROW_SEEN;
+      m.row[id + row].flags &= (uint8_t)~ROW_SEEN;
   }
 }
 
@@ -381,10 +389,10 @@ static int is_table_row(uint32_t row) {
 }
 
 static void row_touch(uint32_t id) {
-  if (m.row_tag[id] != tag_now()) {
-    m.row_tag[id] = tag_now();
-    m.true_count[id] = 0;
-    m.row_flags[id] &= (uint8_t)~ROW_EST_VALID;
+  if (m.row[id].tag != tag_now()) {
+    m.row[id].tag = tag_now();
+    m.row[id].true_count = 0;
+    m.row[id].flags &= (uint8_t)~ROW_EST_VALID;
   }
 }
 
@@ -397,7 +405,7 @@ static void group_touch(uint32_t group) {
 }
 
 static int row_valid(uint32_t id) {
-  return m.row_tag[id] == tag_now() && (m.row_flags[id] & ROW_EST_VALID);
+  return m.row[id].tag == tag_now() && (m.row[id].flags & ROW_EST_VALID);
 }
 
 static int estimate_of(uint32_t id) {
@@ -405,16 +413,16 @@ static int estimate_of(uint32_t id) {
   uint32_t group;
   int unseen_value = m.active.t_h - 1;
   if (is_table_row(row)) {
-    if (row_valid(id)) return m.estimate[id];
-    return (m.failsafe && !(m.row_flags[id] & ROW_SEEN)) ? unseen_value : 0;
+    if (row_valid(id)) return m.row[id].estimate;
+    return (m.failsafe && !(m.row[id].flags & ROW_SEEN)) ? unseen_value : 0;
   }
   group = (id / m.rows) * m.groups_per_bank + (row >> m.group_shift);
   if (m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) {
-    int value = row_valid(id) ? m.estimate[id] : 0;
+    int value = row_valid(id) ? m.row[id].estimate : 0;
     return value > unseen_value ? value : unseen_value;
   }
   if (m.group_tag[group] != tag_now()) return 0;
-  if (m.group_flags[group] & GROUP_HOT) return row_valid(id) ? m.estimate[id] : m.active.t_g_eff;
+  if (m.group_flags[group] & GROUP_HOT) return row_valid(id) ? m.row[id].estimate : m.active.t_g_eff;
   return m.group_count[group];
 }
 
@@ -426,8 +434,8 @@ static void make_hot(uint32_t bank, uint32_t group, int value) {
     uint32_t id = bank * m.rows + row;
     if (is_table_row(row)) continue;
     row_touch(id);
-    if (!(m.row_flags[id] & ROW_EST_VALID) || m.estimate[id] < value) m.estimate[id] = (uint16_t)value;
-    m.row_flags[id] |= ROW_EST_VALID;
+    if (!(m.row[id].flags & ROW_EST_VALID) || m.row[id].estimate < value) m.row[id].estimate = (uint16_t)value;
+    m.row[id].flags |= ROW_EST_VALID;
   }
 }
 
@@ -440,35 +448,35 @@ static int tracker_act(uint32_t bank, uint32_t id) {
 
   /* Table rows count exactly */
   if (is_table_row(row)) {
-    if (!(m.row_flags[id] & ROW_EST_VALID)) {
-      m.estimate[id] = 0;
-      m.row_flags[id] |= ROW_EST_VALID;
+    if (!(m.row[id].flags & ROW_EST_VALID)) {
+      m.row[id].estimate = 0;
+      m.row[id].flags |= ROW_EST_VALID;
     }
-    if (m.failsafe && !(m.row_flags[id] & ROW_SEEN) && m.estimate[id] < m.active.t_h - 1)
-      m.estimate[id] = (uint16_t)(m.active.t_h - 1);
-    m.row_flags[id] |= ROW_SEEN;
-    m.estimate[id]++;
+    if (m.failsafe && !(m.row[id].flags & ROW_SEEN) && m.row[id].estimate < m.active.t_h - 1)
+      m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
+    m.row[id].flags |= ROW_SEEN;
+    m.row[id].estimate++;
   } else {
     uint32_t group = bank * m.groups_per_bank + (row >> m.group_shift);
     group_touch(group);
     if (m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) make_hot(bank, group, m.active.t_h - 1);
     m.group_flags[group] |= GROUP_SEEN;
     if (m.group_flags[group] & GROUP_HOT) {
-      if (m.estimate[id] < 0xffffu) m.estimate[id]++;
+      if (m.row[id].estimate < 0xffffu) m.row[id].estimate++;
     } else {
       m.group_count[group]++;
       if (m.group_count[group] >= m.active.t_g_eff) make_hot(bank, group, m.group_count[group]);
     }
   }
-  if (m.true_count[id] < 0xffffu) m.true_count[id]++;
+  if (m.row[id].true_count < 0xffffu) m.row[id].true_count++;
   estimate = estimate_of(id);
 
   /* Checks on the new count */
-  if (estimate >= m.active.n_pro_eff) m.pro_tag[id] = tag_now();
-  if (estimate < m.true_count[id]) {
+  if (estimate >= m.active.n_pro_eff) m.row[id].pro_tag = tag_now();
+  if (estimate < m.row[id].true_count) {
     m.counter[RHM_MODEL_CNT_UNDERESTIMATES]++;
     events |= RHM_MODEL_EV_UNDERESTIMATE;
-    note("estimate %d below true count %d, bank %u row %u", estimate, m.true_count[id], bank, row);
+    note("estimate %d below true count %d, bank %u row %u", estimate, m.row[id].true_count, bank, row);
   }
 
   /* A due row may take slack - 1 more activations before its mitigation takes effect */
@@ -588,11 +596,7 @@ void rhm_model_free(void) {
     free(m.to_phys[rank]);
     free(m.to_logical[rank]);
   }
-  free(m.estimate);
-  free(m.true_count);
-  free(m.row_tag);
-  free(m.pro_tag);
-  free(m.row_flags);
+  free(m.row);
   free(m.group_count);
   free(m.group_tag);
   free(m.group_flags);
@@ -647,11 +651,7 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   m.table_rows = 0;
 
   /* Arrays */
-  m.estimate = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
-  m.true_count = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
-  m.row_tag = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
-  m.pro_tag = (uint16_t *)calloc(m.total_rows, sizeof(uint16_t));
-  m.row_flags = (uint8_t *)calloc(m.total_rows, sizeof(uint8_t));
+  m.row = (row_state_t *)calloc(m.total_rows, sizeof(row_state_t));
   m.group_count = (uint16_t *)calloc(m.total_groups, sizeof(uint16_t));
   m.group_tag = (uint16_t *)calloc(m.total_groups, sizeof(uint16_t));
   m.group_flags = (uint8_t *)calloc(m.total_groups, sizeof(uint8_t));
@@ -667,8 +667,7 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   }
   map_init(&m.due, 1024);
   map_init(&m.remap, 1024);
-  if (!m.estimate || !m.true_count || !m.row_tag || !m.pro_tag || !m.row_flags ||
-      !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
+  if (!m.row || !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
       !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots) {
     printf("rhm_model: out of memory\n");
     rhm_model_free();
@@ -797,8 +796,8 @@ void rhm_model_row_lost(int rank, int bg, int ba, int row) {
     if (m.group_tag[group] != tag_now() || !(m.group_flags[group] & GROUP_HOT)) return;
   }
   row_touch(id);
-  m.estimate[id] = (uint16_t)value;
-  m.row_flags[id] |= ROW_EST_VALID;
+  m.row[id].estimate = (uint16_t)value;
+  m.row[id].flags |= ROW_EST_VALID;
 }
 
 /* Observed commands */
@@ -871,14 +870,16 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   estimate = estimate_of(id);
   due = map_find(&m.due, id);
 
-  /* Classify, and mirror the design's decrement where its epoch is known */
+  /* Classify, and mirror the design's decrement where its epoch is known. Without
+   * the dispatched count we take off the whole estimate: that can only make the
+   * model owe a mitigation later than the design, never raise a false miss. */
   if (due) {
     outcome = RHM_MODEL_MIT_MATCHED;
     m.counter[RHM_MODEL_CNT_MATCHED]++;
-    if (due->epoch == m.epoch) decrement = count >= 0 ? count : due->count;
+    if (due->epoch == m.epoch) decrement = count >= 0 ? count : estimate;
     map_remove(&m.due, due);
   } else {
-    if ((uint16_t)(tag_now() - m.pro_tag[id]) <= 1u) {
+    if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u) {
       outcome = RHM_MODEL_MIT_PROACTIVE;
       m.counter[RHM_MODEL_CNT_PROACTIVE]++;
     } else {
@@ -886,12 +887,12 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
       m.counter[RHM_MODEL_CNT_UNEXPECTED]++;
       note("unexpected mitigation of bank %d row %d, estimate %d", bank, row, estimate);
     }
-    if (count >= 0 && count <= estimate) decrement = count;
+    decrement = count < 0 ? estimate : count <= estimate ? count : 0;
   }
   if (decrement > estimate) decrement = estimate;
-  if (decrement > 0 && row_valid(id)) m.estimate[id] = (uint16_t)(m.estimate[id] - decrement);
+  if (decrement > 0 && row_valid(id)) m.row[id].estimate = (uint16_t)(m.row[id].estimate - decrement);
   row_touch(id);
-  m.true_count[id] = 0;
+  m.row[id].true_count = 0;
   return outcome;
 }
 
@@ -933,7 +934,7 @@ int rhm_model_estimate(int rank, int bg, int ba, int row) {
 int rhm_model_true_count(int rank, int bg, int ba, int row) {
   uint32_t id;
   if (row_id(rank, bg, ba, row, &id) < 0) return -1;
-  return m.row_tag[id] == tag_now() ? m.true_count[id] : 0;
+  return m.row[id].tag == tag_now() ? m.row[id].true_count : 0;
 }
 
 int rhm_model_is_due(int rank, int bg, int ba, int row) {

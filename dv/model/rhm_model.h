@@ -107,8 +107,9 @@ void rhm_model_row_lost(int rank, int bg, int ba, int row);
 int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row);
 
 /* A mitigation of the row, taken effect in the design: report it right after
- * observing its last refresh ACT. count is the count the
- * design dispatched (hot-row log), or -1 if unknown. Returns RHM_MODEL_MIT_*. */
+ * observing its last refresh ACT. count is the count the design dispatched
+ * (hot-row log), or -1 if unknown, in which case the model takes off its whole
+ * estimate and can be late to find the next due. Returns RHM_MODEL_MIT_*. */
 int rhm_model_mitigated(int rank, int bg, int ba, int row, int count);
 
 /* Flipped rows, oldest first; returns 1 and the logical address, or 0 */

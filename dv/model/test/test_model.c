@@ -140,6 +140,14 @@ static void test_double_sided(void) {
   CHECK_EQ(EST(12), 0);
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 300, -1), RHM_MODEL_MIT_UNEXPECTED);
 
+  /* An unknown count takes the whole estimate, a count above it is from an older epoch */
+  ACT(13);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 13, -1), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(EST(13), 0);
+  ACT(14);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 14, 300), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(EST(14), 201);
+
   /* A due row never reported is missing */
   for (i = 0; i < 242; i++) ACT(9);
   CHECK_EQ(COUNTER(OUTSTANDING), 1);
