@@ -2,7 +2,13 @@
 #include <stdio.h>
 #include <stdlib.h>
 
-#include "rhm_model.h"
+#include "../rhm_model.h"
+
+#ifdef __cplusplus
+extern "C" int rhm_model_unit_test(void);
+#else
+int rhm_model_unit_test(void);
+#endif
 
 static int failures;
 static int checks;
@@ -472,7 +478,10 @@ static void test_full_geometry(void) {
   rhm_model_free();
 }
 
-int main(void) {
+/* Called by the simulator through DPI-C, or by main in the standalone build */
+int rhm_model_unit_test(void) {
+  failures = 0;
+  checks = 0;
   test_hydra_estimate();
   test_double_sided();
   test_epoch_boundary();
@@ -481,6 +490,14 @@ int main(void) {
   test_failsafe_chain();
   test_remap();
   test_full_geometry();
-  printf("%s: %d checks, %d failed\n", failures ? "FAIL" : "PASS", checks, failures);
-  return failures ? 1 : 0;
+  printf("model unit test: %d checks, %d failed\n", checks, failures);
+  return failures;
 }
+
+#ifdef RHM_MODEL_TEST_MAIN
+int main(void) {
+  int result = rhm_model_unit_test();
+  printf("%s\n", result ? "FAIL" : "PASS");
+  return result ? 1 : 0;
+}
+#endif

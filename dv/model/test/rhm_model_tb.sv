@@ -1,6 +1,8 @@
-// Smoke test of the model's DPI-C imports
-module rhm_model_dpi_tb;
+// Reference model: its C unit test, then a smoke test of every DPI-C import kind
+module rhm_model_tb;
   import rhm_model_dpi::*;
+
+  import "DPI-C" function int rhm_model_unit_test();
 
   int errors;
   int events;
@@ -10,18 +12,20 @@ module rhm_model_dpi_tb;
   int row;
 
   initial begin
-    errors = 0;
+    errors = rhm_model_unit_test();
+
+    // 242 ACTs of row 9 make it due at T_H = 500 / 2 - 8
     if (rhm_model_init(1, 1, 1, 1024, 128, 8, 1, 1) != 0) errors++;
     rhm_model_set_verbose(0);
     rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
     rhm_model_set_cycle(64'd5);
-
-    // 242 ACTs of row 9 make it due, T_H = 242
     events = 0;
     for (int i = 0; i < 242; i++) events |= rhm_model_observe(0, 0, 0, 0, 0, 9);
     if ((events & EV_DUE) == 0) errors++;
     if (rhm_model_estimate(0, 0, 0, 9) != 242) errors++;
     if (rhm_model_disturbance(0, 0, 0, 10) != 242) errors++;
+
+    // Victim refresh, then the report
     void'(rhm_model_observe(0, 2, 0, 0, 0, 8));
     void'(rhm_model_observe(0, 2, 0, 0, 0, 10));
     if (rhm_model_mitigated(0, 0, 0, 9, 242) != MIT_MATCHED) errors++;
@@ -35,8 +39,8 @@ module rhm_model_dpi_tb;
     if (rhm_model_final_check() != 0) errors++;
     rhm_model_free();
 
-    if (errors != 0) $fatal(1, "model DPI smoke test: %0d errors", errors);
-    $display("PASS: model DPI smoke test");
+    if (errors != 0) $fatal(1, "reference model: %0d errors", errors);
+    $display("PASS rhm_model_tb");
     $finish;
   end
 endmodule
