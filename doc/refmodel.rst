@@ -1,0 +1,214 @@
+Reference model
+===============
+
+The reference model is a C99 library (``dv/model/rhm_model.c``) that the
+top-level testbench calls over DPI-C, in Verilator and in the second
+simulator. It is written from the specification alone. It sees the same
+observed command stream as the block and holds four things: the tracker as
+the specification defines it, the rows that the tracker makes due, the remap
+table, and an exact per-row disturbance oracle that also plays the device's
+part in refresh and bit flips. The SystemVerilog imports are in the package
+``rhm_model_dpi`` (``dv/top/rhm_model_dpi.sv``), and the C declarations in
+``dv/model/rhm_model.h``.
+
+Every geometry is set at run time by ``rhm_model_init``, so one build serves
+the full, reduced and formal configurations. Rows per bank and rows per group
+must be powers of two. The full size (8,388,608 rows, blast radius 2) takes
+about 150 MB, and a full-size run of random ACTs costs about 1 us per ACT,
+mostly cache misses.
+
+Tracker
+-------
+
+The model counts every ACT of every source, as Hydra (ISCA 2022) does, with
+the thresholds in force in the current epoch:
+
+* T_H = T_RH/2 - slack, and the effective group threshold is
+  min(T_G, T_H - 1).
+* A cold group counts every ACT to its rows, and its count is the estimate of
+  each of them. The ACT that brings the group to T_G makes it hot and sets
+  each of its rows to T_G, so that ACT is counted once.
+* A row of a hot group counts its own ACTs.
+* Table rows (``rhm_model_set_table``) count exactly and never join a group.
+* An epoch ends when every bank has received REFs_per_epoch REFs since the
+  last boundary. A REFab counts for every bank of its rank, and a REFsb for
+  bank ``ba`` in every bank group. REFs of a rank in self-refresh, and REFs
+  while the block is in reset, are not counted. At the boundary every count
+  restarts from zero, and thresholds written with ``rhm_model_set_thresholds``
+  take effect.
+
+A row is due when its estimate reaches T_H. It stays due, across epoch
+boundaries, until the testbench reports its mitigation. For example, with
+T_RH 500, slack 8 and T_G 200, T_H is 242: rows 9 and 11 hammered in turn make
+group 0 hot after 100 ACTs each, both rows read 200, and row 9 is due on its
+142nd ACT.
+
+Comparison with the design
+--------------------------
+
+The testbench reports each mitigation of the design with
+``rhm_model_mitigated``, right after it has observed the mitigation's last
+refresh ACT. The model classifies the report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+   * - Matched
+     - The row is due in the model
+   * - Proactive
+     - Not due, but its estimate reached N_PRO in this epoch or the previous one
+   * - Unexpected
+     - Neither (an error)
+
+The model then mirrors the design's decrement. With the count that the design
+dispatched (from the hot-row log), it subtracts that count when the row was
+due in the current epoch, or when it was not due and the count is not above
+the estimate. A row due in an earlier epoch gets no decrement, because the
+design drops a decrement from an earlier epoch. With an unknown count (-1),
+the model subtracts its whole estimate. This never produces a false missing
+or late report, but it lets the model find the row's next due a few ACTs
+after the design does.
+
+Two rules are checked against every due row. A row must receive at most
+slack - 1 further ACTs, of any source, between becoming due and the report
+(otherwise it is late). A row still due at ``rhm_model_final_check`` is
+missing. The testbench should let every mitigation in flight finish before
+the final check.
+
+The model also keeps each row's true count since its last reported
+mitigation or the start of the epoch, and reports an underestimate if the
+estimate is ever below it.
+
+Device oracle
+-------------
+
+The oracle works on physical rows. The swizzle of each rank maps a logical row
+to a physical row as ``physical = permute(logical) ^ xor_mask``, where
+physical bit ``i`` is taken from logical bit ``perm[i]``. For every row and
+every neighbor within the device's blast radius, it counts the neighbor's
+ACTs since the row was last restored. A row is restored by its own ACT (a
+refresh injection included) and by the device's rolling refresh. Each REF
+refreshes the next rows_per_bank / refs_per_window rows of each bank it
+covers, in physical order, from a random per-bank offset that the testbench
+can set. The rolling refresh is not aligned to the epoch. ACTs and REFs
+observed while the block is in reset still reach the oracle.
+
+A violation is a pair count that reaches the limit (T_RH_prev + T_RH)/2,
+where the two values are the T_RH of the previous and the current epoch. It is
+T_RH while the threshold is unchanged. This is the bound that the tracker
+guarantees across a threshold change. A flip is a pair count that reaches the
+device threshold (the reset T_RH unless set). ``rhm_model_pop_flip`` returns
+the logical address of each flipped row, so that the testbench can poison
+its data. Each restoration interval reports a pair at most once.
+
+Reset and fail-safe
+-------------------
+
+``rhm_model_reset(1)`` is called when ``rst_ni`` falls. The design loses every
+pending mitigation, so the model cancels its due rows (counted as cancelled,
+not missing). ``rhm_model_reset(0)`` starts a new epoch, returns the
+thresholds to their reset values and enters fail-safe mode. In fail-safe mode
+the first ACT to a group, or to a table row, not seen since the loss makes
+every row of it read T_H - 1, so that ACT makes its row due. A mitigated row
+then counts exactly. The mode ends at the second epoch boundary, or with
+``rhm_model_end_failsafe`` for the cold-boot register. ``rhm_model_failsafe``
+enters the mode for a loss without a reset. A loss of the mitigation queue
+also cancels the due rows. ``rhm_model_row_lost`` raises a row of a hot group
+to T_H - 1, as for an RCT line that came back uncorrectable.
+
+Note that the fail-safe chain covers whole banks. Each victim refresh
+activates rows at T_H - 1, which become due in turn, so a single ACT after the
+loss leads to one mitigation of every row of its bank.
+
+Interface
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Use
+   * - ``rhm_model_init``, ``rhm_model_free``
+     - Geometry, refs per window, device blast radius, seed
+   * - ``rhm_model_set_table``, ``rhm_model_set_refs_per_epoch``
+     - Static registers
+   * - ``rhm_model_set_swizzle_bit``, ``rhm_model_set_swizzle_xor``
+     - Swizzle of a rank
+   * - ``rhm_model_set_refresh_offset``, ``rhm_model_get_refresh_offset``
+     - First physical row of a bank's rolling refresh
+   * - ``rhm_model_set_device_threshold``
+     - Pair count at which the device flips
+   * - ``rhm_model_set_reset_thresholds``, ``rhm_model_set_thresholds``
+     - T_RH, slack, T_G, N_PRO (0 for T_H/2), blast radius: at once and after
+       reset, or at the next boundary
+   * - ``rhm_model_reset``, ``rhm_model_failsafe``,
+       ``rhm_model_end_failsafe``, ``rhm_model_row_lost``
+     - Design state changes
+   * - ``rhm_model_observe``
+     - One observed command (``cmd_e`` and ``src_e`` codes), returns event
+       bits (boundary, due, flip, violation, underestimate, fail-safe end)
+   * - ``rhm_model_mitigated``
+     - A mitigation that took effect, with the dispatched count or -1
+   * - ``rhm_model_pop_flip``
+     - Next flipped row
+   * - ``rhm_model_counter``
+     - Counters below
+   * - ``rhm_model_estimate``, ``rhm_model_true_count``, ``rhm_model_is_due``,
+       ``rhm_model_disturbance``, ``rhm_model_t_h``, ``rhm_model_epoch``,
+       ``rhm_model_failsafe_active``
+     - State of one row, or of the model
+   * - ``rhm_model_phys_row``, ``rhm_model_logical_row``
+     - Swizzle and its inverse
+   * - ``rhm_model_remap_move``, ``rhm_model_translate``,
+       ``rhm_model_remap_check``
+     - Remap table: where a row's data is, and a check of a translation
+   * - ``rhm_model_final_check``, ``rhm_model_summary``
+     - Summary, and the number of errors
+
+.. list-table:: Counters that are errors
+   :header-rows: 1
+
+   * - Counter
+     - Meaning
+   * - violations
+     - Pair counts that reached the limit
+   * - flips
+     - Pair counts that reached the device threshold
+   * - underestimates
+     - Estimate below the true count
+   * - unexpected
+     - Mitigations of rows neither due nor proactive
+   * - missing
+     - Rows still due at the final check
+   * - late
+     - Due rows that took slack or more ACTs before their report
+   * - remap mismatches
+     - Translations that differ from the table
+
+Not modeled
+-----------
+
+* The remap table is only a map from a row to its location, filled by the
+  testbench. FPT and RPT, the Bloom filters and the pointer cache are not
+  modeled.
+* RFM is ignored. An in-DRAM RFM restores victims in a real device, so the
+  oracle is conservative there.
+* The device does not refresh in self-refresh, because no REF is reported
+  there. No ACT happens in self-refresh, so no count grows.
+* PRAC counters, act_allow and the timing of mitigations are the
+  testbench's concern.
+
+Tests
+-----
+
+``make -f dv/model/model.mk model-test`` builds and runs the unit test alone.
+The test list entry ``model_unit`` runs the same cases through DPI-C in both
+simulators. The cases are computed by hand from the specification: the Hydra
+estimate at T_G and with T_G above T_H - 1, double-sided hammering to due
+with the slack check, T_H - 1 ACTs on each side of an epoch boundary under a
+threshold change, REFsb and self-refresh counting, the rolling refresh,
+Half-Double at blast radius 2 through a swizzle, a fail-safe chain over a
+whole bank with table rows, and the full geometry. ``model-dpi-check``
+compiles the simulator's DPI prototypes against ``rhm_model.h``.
