@@ -1,0 +1,223 @@
+// Top-level testbench: the block between the scheduler, front end and device
+// models, with one test sequence chosen by the wrapper's TEST parameter
+
+module rhm_tb
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_tb_pkg::*;
+  import rhm_tb_regs_pkg::*;
+  import rhm_model_dpi::*;
+#(
+  parameter string TEST = "top_uniform"
+);
+
+  localparam bit QUAR_EN = HAS_QUAR;
+  localparam bit PRAC_EN = HAS_PRAC;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  logic req_valid;
+  logic req_ready;
+  req_t req;
+  logic out_valid;
+  logic out_ready;
+  req_out_t out;
+  logic obs_valid;
+  obs_t obs;
+  logic [NUM_BANKS-1:0] act_allow;
+  logic [NUM_BANKS-1:0] act_stop;
+  logic inj_valid;
+  logic inj_ready;
+  inj_t inj;
+  logic meta_req_valid;
+  logic meta_req_ready;
+  meta_req_t meta_req;
+  logic meta_rsp_valid;
+  logic meta_rsp_ready;
+  meta_rsp_t meta_rsp;
+  logic meta_idle;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pslverr;
+  logic irq;
+  logic prac_alert = 1'b0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  rhm_top #(
+    .QUAR_EN(QUAR_EN),
+    .PRAC_EN(PRAC_EN)
+  ) u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .req_valid_i     (req_valid),
+    .req_ready_o     (req_ready),
+    .req_i           (req),
+    .req_valid_o     (out_valid),
+    .req_ready_i     (out_ready),
+    .req_o           (out),
+    .obs_valid_i     (obs_valid),
+    .obs_i           (obs),
+    .act_allow_o     (act_allow),
+    .act_stop_o      (act_stop),
+    .inj_valid_o     (inj_valid),
+    .inj_ready_i     (inj_ready),
+    .inj_o           (inj),
+    .meta_req_valid_o(meta_req_valid),
+    .meta_req_ready_i(meta_req_ready),
+    .meta_req_o      (meta_req),
+    .meta_rsp_valid_i(meta_rsp_valid),
+    .meta_rsp_ready_o(meta_rsp_ready),
+    .meta_rsp_i      (meta_rsp),
+    .meta_idle_i     (meta_idle),
+    .psel_i          (psel),
+    .penable_i       (penable),
+    .pwrite_i        (pwrite),
+    .paddr_i         (paddr),
+    .pwdata_i        (pwdata),
+    .pstrb_i         (pstrb),
+    .pprot_i         (pprot),
+    .pready_o        (pready),
+    .prdata_o        (prdata),
+    .pslverr_o       (pslverr),
+    .irq_o           (irq),
+    .prac_alert_i    (prac_alert)
+  );
+
+  rhm_tb_host u_host (
+    .clk_i      (clk),
+    .req_valid_o(req_valid),
+    .req_ready_i(req_ready),
+    .req_o      (req)
+  );
+
+  rhm_tb_reqsb #(
+    .QUAR_EN(QUAR_EN)
+  ) u_reqsb (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .req_valid_i(req_valid),
+    .req_ready_i(req_ready),
+    .req_i      (req),
+    .out_valid_i(out_valid),
+    .out_ready_i(out_ready),
+    .out_i      (out)
+  );
+
+  rhm_tb_sched u_sched (
+    .clk_i      (clk),
+    .req_valid_i(out_valid),
+    .req_ready_o(out_ready),
+    .req_i      (out),
+    .act_allow_i(act_allow),
+    .act_stop_i (act_stop),
+    .inj_valid_i(inj_valid),
+    .inj_ready_o(inj_ready),
+    .inj_i      (inj),
+    .obs_valid_o(obs_valid),
+    .obs_o      (obs)
+  );
+
+  rhm_tb_meta u_meta (
+    .clk_i           (clk),
+    .dut_rst_ni      (rst_n),
+    .meta_req_valid_i(meta_req_valid),
+    .meta_req_ready_o(meta_req_ready),
+    .meta_req_i      (meta_req),
+    .meta_rsp_valid_o(meta_rsp_valid),
+    .meta_rsp_ready_i(meta_rsp_ready),
+    .meta_rsp_o      (meta_rsp),
+    .meta_idle_o     (meta_idle)
+  );
+
+  rhm_tb_device u_device (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .obs_valid_i(obs_valid),
+    .obs_i      (obs),
+    .act_allow_i(act_allow),
+    .act_stop_i (act_stop),
+    .inj_valid_i(inj_valid),
+    .inj_ready_i(inj_ready),
+    .inj_i      (inj)
+  );
+
+  rhm_tb_apb u_apb (
+    .clk_i    (clk),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .pstrb_o  (pstrb),
+    .pprot_o  (pprot),
+    .pready_i (pready),
+    .prdata_i (prdata),
+    .pslverr_i(pslverr)
+  );
+
+  // Outputs in reset, checked at every edge while rst_ni is low
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (req_ready || out_valid || inj_valid || meta_req_valid || meta_rsp_ready || pready ||
+          pslverr || irq) begin
+        fail("a valid, ready or response output is high in reset");
+      end
+      if (act_allow != '0 || act_stop != '0) fail("act_allow or act_stop high in reset");
+    end
+    if (!PRAC_EN && rst_n && act_stop != '0) fail("act_stop high in a build without PRAC");
+  end
+
+  // Handshake rules on the block's outputs
+  logic out_hold_q;
+  logic inj_hold_q;
+  logic meta_hold_q;
+  req_out_t out_q;
+  inj_t inj_q;
+  meta_req_t meta_req_q;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_hold_q && (!out_valid || out != out_q)) fail("req_o dropped or changed before ready");
+      if (inj_hold_q && (!inj_valid || inj != inj_q)) fail("inj_o dropped or changed before ready");
+      if (meta_hold_q && (!meta_req_valid || meta_req != meta_req_q)) begin
+        fail("meta_req_o dropped or changed before ready");
+      end
+    end
+    out_hold_q <= rst_n && out_valid && !out_ready;
+    inj_hold_q <= rst_n && inj_valid && !inj_ready;
+    meta_hold_q <= rst_n && meta_req_valid && !meta_req_ready;
+    out_q <= out;
+    inj_q <= inj;
+    meta_req_q <= meta_req;
+  end
+
+  // Watchdog
+  longint unsigned watchdog_limit = 2_000_000;
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) $fatal(1, "%s: watchdog expired at cycle %0d", TEST, cycle);
+    if (errors > 20) $fatal(1, "%s: too many errors", TEST);
+  end
+
+  `include "rhm_tb_env.svh"
+  `include "rhm_tb_tests.svh"
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    default_knobs();
+    run_test();
+    finish_test();
+  end
+
+endmodule

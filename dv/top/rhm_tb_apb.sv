@@ -1,0 +1,84 @@
+// APB4 master for register programming
+module rhm_tb_apb
+  import rhm_cfg_pkg::*;
+  import rhm_tb_pkg::*;
+(
+  input logic clk_i,
+
+  output logic                    psel_o,
+  output logic                    penable_o,
+  output logic                    pwrite_o,
+  output logic [  APB_ADDR_W-1:0] paddr_o,
+  output logic [  APB_DATA_W-1:0] pwdata_o,
+  output logic [APB_DATA_W/8-1:0] pstrb_o,
+  output logic [             2:0] pprot_o,
+  input  logic                    pready_i,
+  input  logic [  APB_DATA_W-1:0] prdata_i,
+  input  logic                    pslverr_i
+);
+
+  localparam int unsigned WAIT_LIMIT = 64;
+
+  semaphore bus = new(1);
+
+  initial begin
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    paddr_o = '0;
+    pwdata_o = '0;
+    pstrb_o = '0;
+    pprot_o = '0;
+  end
+
+  task automatic access(input bit write, input int unsigned addr, input int unsigned wdata,
+                        output int unsigned rdata, output bit slverr);
+    int unsigned waits;
+    bus.get(1);
+    @(posedge clk_i);
+    psel_o <= 1'b1;
+    penable_o <= 1'b0;
+    pwrite_o <= write;
+    paddr_o <= APB_ADDR_W'(addr);
+    pwdata_o <= write ? APB_DATA_W'(wdata) : APB_DATA_W'($urandom);
+    pstrb_o <= write ? '1 : '0;
+    pprot_o <= 3'($urandom);
+    @(posedge clk_i);
+    penable_o <= 1'b1;
+    waits = 0;
+    do begin
+      @(posedge clk_i);
+      waits++;
+      if (waits > WAIT_LIMIT) begin
+        fail($sformatf("APB access to %h never completed", addr));
+        break;
+      end
+    end while (!pready_i);
+    rdata = prdata_i;
+    slverr = pslverr_i;
+    psel_o <= 1'b0;
+    penable_o <= 1'b0;
+    bus.put(1);
+  endtask
+
+  task automatic write(input int unsigned addr, input int unsigned data);
+    int unsigned rdata;
+    bit slverr;
+    access(1'b1, addr, data, rdata, slverr);
+    if (slverr) fail($sformatf("APB write of %h to %h refused", data, addr));
+  endtask
+
+  task automatic write_expect_error(input int unsigned addr, input int unsigned data);
+    int unsigned rdata;
+    bit slverr;
+    access(1'b1, addr, data, rdata, slverr);
+    if (!slverr) fail($sformatf("APB write of %h to %h accepted, expected PSLVERR", data, addr));
+  endtask
+
+  task automatic read(input int unsigned addr, output int unsigned data);
+    bit slverr;
+    access(1'b0, addr, 0, data, slverr);
+    if (slverr) fail($sformatf("APB read of %h refused", addr));
+  endtask
+
+endmodule

@@ -1,0 +1,206 @@
+// Environment tasks of rhm_tb: set-up, reset, programming, traffic and end of test
+
+int unsigned seed = 1;
+int unsigned device_threshold = 0;
+bit models_up = 1'b0;
+longint unsigned meas_acts_start;
+longint unsigned meas_cycle_start;
+
+task automatic wait_cycles(input int unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+// Reference model and device from power-up, DRAM contents lost
+task automatic power_up_models();
+  int unsigned window;
+  void'($value$plusargs("seed=%d", seed));
+  if (models_up) rhm_model_free();
+  window = knobs.refs_per_epoch;
+  if (rhm_model_init(NUM_RANKS, BANK_GROUPS, BANKS_PER_GROUP, ROWS_PER_BANK, GROUP_ROWS,
+                     int'(window), int'(knobs.device_radius), int'(seed)) != 0) begin
+    $fatal(1, "%s: reference model refused the geometry", TEST);
+  end
+  models_up = 1'b1;
+  rhm_model_set_verbose(20);
+  rhm_model_set_table(int'(table_base), TABLE_ROWS);
+  rhm_model_set_refs_per_epoch(int'(knobs.refs_per_epoch));
+  rhm_model_set_reset_thresholds(T_RH_DEFAULT, SLACK_DEFAULT, T_G_DEFAULT, 0, REG_BLAST_RESET);
+  rhm_model_set_device_threshold(int'(device_threshold != 0 ? device_threshold : knobs.t_rh));
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    rhm_model_set_refresh_offset(int'(rank_of_bank(b)), int'(bg_of_bank(b)), int'(ba_of_bank(b)),
+                                 int'($urandom % ROWS_PER_BANK));
+  end
+  u_meta.cold_start();
+endtask
+
+// Reset of the block alone: asserted between edges, released on an edge
+task automatic reset_block(input int unsigned length);
+  dut_in_reset = 1'b1;
+  @(negedge clk);
+  rst_n = 1'b0;
+  repeat (length) @(posedge clk);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  dut_in_reset = 1'b0;
+endtask
+
+// Thresholds in the registers and in the model; both apply them at the next
+// epoch boundary once the block is enabled
+task automatic write_thresholds(input int unsigned t_rh, input int unsigned slack,
+                                input int unsigned t_g, input int unsigned n_pro,
+                                input int unsigned blast);
+  u_apb.write(REG_T_RH, t_rh);
+  u_apb.write(REG_SLACK, slack);
+  u_apb.write(REG_T_G, t_g);
+  u_apb.write(REG_N_PRO, n_pro);
+  u_apb.write(REG_BLAST, blast);
+  rhm_model_set_thresholds(int'(t_rh), int'(slack), int'(t_g), int'(n_pro), int'(blast));
+  knobs.t_rh = t_rh;
+  knobs.slack = slack;
+  knobs.t_g = t_g;
+  knobs.n_pro = n_pro;
+  knobs.blast = blast;
+  u_device.blast_now = blast;
+endtask
+
+// Registers after a reset: static configuration, thresholds, then enable
+task automatic program_block(input bit cold_boot);
+  u_apb.write(REG_REFS_PER_EPOCH, knobs.refs_per_epoch);
+  u_apb.write(REG_TREFI, knobs.timing.refi);
+  u_apb.write(REG_FGR, knobs.fgr);
+  u_apb.write(REG_POSTPONE_MAX, knobs.postpone_max);
+  u_apb.write(REG_META_TIMEOUT, knobs.meta_timeout);
+  write_thresholds(knobs.t_rh, knobs.slack, knobs.t_g, knobs.n_pro, knobs.blast);
+  if (REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED) begin
+    rhm_model_set_reset_thresholds(int'(knobs.t_rh), int'(knobs.slack), int'(knobs.t_g),
+                                   int'(knobs.n_pro), int'(knobs.blast));
+  end
+  u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
+  if (cold_boot) begin
+    u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
+    rhm_model_end_failsafe();
+  end
+endtask
+
+// Power-up of everything, then traffic
+task automatic start_env(input bit cold_boot);
+  if (knobs.device_radius < knobs.blast) knobs.device_radius = knobs.blast;
+  power_up_models();
+  u_device.blast_now = knobs.blast;
+  u_sched.start();
+  reset_block(urange(4, 12));
+  program_block(cold_boot);
+  u_host.enabled = 1'b1;
+endtask
+
+task automatic wait_boundaries(input int unsigned count, input longint unsigned limit);
+  longint unsigned target;
+  longint unsigned end_cycle;
+  target = u_device.boundaries + count;
+  end_cycle = cycle + limit;
+  while (u_device.boundaries < target) begin
+    @(posedge clk);
+    if (cycle > end_cycle) begin
+      fail($sformatf("no epoch boundary within %0d cycles", limit));
+      break;
+    end
+  end
+endtask
+
+// Wait end_cycle the epoch has reached the given REF count on every bank
+task automatic wait_epoch_progress(input int unsigned refs);
+  while (u_device.epoch_progress() < refs) @(posedge clk);
+endtask
+
+// Directed demand: count requests to each row in turn
+task automatic hammer(input int unsigned bank, input int unsigned rows[$], input int unsigned count);
+  for (int unsigned n = 0; n < count; n++) begin
+    foreach (rows[i]) begin
+      host_q.push_back(make_req(bank, rows[i], $urandom % LINES_PER_ROW, chance(30)));
+    end
+  end
+endtask
+
+task automatic hammer_row(input int unsigned bank, input int unsigned row, input int unsigned count);
+  int unsigned rows[$];
+  rows.push_back(row);
+  hammer(bank, rows, count);
+endtask
+
+task automatic wait_host_empty(input longint unsigned limit);
+  longint unsigned end_cycle;
+  end_cycle = cycle + limit;
+  while (host_q.size() != 0 || u_sched.pending != 0 || u_reqsb.inside_count() != 0) begin
+    @(posedge clk);
+    if (cycle > end_cycle) begin
+      fail($sformatf("host traffic not served within %0d cycles (%0d queued)", limit,
+                     host_q.size()));
+      break;
+    end
+  end
+endtask
+
+// Logical row at a physical distance from another
+function automatic int unsigned neighbor(input int unsigned bank, input int unsigned row,
+                                         input int distance);
+  int rank;
+  rank = int'(rank_of_bank(bank));
+  return rhm_model_logical_row(rank, rhm_model_phys_row(rank, int'(row)) + distance);
+endfunction
+
+// act_allow measurement window
+task automatic measure_begin();
+  u_device.measure_start();
+  meas_acts_start = stat_acts[SRC_DEMAND];
+  meas_cycle_start = cycle;
+endtask
+
+task automatic measure_end(input real limit_percent);
+  real worst;
+  real any;
+  real rate;
+  u_device.measure_stop();
+  worst = real'(u_device.worst_bank_low_ppm()) / 10000.0;
+  any = real'(u_device.any_low_ppm()) / 10000.0;
+  rate = real'(stat_acts[SRC_DEMAND] - meas_acts_start) / real'(cycle - meas_cycle_start);
+  $display("%s: act_allow low %.3f%% of cycles on the worst bank, %.3f%% on any bank, over %0d cycles at %.3f demand ACTs per cycle",
+           TEST, worst, any, cycle - meas_cycle_start, rate);
+  if (worst >= limit_percent) begin
+    fail($sformatf("act_allow low on %.3f%% of cycles, target under %.1f%%", worst, limit_percent));
+  end
+endtask
+
+// Error status bits the block must not raise in a test
+task automatic expect_no_error(input int unsigned mask, input string what);
+  int unsigned status;
+  u_apb.read(REG_ERR_STATUS, status);
+  if ((status & mask) != 0) fail($sformatf("%s: error status %h", what, status));
+endtask
+
+// Stop traffic, let every queue and mitigation settle, then check
+task automatic finish_test();
+  int model_errors;
+  knobs.traffic = TRAFFIC_NONE;
+  wait_host_empty(400000);
+  wait_cycles(2000);
+  while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
+  wait_cycles(20000);
+  while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
+  wait_cycles(200);
+
+  rhm_model_summary();
+  model_errors = rhm_model_final_check();
+  $display("%s: %0d cycles, %0d demand, %0d metadata and %0d injected ACTs, %0d REFs", TEST, cycle,
+           stat_acts[SRC_DEMAND], stat_acts[SRC_META], stat_acts[SRC_INJECT], stat_refs);
+  $display("%s: %0d requests in, %0d out, %0d lost in reset, %0d metadata requests, %0d mitigations folded, %0d boundaries",
+           TEST, stat_req_in, stat_req_out, stat_lost_in_reset, stat_meta_req, stat_mitigations,
+           u_device.boundaries);
+  if (u_device.leftover() != 0) begin
+    $display("%s: %0d refresh ACTs formed no whole victim set", TEST, u_device.leftover());
+  end
+  if (model_errors != 0) fail($sformatf("reference model reports %0d errors", model_errors));
+  if (u_device.flips != 0) fail($sformatf("%0d device flips", u_device.flips));
+  if (errors != 0) $fatal(1, "%s: %0d errors", TEST, errors);
+  $display("PASS %s", TEST);
+  $finish;
+endtask

@@ -1,0 +1,255 @@
+// Controller front end on the metadata port: line store, latency, error injection
+module rhm_tb_meta
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_tb_pkg::*;
+(
+  input logic clk_i,
+  input logic dut_rst_ni,
+
+  input  logic      meta_req_valid_i,
+  output logic      meta_req_ready_o,
+  input  meta_req_t meta_req_i,
+  output logic      meta_rsp_valid_o,
+  input  logic      meta_rsp_ready_i,
+  output meta_rsp_t meta_rsp_o,
+  output logic      meta_idle_o
+);
+
+  typedef struct {
+    meta_req_t req;
+    int unsigned act_id;
+    bit act_needed;
+    longint unsigned accepted;
+    longint unsigned earliest;
+    fault_e fault;
+    bit late;
+  } entry_t;
+
+  entry_t held[$];
+  fault_e fault_q[$];
+  int unsigned unknown_tag_pending = 0;
+
+  // Line store: data and poison per line address
+  logic [LINE_BITS-1:0] store[longint unsigned];
+  bit poisoned[longint unsigned];
+
+  int unsigned next_act_id = 0;
+  bit burst_open[NUM_BANKS];
+  int unsigned burst_act[NUM_BANKS];
+
+  // Reset bookkeeping for the rule that nothing is issued before idle
+  bit wait_idle = 1'b0;
+  longint unsigned late_rsp;
+  longint unsigned unknown_sent;
+  longint unsigned fault_count[7];
+  int unsigned tag_reuse;
+
+  initial begin
+    meta_req_ready_o = 1'b0;
+    meta_rsp_valid_o = 1'b0;
+    meta_rsp_o = '0;
+    meta_idle_o = 1'b1;
+  end
+
+  function automatic longint unsigned line_key(input line_addr_t addr);
+    return longint'(addr);
+  endfunction
+
+  function automatic bit in_region(input line_addr_t addr);
+    if (is_table_row(addr.row)) return 1'b1;
+    return HAS_QUAR && addr.row >= QUAR_BASE_DEFAULT && addr.row < table_base;
+  endfunction
+
+  // Force a class on the next RCT reads
+  function automatic void inject(input fault_e fault, input int unsigned count);
+    repeat (count) begin
+      if (fault == FAULT_UNKNOWN_TAG) unknown_tag_pending++;
+      else fault_q.push_back(fault);
+    end
+  endfunction
+
+  // Poison every line of a row, as the device does to a flipped victim
+  function automatic void poison_row(input int unsigned bank, input int unsigned row);
+    line_addr_t addr;
+    addr.rank = rank_t'(rank_of_bank(bank));
+    addr.bg = bg_t'(bg_of_bank(bank));
+    addr.ba = ba_t'(ba_of_bank(bank));
+    addr.row = row_t'(row);
+    for (int unsigned c = 0; c < LINES_PER_ROW; c++) begin
+      addr.col = col_t'(c);
+      poisoned[line_key(addr)] = 1'b1;
+    end
+  endfunction
+
+  // Power-up of the front end, for a cold reset
+  function automatic void cold_start();
+    held.delete();
+    fault_q.delete();
+    store.delete();
+    poisoned.delete();
+    unknown_tag_pending = 0;
+    for (int unsigned b = 0; b < NUM_BANKS; b++) burst_open[b] = 1'b0;
+  endfunction
+
+  function automatic bit tag_held(input logic [META_TAG_W-1:0] tag, input bit late_only);
+    foreach (held[i]) begin
+      if (held[i].req.tag == tag && (!late_only || held[i].late)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    longint unsigned now;
+    bit rsp_valid_next;
+    now = cycle + 1;
+
+    while (poison_q.size() != 0) begin
+      int unsigned flat;
+      flat = poison_q.pop_front();
+      poison_row(flat / ROWS_PER_BANK, flat % ROWS_PER_BANK);
+    end
+
+    // Reset of the block alone: it must issue nothing until idle is seen
+    if (!dut_rst_ni) wait_idle = 1'b1;
+    if (dut_rst_ni && wait_idle && meta_idle_o) wait_idle = 1'b0;
+
+    // Requests
+    if (meta_req_valid_i && meta_req_ready_o) begin
+      entry_t e;
+      int unsigned bank;
+      stat_meta_req++;
+      if (wait_idle) fail("metadata request issued after reset before meta_idle_i was high");
+      if (!in_region(meta_req_i.addr)) begin
+        fail($sformatf("metadata request outside the reserved region: row %0d",
+                       meta_req_i.addr.row));
+      end
+      foreach (held[i]) begin
+        if (held[i].req.addr == meta_req_i.addr) begin
+          fail($sformatf("two metadata requests to line %h", meta_req_i.addr));
+        end
+        if (held[i].req.tag == meta_req_i.tag) begin
+          if (held[i].late) begin
+            // The old request timed out in the block; its late answer can no
+            // longer be told apart, so it is never delivered
+            tag_reuse++;
+            held.delete(i);
+            break;
+          end
+          fail($sformatf("metadata tag %0d reused while outstanding", meta_req_i.tag));
+        end
+      end
+      bank = bank_index(meta_req_i.addr.rank, meta_req_i.addr.bg, meta_req_i.addr.ba);
+      e.req = meta_req_i;
+      e.accepted = now;
+      e.earliest = now + urange(knobs.meta_lat_min, knobs.meta_lat_max);
+      e.fault = FAULT_NONE;
+      e.late = 1'b0;
+      e.act_needed = 1'b1;
+      if (meta_req_i.burst == BURST_NEXT || meta_req_i.burst == BURST_LAST) begin
+        if (burst_open[bank]) begin
+          e.act_needed = 1'b0;
+          e.act_id = burst_act[bank];
+        end
+      end
+      if (e.act_needed) begin
+        meta_act_t a;
+        a.id = next_act_id++;
+        a.bank = bank;
+        a.row = meta_req_i.addr.row;
+        a.hold = (meta_req_i.burst == BURST_FIRST) ? 2 * LINES_PER_ROW + 8 : 4;
+        meta_act_q.push_back(a);
+        e.act_id = a.id;
+      end
+      burst_open[bank] = meta_req_i.burst == BURST_FIRST || meta_req_i.burst == BURST_NEXT;
+      burst_act[bank] = e.act_id;
+      if (meta_req_i.op == META_RD && is_table_row(meta_req_i.addr.row) && fault_q.size() != 0) begin
+        e.fault = fault_q.pop_front();
+        fault_count[e.fault]++;
+      end
+      held.push_back(e);
+    end
+
+    // Response handshake of the cycle that ended
+    rsp_valid_next = meta_rsp_valid_o && !meta_rsp_ready_i;
+
+    // Next response
+    if (!rsp_valid_next) begin
+      int pick;
+      int ready_count;
+      meta_rsp_t rsp;
+      bit send;
+      send = 1'b0;
+      pick = -1;
+      ready_count = 0;
+      foreach (held[i]) begin
+        if (meta_act_done.exists(held[i].act_id) && now >= held[i].earliest &&
+            now >= meta_act_done[held[i].act_id] + 4) begin
+          ready_count++;
+          if ($urandom % ready_count == 0) pick = i;
+        end
+      end
+      if (unknown_tag_pending != 0 && chance(5)) begin
+        logic [META_TAG_W-1:0] tag;
+        tag = META_TAG_W'($urandom);
+        if (!tag_held(tag, 1'b0) && !(meta_req_valid_i && meta_req_i.tag == tag)) begin
+          rsp.tag = tag;
+          rsp.data = {LINE_BYTES{8'hA5}};
+          rsp.status = RSP_OK;
+          unknown_tag_pending--;
+          unknown_sent++;
+          send = 1'b1;
+        end
+      end
+      if (!send && pick >= 0 && !chance(knobs.meta_rsp_bp_percent)) begin
+        entry_t e;
+        longint unsigned key;
+        e = held[pick];
+        key = line_key(e.req.addr);
+        if (e.fault == FAULT_TIMEOUT && !e.late) begin
+          // Withhold the answer past the block's time-out, then send it late
+          held[pick].late = 1'b1;
+          held[pick].earliest = now + 2 * knobs.meta_timeout + urange(0, 64);
+        end else begin
+          held.delete(pick);
+          rsp.tag = e.req.tag;
+          rsp.status = RSP_OK;
+          if (e.late) late_rsp++;
+          if (e.req.op == META_WR) begin
+            if (!store.exists(key)) store[key] = '0;
+            for (int unsigned k = 0; k < LINE_BYTES; k++) begin
+              if (e.req.mask[k]) store[key][8*k+:8] = e.req.data[8*k+:8];
+            end
+            poisoned[key] = e.req.poison;
+            rsp.data = '0;
+          end else begin
+            rsp.data = store.exists(key) ? store[key] : '0;
+            if (poisoned.exists(key) && poisoned[key]) rsp.status = RSP_POISONED;
+          end
+          case (e.fault)
+            FAULT_CORRECTED: rsp.status = RSP_CORRECTED;
+            FAULT_UNCORR: rsp.status = RSP_UNCORR;
+            FAULT_POISONED: rsp.status = RSP_POISONED;
+            FAULT_OUT_OF_RANGE: rsp.data = {LINE_BYTES{8'hFF}};
+            default: ;
+          endcase
+          send = 1'b1;
+        end
+      end
+      if (send) begin
+        rsp_valid_next = 1'b1;
+        meta_rsp_o <= rsp;
+      end
+    end
+    meta_rsp_valid_o <= rsp_valid_next;
+
+    meta_req_ready_o <= !chance(knobs.meta_bp_percent);
+    meta_idle_o <= held.size() == 0 && !rsp_valid_next;
+  end
+
+  // Nothing held and no response on the port
+  function automatic bit quiet();
+    return held.size() == 0 && !meta_rsp_valid_o;
+  endfunction
+
+endmodule

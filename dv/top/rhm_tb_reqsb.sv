@@ -1,0 +1,152 @@
+// Request path scoreboard: once, unchanged, in order per row, error exactly
+// for the table groups, and translations checked against the model
+module rhm_tb_reqsb
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_tb_pkg::*;
+  import rhm_model_dpi::*;
+#(
+  parameter bit QUAR_EN = 1'b0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic req_valid_i,
+  input logic req_ready_i,
+  input req_t req_i,
+
+  input logic     out_valid_i,
+  input logic     out_ready_i,
+  input req_out_t out_i
+);
+
+  typedef struct {
+    req_t req;
+    longint unsigned accepted;
+    longint unsigned seq;
+  } entry_t;
+
+  entry_t by_row[longint unsigned][$];
+  entry_t in_order[$];
+  longint unsigned seq;
+  bit out_busy_q;
+  longint unsigned presented;
+  longint unsigned max_latency;
+  longint unsigned latency_sum;
+  longint unsigned errors_flagged;
+
+  initial begin
+    seq = 0;
+    out_busy_q = 1'b0;
+    max_latency = 0;
+    latency_sum = 0;
+    errors_flagged = 0;
+  end
+
+  function automatic longint unsigned row_key(input rank_t rank, input bg_t bg, input ba_t ba,
+                                              input row_t row);
+    return longint'(bank_index(rank, bg, ba)) * ROWS_PER_BANK + row;
+  endfunction
+
+  function automatic int unsigned inside_count();
+    return in_order.size();
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      // Requests inside the block are lost in a reset of the block
+      stat_lost_in_reset += in_order.size();
+      in_order.delete();
+      by_row.delete();
+      foreach (tags_inside[t]) tags_inside[t] = 0;
+      out_busy_q = 1'b0;
+    end else begin
+      // First cycle a request is shown on the output
+      if (out_valid_i && !out_busy_q) presented = cycle;
+
+      if (out_valid_i && out_ready_i) begin
+        longint unsigned key;
+        entry_t e;
+        bit expect_error;
+        key = row_key(out_i.rank, out_i.bg, out_i.ba, out_i.row);
+        stat_req_out++;
+        if (!QUAR_EN) begin
+          if (in_order.size() == 0) begin
+            fail($sformatf("request tag %0d left the block but none was inside", out_i.tag));
+          end else begin
+            e = in_order.pop_front();
+            if (e.req != req_t'(out_i >> 1)) begin
+              fail($sformatf("request out of order or changed: expected %p, got %p", e.req,
+                             out_i));
+            end
+            if (presented != e.accepted + 1) begin
+              fail($sformatf("request tag %0d shown %0d cycles after acceptance, expected 1",
+                             out_i.tag, presented - e.accepted));
+            end
+            key = row_key(e.req.rank, e.req.bg, e.req.ba, e.req.row);
+            if (by_row.exists(key) && by_row[key].size() != 0) void'(by_row[key].pop_front());
+          end
+        end else begin
+          // With the quarantine the row may change, so match by tag
+          int found;
+          found = -1;
+          foreach (in_order[i]) begin
+            if (in_order[i].req.tag == out_i.tag) begin
+              found = i;
+              break;
+            end
+          end
+          if (found < 0) begin
+            fail($sformatf("request tag %0d left the block but was not inside", out_i.tag));
+          end else begin
+            e = in_order[found];
+            in_order.delete(found);
+            key = row_key(e.req.rank, e.req.bg, e.req.ba, e.req.row);
+            if (by_row[key].size() == 0 || by_row[key][0].seq != e.seq) begin
+              fail($sformatf("request tag %0d overtook an earlier request to its row", out_i.tag));
+            end else begin
+              void'(by_row[key].pop_front());
+            end
+            if (out_i.col != e.req.col || out_i.write != e.req.write) begin
+              fail($sformatf("request tag %0d changed its column or direction", out_i.tag));
+            end
+          end
+        end
+
+        if (e.req.row == out_i.row || QUAR_EN) begin
+          expect_error = is_table_row(e.req.row) ||
+              (QUAR_EN && e.req.row >= QUAR_BASE_DEFAULT);
+          if (out_i.error) errors_flagged++;
+          if (out_i.error != expect_error && !(QUAR_EN && out_i.error)) begin
+            fail($sformatf("request to row %0d left with error %0b, expected %0b", e.req.row,
+                           out_i.error, expect_error));
+          end
+          if (!out_i.error &&
+              rhm_model_remap_check(int'(e.req.rank), int'(e.req.bg), int'(e.req.ba),
+                                    int'(e.req.row), int'(out_i.rank), int'(out_i.bg),
+                                    int'(out_i.ba), int'(out_i.row)) != 0) begin
+            fail($sformatf("request to row %0d translated to row %0d against the model",
+                           e.req.row, out_i.row));
+          end
+        end
+        if (tags_inside[e.req.tag] != 0) tags_inside[e.req.tag]--;
+        if (presented - e.accepted > max_latency) max_latency = presented - e.accepted;
+        latency_sum += presented - e.accepted;
+      end
+
+      if (req_valid_i && req_ready_i) begin
+        entry_t e;
+        e.req = req_i;
+        e.accepted = cycle;
+        e.seq = seq++;
+        in_order.push_back(e);
+        by_row[row_key(req_i.rank, req_i.bg, req_i.ba, req_i.row)].push_back(e);
+        tags_inside[req_i.tag]++;
+        stat_req_in++;
+      end
+
+      out_busy_q = out_valid_i && !out_ready_i;
+    end
+  end
+
+endmodule

@@ -1,0 +1,422 @@
+// Scheduler model: closed-page DDR5 command issue on the observed stream
+module rhm_tb_sched
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_tb_pkg::*;
+(
+  input logic clk_i,
+
+  input  logic     req_valid_i,
+  output logic     req_ready_o,
+  input  req_out_t req_i,
+
+  input logic [NUM_BANKS-1:0] act_allow_i,
+  input logic [NUM_BANKS-1:0] act_stop_i,
+
+  input  logic inj_valid_i,
+  output logic inj_ready_o,
+  input  inj_t inj_i,
+
+  output logic obs_valid_o,
+  output obs_t obs_o
+);
+
+  typedef enum int {
+    RANK_ACTIVE,
+    RANK_SELF_REFRESH,
+    RANK_POWER_DOWN
+  } rank_state_e;
+
+  // Bank state
+  bit open[NUM_BANKS];
+  bit auto_pre[NUM_BANKS];
+  src_e open_src[NUM_BANKS];
+  longint unsigned pre_at[NUM_BANKS];
+  longint unsigned next_act[NUM_BANKS];
+  longint unsigned idle_at[NUM_BANKS];
+
+  // Rank state
+  rank_state_e rank_state[NUM_RANKS];
+  longint unsigned rank_ready_at[NUM_RANKS];
+  longint unsigned state_until[NUM_RANKS];
+  longint unsigned last_act_rank[NUM_RANKS];
+  longint unsigned faw_window[NUM_RANKS][$];
+  longint unsigned ref_next[NUM_RANKS];
+  int unsigned ref_owed[NUM_RANKS];
+  int unsigned sb_owed[NUM_RANKS][BANKS_PER_GROUP];
+  longint unsigned last_act_any;
+
+  // Work queues
+  req_out_t demand_q[NUM_BANKS][$];
+  int unsigned pending;
+  inj_t inj_act_q[NUM_BANKS][$];
+  inj_t inj_rfm_q[NUM_RANKS][$];
+  int unsigned demand_rr;
+
+  // Throttle history: index 0 holds the previous cycle
+  logic [NUM_BANKS-1:0] allow_hist[2];
+  logic [NUM_BANKS-1:0] stop_hist[2];
+
+  bit started = 1'b0;
+
+  function automatic bit bank_idle(input int unsigned b, input longint unsigned now);
+    return !open[b] && now >= idle_at[b];
+  endfunction
+
+  function automatic bit rank_idle(input int unsigned r, input longint unsigned now);
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++) begin
+      if (!bank_idle(r * BANKS_PER_RANK + k, now)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit sb_idle(input int unsigned r, input int unsigned ba,
+                                 input longint unsigned now);
+    for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+      if (!bank_idle(bank_index(r, g, ba), now)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit rank_has_demand(input int unsigned r);
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++) begin
+      if (demand_q[r*BANKS_PER_RANK+k].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit rank_has_work(input int unsigned r);
+    if (ref_owed[r] != 0 || sb_draining(r) >= 0 || inj_rfm_q[r].size() != 0) return 1'b1;
+    if (sr_request[r] != 0 || rank_has_demand(r)) return 1'b1;
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++) begin
+      if (inj_act_q[r*BANKS_PER_RANK+k].size() != 0) return 1'b1;
+    end
+    foreach (meta_act_q[i]) begin
+      if (rank_of_bank(meta_act_q[i].bank) == r) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Rank work that needs every bank closed: refresh, RFMab, power states
+  function automatic bit rank_draining(input int unsigned r);
+    if (ref_owed[r] != 0) begin
+      if (!knobs.postpone || ref_owed[r] > knobs.postpone_max || !rank_has_demand(r)) begin
+        return 1'b1;
+      end
+    end
+    return inj_rfm_q[r].size() != 0 && inj_rfm_q[r][0].kind == INJ_RFMAB ||
+        sr_request[r] != 0 || pd_request[r] != 0;
+  endfunction
+
+  function automatic int sb_draining(input int unsigned r);
+    for (int unsigned ba = 0; ba < BANKS_PER_GROUP; ba++) begin
+      if (sb_owed[r][ba] != 0) return int'(ba);
+    end
+    if (inj_rfm_q[r].size() != 0 && inj_rfm_q[r][0].kind == INJ_RFMSB) begin
+      return int'(inj_rfm_q[r][0].ba);
+    end
+    return -1;
+  endfunction
+
+  function automatic bit act_ok(input int unsigned b, input longint unsigned now);
+    int unsigned r;
+    int sb;
+    r = rank_of_bank(b);
+    if (rank_state[r] != RANK_ACTIVE || now < rank_ready_at[r]) return 1'b0;
+    if (rank_draining(r)) return 1'b0;
+    sb = sb_draining(r);
+    if (sb >= 0 && int'(ba_of_bank(b)) == sb) return 1'b0;
+    if (open[b] || now < next_act[b] || now < idle_at[b]) return 1'b0;
+    if (now < last_act_rank[r] + knobs.timing.rrd) return 1'b0;
+    if (now < last_act_any + knobs.act_gap) return 1'b0;
+    if (faw_window[r].size() >= 4 && now < faw_window[r][0] + knobs.timing.faw) return 1'b0;
+    if (knobs.allow_lat >= 2 ? stop_hist[1][b] : stop_hist[0][b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit demand_allowed(input int unsigned b);
+    return knobs.allow_lat >= 2 ? allow_hist[1][b] : allow_hist[0][b];
+  endfunction
+
+  function automatic obs_t make_obs(input cmd_e cmd, input src_e src, input int unsigned bank,
+                                    input int unsigned row);
+    obs_t o;
+    o.cmd = cmd;
+    o.src = src;
+    o.rank = rank_t'(rank_of_bank(bank));
+    o.bg = bg_t'(bg_of_bank(bank));
+    o.ba = ba_t'(ba_of_bank(bank));
+    o.row = row_t'(row);
+    return o;
+  endfunction
+
+  function automatic void do_act(input int unsigned b, input int unsigned row, input src_e src,
+                                 input int unsigned hold, input longint unsigned now,
+                                 output obs_t o);
+    int unsigned r;
+    r = rank_of_bank(b);
+    open[b] = 1'b1;
+    auto_pre[b] = 1'b0;
+    open_src[b] = src;
+    pre_at[b] = now + ((hold > knobs.timing.ras) ? hold : knobs.timing.ras);
+    next_act[b] = now + knobs.timing.rc;
+    last_act_rank[r] = now;
+    last_act_any = now;
+    faw_window[r].push_back(now);
+    if (faw_window[r].size() > 4) void'(faw_window[r].pop_front());
+    stat_acts[src]++;
+    o = make_obs(CMD_ACT, src, b, row);
+  endfunction
+
+  function automatic void busy_banks(input int unsigned r, input int ba,
+                                     input longint unsigned end_cycle);
+    for (int unsigned k = 0; k < BANKS_PER_RANK; k++) begin
+      int unsigned b;
+      b = r * BANKS_PER_RANK + k;
+      if (ba < 0 || int'(ba_of_bank(b)) == ba) begin
+        if (idle_at[b] < end_cycle) idle_at[b] = end_cycle;
+      end
+    end
+  endfunction
+
+  // Cold start of the scheduler
+  task automatic clear_state();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      open[b] = 1'b0;
+      auto_pre[b] = 1'b0;
+      pre_at[b] = 0;
+      next_act[b] = 0;
+      idle_at[b] = 0;
+      demand_q[b].delete();
+      inj_act_q[b].delete();
+    end
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      rank_state[r] = RANK_ACTIVE;
+      rank_ready_at[r] = 0;
+      last_act_rank[r] = 0;
+      faw_window[r].delete();
+      ref_next[r] = cycle + knobs.timing.refi / NUM_RANKS * (r + 1);
+      ref_owed[r] = 0;
+      for (int unsigned ba = 0; ba < BANKS_PER_GROUP; ba++) sb_owed[r][ba] = 0;
+      inj_rfm_q[r].delete();
+    end
+    pending = 0;
+    last_act_any = 0;
+    demand_rr = 0;
+  endtask
+
+  initial begin
+    req_ready_o = 1'b0;
+    inj_ready_o = 1'b0;
+    obs_valid_o = 1'b0;
+    obs_o = '0;
+  end
+
+  // Start of the scheduler, called once knobs are set
+  task automatic start();
+    clear_state();
+    started = 1'b1;
+  endtask
+
+  always @(posedge clk_i) begin
+    longint unsigned now;
+    bit issued;
+    obs_t o;
+    now = cycle + 1;
+    issued = 1'b0;
+    o = '0;
+
+    if (started) begin
+      // Accepted transfers of the cycle that ended
+      if (req_valid_i && req_ready_o) begin
+        if (!req_i.error) begin
+          demand_q[bank_index(req_i.rank, req_i.bg, req_i.ba)].push_back(req_i);
+          pending++;
+        end
+      end
+      if (inj_valid_i && inj_ready_o) begin
+        stat_inj++;
+        if (inj_i.kind == INJ_REF_ROW) begin
+          inj_act_q[bank_index(inj_i.rank, inj_i.bg, inj_i.ba)].push_back(inj_i);
+        end else begin
+          inj_rfm_q[inj_i.rank].push_back(inj_i);
+        end
+      end
+
+      // Refresh interval timers
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        if (rank_state[r] == RANK_SELF_REFRESH) begin
+          ref_next[r] = now + knobs.timing.refi;
+        end else if (now >= ref_next[r]) begin
+          ref_next[r] += knobs.timing.refi;
+          if (knobs.ref_sb) begin
+            for (int unsigned ba = 0; ba < BANKS_PER_GROUP; ba++) sb_owed[r][ba]++;
+          end else begin
+            ref_owed[r]++;
+          end
+        end
+        if (knobs.pd_percent != 0 && rank_state[r] == RANK_ACTIVE && pd_request[r] == 0 &&
+            !rank_has_demand(r) && chance(knobs.pd_percent) && (now % 64) == 0) begin
+          pd_request[r] = urange(8, 40);
+        end
+      end
+
+      // Rank commands first: exits, refresh, RFM, entries
+      for (int unsigned r = 0; r < NUM_RANKS && !issued; r++) begin
+        int sb;
+        if (rank_state[r] == RANK_SELF_REFRESH) begin
+          if (now >= state_until[r]) begin
+            rank_state[r] = RANK_ACTIVE;
+            rank_ready_at[r] = now + knobs.timing.xs;
+            ref_next[r] = now + knobs.timing.refi;
+            o = make_obs(CMD_SRX, SRC_DEMAND, r * BANKS_PER_RANK, 0);
+            issued = 1'b1;
+          end
+          continue;
+        end
+        if (rank_state[r] == RANK_POWER_DOWN) begin
+          if (now >= state_until[r] || rank_has_work(r)) begin
+            rank_state[r] = RANK_ACTIVE;
+            rank_ready_at[r] = now + knobs.timing.xp;
+            o = make_obs(CMD_PDX, SRC_DEMAND, r * BANKS_PER_RANK, 0);
+            issued = 1'b1;
+          end
+          continue;
+        end
+        if (now < rank_ready_at[r]) continue;
+
+        sb = sb_draining(r);
+        if (ref_owed[r] != 0 && rank_draining(r) && rank_idle(r, now)) begin
+          ref_owed[r]--;
+          busy_banks(r, -1, now + knobs.timing.rfc);
+          o = make_obs(CMD_REFAB, SRC_DEMAND, r * BANKS_PER_RANK, 0);
+          stat_refs++;
+          issued = 1'b1;
+        end else if (sb >= 0 && sb_owed[r][sb] != 0 && sb_idle(r, sb, now)) begin
+          sb_owed[r][sb]--;
+          busy_banks(r, sb, now + knobs.timing.rfc_sb);
+          o = make_obs(CMD_REFSB, SRC_DEMAND, bank_index(r, 0, sb), 0);
+          stat_refs++;
+          issued = 1'b1;
+        end else if (inj_rfm_q[r].size() != 0 && inj_rfm_q[r][0].kind == INJ_RFMAB &&
+                     rank_idle(r, now)) begin
+          void'(inj_rfm_q[r].pop_front());
+          busy_banks(r, -1, now + knobs.timing.rfm_ab);
+          o = make_obs(CMD_RFMAB, SRC_INJECT, r * BANKS_PER_RANK, 0);
+          issued = 1'b1;
+        end else if (inj_rfm_q[r].size() != 0 && inj_rfm_q[r][0].kind == INJ_RFMSB &&
+                     sb_owed[r][inj_rfm_q[r][0].ba] == 0 &&
+                     sb_idle(r, inj_rfm_q[r][0].ba, now)) begin
+          inj_t rfm;
+          rfm = inj_rfm_q[r].pop_front();
+          busy_banks(r, int'(rfm.ba), now + knobs.timing.rfm_sb);
+          o = make_obs(CMD_RFMSB, SRC_INJECT, bank_index(r, 0, rfm.ba), 0);
+          issued = 1'b1;
+        end else if (ref_owed[r] == 0 && sr_request[r] != 0 && rank_idle(r, now)) begin
+          rank_state[r] = RANK_SELF_REFRESH;
+          state_until[r] = now + sr_request[r];
+          sr_request[r] = 0;
+          o = make_obs(CMD_SRE, SRC_DEMAND, r * BANKS_PER_RANK, 0);
+          issued = 1'b1;
+        end else if (ref_owed[r] == 0 && sr_request[r] == 0 && pd_request[r] != 0 &&
+                     rank_idle(r, now) && inj_rfm_q[r].size() == 0) begin
+          rank_state[r] = RANK_POWER_DOWN;
+          state_until[r] = now + pd_request[r];
+          pd_request[r] = 0;
+          o = make_obs(CMD_PDE, SRC_DEMAND, r * BANKS_PER_RANK, 0);
+          issued = 1'b1;
+        end
+      end
+
+      // ACTs: injected, then metadata, then demand
+      if (!issued) begin
+        for (int unsigned b = 0; b < NUM_BANKS && !issued; b++) begin
+          if (inj_act_q[b].size() != 0 && act_ok(b, now)) begin
+            inj_t inj;
+            inj = inj_act_q[b].pop_front();
+            do_act(b, inj.row, SRC_INJECT, 0, now, o);
+            issued = 1'b1;
+          end
+        end
+      end
+      if (!issued) begin
+        foreach (meta_act_q[i]) begin
+          if (now >= meta_act_not_before && act_ok(meta_act_q[i].bank, now)) begin
+            do_act(meta_act_q[i].bank, meta_act_q[i].row, SRC_META, meta_act_q[i].hold, now, o);
+            meta_act_done[meta_act_q[i].id] = now;
+            meta_act_q.delete(i);
+            issued = 1'b1;
+            break;
+          end
+        end
+      end
+      if (!issued) begin
+        for (int unsigned k = 0; k < NUM_BANKS && !issued; k++) begin
+          int unsigned b;
+          b = (demand_rr + k) % NUM_BANKS;
+          if (demand_q[b].size() != 0 && demand_allowed(b) && act_ok(b, now)) begin
+            req_out_t req;
+            req = demand_q[b].pop_front();
+            pending--;
+            do_act(b, req.row, SRC_DEMAND, 0, now, o);
+            auto_pre[b] = knobs.auto_precharge;
+            demand_rr = b + 1;
+            issued = 1'b1;
+          end
+        end
+      end
+
+      // Rows closed by auto-precharge need no command
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        if (open[b] && auto_pre[b] && now >= pre_at[b]) begin
+          open[b] = 1'b0;
+          auto_pre[b] = 1'b0;
+          idle_at[b] = now + knobs.timing.rp;
+          if (next_act[b] < idle_at[b]) next_act[b] = idle_at[b];
+        end
+      end
+
+      // PRE of the oldest row due to close
+      if (!issued) begin
+        int best;
+        best = -1;
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          if (open[b] && !auto_pre[b] && now >= pre_at[b] &&
+              (best < 0 || pre_at[b] < pre_at[best])) begin
+            best = b;
+          end
+        end
+        if (best >= 0) begin
+          open[best] = 1'b0;
+          idle_at[best] = now + knobs.timing.rp;
+          if (next_act[best] < idle_at[best]) next_act[best] = idle_at[best];
+          o = make_obs(CMD_PRE, open_src[best], best, 0);
+          issued = 1'b1;
+        end
+      end
+
+      allow_hist[1] = allow_hist[0];
+      allow_hist[0] = act_allow_i;
+      stop_hist[1] = stop_hist[0];
+      stop_hist[0] = act_stop_i;
+
+      obs_valid_o <= issued;
+      obs_o <= o;
+      req_ready_o <= pending < knobs.pending_max && !chance(knobs.req_bp_percent);
+      inj_ready_o <= !chance(knobs.inj_bp_percent);
+    end
+  end
+
+  // Every rank idle and every queue empty
+  function automatic bit quiet();
+    if (pending != 0 || meta_act_q.size() != 0) return 1'b0;
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      if (inj_act_q[b].size() != 0 || open[b]) return 1'b0;
+    end
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      if (inj_rfm_q[r].size() != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+endmodule
