@@ -91,8 +91,8 @@ every neighbor within the device's blast radius, it counts the neighbor's
 ACTs since the row was last restored. A row is restored by its own ACT (a
 refresh injection included) and by the device's rolling refresh. Each REF
 refreshes the next rows_per_bank / refs_per_window rows of each bank it
-covers, in physical order, from a random per-bank offset that the testbench
-can set. The rolling refresh is not aligned to the epoch. ACTs and REFs
+covers, in physical order, from a random per-bank offset. The testbench can
+name the physical row that a bank's next REF starts at. The rolling refresh is not aligned to the epoch. ACTs and REFs
 observed while the block is in reset still reach the oracle.
 
 A violation is a pair count that reaches the limit (T_RH_prev + T_RH)/2,

@@ -717,10 +717,13 @@ void rhm_model_set_swizzle_xor(int rank, int xor_mask) {
   m.swizzle_dirty = 1;
 }
 
+/* The bank's next REF starts at phys_row, wherever the bank is in its window */
 void rhm_model_set_refresh_offset(int rank, int bg, int ba, int phys_row) {
   int bank = m.ready ? bank_of(rank, bg, ba) : -1;
+  uint64_t done;
   if (bank < 0 || phys_row < 0) return;
-  m.refresh_offset[bank] = (uint32_t)phys_row % m.rows;
+  done = (uint64_t)m.refresh_index[bank] * m.rows / (uint64_t)m.refs_per_window;
+  m.refresh_offset[bank] = (uint32_t)(((uint64_t)phys_row % m.rows + m.rows - done % m.rows) % m.rows);
 }
 
 int rhm_model_get_refresh_offset(int rank, int bg, int ba) {

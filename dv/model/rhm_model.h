@@ -90,6 +90,9 @@ void rhm_model_set_device_threshold(int threshold);
 void rhm_model_set_verbose(int max_messages);
 void rhm_model_set_cycle(long long cycle);
 
+/* The refresh offset is the physical row that the bank's next REF refreshes
+ * first; the getter returns the row that REF 0 of each window starts at. */
+
 /* Thresholds. The reset values apply at once and after every rhm_model_reset,
  * rhm_model_set_thresholds at the next epoch boundary. n_pro 0 means T_H/2. */
 void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast);

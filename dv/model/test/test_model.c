@@ -258,6 +258,17 @@ static void test_ref_counting(void) {
   CHECK_EQ(rhm_model_disturbance(0, 1, 1, 2), 1);
   CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 0, 1, 0), 0);
   CHECK_EQ(rhm_model_disturbance(0, 1, 1, 2), 0);
+  CHECK_EQ(rhm_model_get_refresh_offset(0, 1, 1), 1023);
+
+  /* Moved after two REFs, the next REF starts at row 100 */
+  rhm_model_set_refresh_offset(0, 1, 1, 100);
+  CHECK_EQ(rhm_model_get_refresh_offset(0, 1, 1), 96);
+  rhm_model_observe(RHM_MODEL_CMD_ACT, 0, 0, 1, 1, 101);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 100), 1);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 102), 1);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 1, 1, 0), 0);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 100), 0);
+  CHECK_EQ(rhm_model_disturbance(0, 1, 1, 102), 1);
   CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 1, 0, 0), 0);
   CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFSB, 0, 0, 1, 0, 0), RHM_MODEL_EV_BOUNDARY);
 
