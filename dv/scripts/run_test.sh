@@ -3,7 +3,8 @@
 #
 #   dv/scripts/run_test.sh NAME [SEED...]
 #
-# BUILD is the build folder (default build). SRC_ROOT, if set, is the tree whose
+# BUILD is the build folder (default build), which also holds the compiler
+# cache when ccache is installed. SRC_ROOT, if set, is the tree whose
 # rtl/ and dv/ the test is built from (the mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
 # time-out, 4 crash, 5 set-up error.
@@ -56,6 +57,9 @@ esac
 cd "$src_root" || finish 5 "no source tree"
 if ((run_verilator)); then
   command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  fi
   if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
     -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
     -Mdir "$out/verilator" -o sim >"$out/build.log" 2>&1; then

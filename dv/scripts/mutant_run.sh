@@ -1,0 +1,116 @@
+#!/usr/bin/env bash
+# Apply each row of dv/mutants/mutants.tsv to a copy of rtl/ and run its test.
+#
+# A row is killed only when its test fails by its own checks or watchdog. A
+# build error, a crash or a wall-clock time-out is never a kill. Rows whose line
+# is gone or that do not build are reported and left out of the count, and
+# every other row that is not killed must be waived in dv/mutants/waivers.tsv.
+set -uo pipefail
+
+repo=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$PWD/$build
+table=$repo/dv/mutants/mutants.tsv
+waivers=$repo/dv/mutants/waivers.tsv
+work=$build/mutants
+
+# One row: copy, plant, run. Writes the outcome to its folder.
+if [[ ${1:-} == --one ]]; then
+  IFS=$'\t' read -r id _ file line old new test <<<"$2"
+  dir=$work/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$repo/rtl" "$dir/rtl"
+  ln -s "$repo/dv" "$dir/dv"
+  outcome() { echo "$1" >"$dir/outcome"; }
+
+  # Plant at the recorded line, or at the one line that still holds the text
+  if ! perl -e '
+      my ($path, $line, $old, $new) = @ARGV;
+      open(my $fh, "<", $path) or exit 2;
+      my @lines = <$fh>;
+      close $fh;
+      my $trim = sub { my $t = shift; $t =~ s/^\s+|\s+$//g; $t };
+      my $at = $line - 1;
+      if ($at > $#lines || $trim->($lines[$at]) ne $old) {
+        my @hits = grep { $trim->($lines[$_]) eq $old } 0 .. $#lines;
+        exit 2 unless @hits == 1;
+        $at = $hits[0];
+      }
+      my ($indent) = $lines[$at] =~ /^(\s*)/;
+      $lines[$at] = "$indent$new\n";
+      open($fh, ">", $path) or exit 2;
+      print $fh @lines;
+    ' "$dir/$file" "$line" "$old" "$new"; then
+    outcome gone
+    exit 0
+  fi
+
+  CCACHE_DIR=$work/ccache SRC_ROOT=$dir BUILD=$dir/build "$repo/dv/scripts/run_test.sh" "$test" \
+    >"$dir/run.log" 2>&1
+  case $? in
+    0) outcome survived ;;
+    1) outcome killed ;;
+    2) outcome "no-build" ;;
+    3) outcome time-out ;;
+    4) outcome crashed ;;
+    *) outcome error ;;
+  esac
+  exit 0
+fi
+
+rows=$(awk -F'\t' '$1 ~ /^m[0-9]+$/' "$table" 2>/dev/null)
+if [[ -z $rows ]]; then
+  echo "0 mutants"
+  exit 0
+fi
+
+# At most two waivers, each with a reason
+if [[ -f $waivers ]]; then
+  if awk -F'\t' '$1 ~ /^m[0-9]+$/ && (NF < 2 || $2 == "")' "$waivers" | grep -q .; then
+    echo "error: every waiver in dv/mutants/waivers.tsv needs a reason"
+    exit 1
+  fi
+  if (($(awk -F'\t' '$1 ~ /^m[0-9]+$/' "$waivers" | wc -l) > 2)); then
+    echo "error: more than two waived mutants"
+    exit 1
+  fi
+fi
+
+# Every test must pass on the unchanged tree first, or no kill means anything
+status=0
+for test in $(cut -f 7 <<<"$rows" | sort -u); do
+  if ! CCACHE_DIR=$work/ccache BUILD=$work/baseline "$repo/dv/scripts/run_test.sh" "$test" \
+    >/dev/null; then
+    echo "error: $test fails without a mutant, see $work/baseline/$test"
+    status=1
+  fi
+done
+((status == 0)) || exit 1
+
+printf '%s\n' "$rows" | tr '\n' '\0' |
+  xargs -0 -P "${JOBS:-4}" -I '{}' "$0" --one '{}'
+
+killed=0 survived=0 excluded=0
+while IFS=$'\t' read -r id unit file line _; do
+  outcome=$(cat "$work/$id/outcome" 2>/dev/null || echo error)
+  case $outcome in
+    killed) killed=$((killed + 1)) ;;
+    gone | no-build)
+      excluded=$((excluded + 1))
+      echo "excluded $id ($file:$line): $outcome, the row leaves the table"
+      ;;
+    *)
+      reason=$(awk -F'\t' -v id="$id" '$1 == id {print $2}' "$waivers" 2>/dev/null)
+      if [[ -n $reason ]]; then
+        echo "waived $id ($file:$line, $outcome): $reason"
+      else
+        survived=$((survived + 1))
+        echo "SURVIVED $id ($file:$line): $outcome, see $work/$id/run.log"
+      fi
+      ;;
+  esac
+done <<<"$rows"
+
+echo "mutants: $(wc -l <<<"$rows") rows, $killed killed, $survived not killed, $excluded excluded"
+((survived == 0))
