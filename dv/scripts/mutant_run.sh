@@ -46,8 +46,7 @@ if [[ ${1:-} == --one ]]; then
     exit 0
   fi
 
-  CCACHE_DIR=$work/ccache SRC_ROOT=$dir BUILD=$dir/build "$repo/dv/scripts/run_test.sh" "$test" \
-    >"$dir/run.log" 2>&1
+  SRC_ROOT=$dir BUILD=$dir/build "$repo/dv/scripts/run_test.sh" "$test" >"$dir/run.log" 2>&1
   case $? in
     0) outcome survived ;;
     1) outcome killed ;;
@@ -78,10 +77,12 @@ if [[ -f $waivers ]]; then
 fi
 
 # Every test must pass on the unchanged tree first, or no kill means anything
+export CCACHE_DIR=$work/ccache
+cut -f 7 <<<"$rows" | sort -u |
+  BUILD=$work/baseline xargs -P "${JOBS:-4}" -I '{}' "$repo/dv/scripts/run_test.sh" '{}' >/dev/null
 status=0
 for test in $(cut -f 7 <<<"$rows" | sort -u); do
-  if ! CCACHE_DIR=$work/ccache BUILD=$work/baseline "$repo/dv/scripts/run_test.sh" "$test" \
-    >/dev/null; then
+  if [[ $(cat "$work/baseline/$test/result" 2>/dev/null) != pass ]]; then
     echo "error: $test fails without a mutant, see $work/baseline/$test"
     status=1
   fi
