@@ -35,7 +35,7 @@ ci:
 	@$(MAKE) --no-print-directory -j$(JOBS) test
 
 check-tools:
-	@for tool in verilator slang $(TOOLS_PROPRIETARY); do \
+	@for tool in verilator slang $(TEAM_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
 	done
 

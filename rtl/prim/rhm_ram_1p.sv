@@ -1,7 +1,8 @@
 // Single-port RAM with a parity bit per word
 //
 // A read (req_i without we_i) returns its word one cycle later. rdata_o and
-// rerr_o hold until the next read, and the contents are not reset.
+// rerr_o hold until the next read. The contents are not reset, so a word read
+// before its first write can report a parity error.
 `include "rhm_assert.svh"
 
 module rhm_ram_1p #(

@@ -2,8 +2,9 @@
 //
 // A read returns its word one cycle after re_i. A read and a write of the same
 // address in one cycle return an undefined word, so callers must forward the
-// written data themselves. rdata_o and rerr_o hold until the next read, and
-// the contents are not reset.
+// written data themselves. rdata_o and rerr_o hold until the next read. The
+// contents are not reset, so a word read before its first write can report a
+// parity error.
 `include "rhm_assert.svh"
 
 module rhm_ram_1r1w #(
