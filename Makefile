@@ -26,13 +26,15 @@ help:
 	@echo "targets: lint test elab mutants model format ci clean"
 	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
 
-# The test summary comes last, so its closing line ends the log
-ci:
-	@$(MAKE) --no-print-directory check-tools
-	@$(MAKE) --no-print-directory lint
-	@$(MAKE) --no-print-directory elab
-	@$(MAKE) --no-print-directory mutants
-	@$(MAKE) --no-print-directory -j$(JOBS) test
+# Every step runs even after one fails, and the test summary comes last so
+# that its closing line ends the log
+ci: check-tools
+	@status=0; \
+	for step in lint elab mutants; do \
+	  $(MAKE) --no-print-directory $$step || { echo "error: make $$step failed"; status=1; }; \
+	done; \
+	$(MAKE) --no-print-directory -j$(JOBS) test || status=1; \
+	exit $$status
 
 check-tools:
 	@for tool in verilator slang $(TEAM_TOOLS); do \
