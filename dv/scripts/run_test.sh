@@ -4,8 +4,9 @@
 #   dv/scripts/run_test.sh NAME [SEED...]
 #
 # A tests.list line holds: name, top module, file list, defines (A=1,B or -),
-# seeds (1,2,3), simulators (verilator, poppy or both), time-out in seconds per
-# run, and a comment. A run passes when it exits 0 and prints "PASS <top>".
+# seeds (1,2,3), simulators (verilator, both, or the second simulator alone as
+# tools/README.rst names it), time-out in seconds per run, and a comment. A run
+# passes when it exits 0 and prints "PASS <top>".
 # BUILD is the build folder (default build), which also holds the compiler
 # cache when ccache is installed. SRC_ROOT, if set, is the tree whose
 # rtl/ and dv/ the test is built from (the mutation flow points it at a copy).
