@@ -2,8 +2,9 @@
 //
 // Entries sit in a circular buffer of flops. The ready, valid and count
 // outputs come straight from flops and the head word from the buffer, so no
-// output depends on an input in the same cycle. flush_i empties the FIFO at the
-// clock edge and also discards a word pushed in that cycle.
+// output depends on an input in the same cycle. in_ready_o is low in reset and
+// rises at the first clock edge after it. flush_i empties the FIFO at the clock
+// edge and also discards a word pushed in that cycle.
 `include "rhm_assert.svh"
 
 module rhm_fifo #(

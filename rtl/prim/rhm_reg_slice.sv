@@ -3,7 +3,8 @@
 // A two-entry skid buffer that cuts every path between its two sides. Words
 // leave from the output register. A word that arrives while the output is
 // stalled waits in the skid register, and in_ready_o falls until it moves on,
-// so the slice still passes one word per cycle.
+// so the slice still passes one word per cycle. in_ready_o is low in reset and
+// rises at the first clock edge after it.
 `include "rhm_assert.svh"
 
 module rhm_reg_slice #(
