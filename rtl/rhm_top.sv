@@ -432,6 +432,18 @@ module rhm_top
   assign prac_hold = '0;
   assign act_stop_o = '0;
 
+  // Ports and client channels that this build leaves unused
+  logic unused_build;
+
+  assign unused_build = ^{
+      prac_alert_i,
+      creq_ready[NUM_META_CLIENTS-1:1],
+      crsp_valid[NUM_META_CLIENTS-1:1],
+      crsp[NUM_META_CLIENTS-1:1],
+      quar_job_valid,
+      quar_job
+  };
+
   // Demand waits while the block is disabled
   assign act_allow_o = mitq_act_allow & {NUM_BANKS{cfg.enable}};
 
