@@ -32,10 +32,12 @@ the thresholds in force in the current epoch:
 * Table rows (``rhm_model_set_table``) count exactly and never join a group.
 * An epoch ends when every bank has received REFs_per_epoch REFs since the
   last boundary. A REFab counts for every bank of its rank, and a REFsb for
-  bank ``ba`` in every bank group. REFs of a rank in self-refresh, and REFs
-  while the block is in reset, are not counted. At the boundary every count
-  restarts from zero, and thresholds written with ``rhm_model_set_thresholds``
-  take effect.
+  bank ``ba`` in every bank group. A bank at its target stops counting, and
+  REFs in the cycle after the completing REF are lost, as in the block. REFs
+  of a rank in self-refresh, and REFs while the block is in reset, are not
+  counted. At the boundary every count restarts from zero, and thresholds
+  written with ``rhm_model_set_thresholds`` take effect.
+* While the block is disabled, the tracker ignores ACTs.
 
 A row is due when its estimate reaches T_H. It stays due, across epoch
 boundaries, until the testbench reports its mitigation. For example, with
@@ -109,12 +111,16 @@ Reset and fail-safe
 ``rhm_model_reset(1)`` is called when ``rst_ni`` falls. The design loses every
 pending mitigation, so the model cancels its due rows (counted as cancelled,
 not missing). ``rhm_model_reset(0)`` starts a new epoch, returns the
-thresholds to their reset values and enters fail-safe mode. In fail-safe mode
+thresholds to their reset values, leaves the block disabled (once the
+testbench reports the enable bit with ``rhm_model_set_enable``) and enters
+fail-safe mode. In fail-safe mode
 the first ACT to a group, or to a table row, not seen since the loss makes
 every row of it read T_H - 1, so that ACT makes its row due. A mitigated row
 then counts exactly. The mode ends at the second epoch boundary, or with
 ``rhm_model_end_failsafe`` for the cold-boot register. ``rhm_model_failsafe``
-enters the mode for a loss without a reset. A loss of the mitigation queue
+enters the mode for a loss without a reset. It clears the seen state only
+when fail-safe was off or the group counts were lost (``LOSS_GCT``), and every
+loss restarts the count of two boundaries. A loss of the mitigation queue
 also cancels the due rows. ``rhm_model_row_lost`` raises a row of a hot group
 to T_H - 1, as for an RCT line that came back uncorrectable.
 
@@ -143,7 +149,7 @@ Interface
    * - ``rhm_model_set_reset_thresholds``, ``rhm_model_set_thresholds``
      - T_RH, slack, T_G, N_PRO (0 for T_H/2), blast radius: at once and after
        reset, or at the next boundary
-   * - ``rhm_model_reset``, ``rhm_model_failsafe``,
+   * - ``rhm_model_reset``, ``rhm_model_set_enable``, ``rhm_model_failsafe``,
        ``rhm_model_end_failsafe``, ``rhm_model_row_lost``
      - Design state changes
    * - ``rhm_model_observe``

@@ -106,6 +106,9 @@ typedef struct {
   int banks_done;
   int self_refresh[MAX_RANKS];
   int in_reset;
+  int enabled;
+  int enable_used;
+  long long completed_cycle;
   int failsafe;
   int failsafe_left;
 
@@ -375,10 +378,12 @@ static int boundary(void) {
   return events;
 }
 
-static void enter_failsafe(void) {
+/* The seen state is cleared when fail-safe starts, and again only by a loss
+ * of the group counts themselves */
+static void enter_failsafe(int clear_seen) {
+  if (!m.failsafe || clear_seen) failsafe_clear_seen();
   m.failsafe = 1;
   m.failsafe_left = 2;
-  failsafe_clear_seen();
   m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
 }
 
@@ -580,11 +585,15 @@ static void device_refresh(uint32_t bank) {
   m.refresh_index[bank] = (uint32_t)((index + 1) % (uint64_t)m.refs_per_window);
 }
 
+/* A bank at its target stops counting, and the cycle after the completing REF
+ * belongs to neither epoch, so its REFs are lost */
 static int count_ref(int rank, uint32_t bank) {
   m.counter[RHM_MODEL_CNT_REFS]++;
-  if (m.in_reset || m.self_refresh[rank]) return 0;
-  if (++m.bank_refs[bank] == (uint32_t)m.refs_per_epoch && ++m.banks_done == m.banks)
+  if (m.in_reset || m.self_refresh[rank] || m.cycle == m.completed_cycle + 1) return 0;
+  if (++m.bank_refs[bank] == (uint32_t)m.refs_per_epoch && ++m.banks_done == m.banks) {
+    m.completed_cycle = m.cycle;
     return boundary();
+  }
   return 0;
 }
 
@@ -686,6 +695,8 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
 
   /* Epoch 2 onward, so that zeroed tags never look current or previous */
   m.epoch = 2;
+  m.enabled = 1;
+  m.completed_cycle = -2;
   m.ready = 1;
   rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
   return 0;
@@ -698,7 +709,12 @@ void rhm_model_set_table(int table_base, int table_rows) {
 }
 
 void rhm_model_set_refs_per_epoch(int refs_per_epoch) {
-  if (m.ready && refs_per_epoch > 0) m.refs_per_epoch = refs_per_epoch;
+  if (m.ready) m.refs_per_epoch = refs_per_epoch > 0 ? refs_per_epoch : 1;
+}
+
+void rhm_model_set_enable(int enabled) {
+  m.enabled = enabled != 0;
+  m.enable_used = 1;
 }
 
 void rhm_model_set_swizzle_bit(int rank, int phys_bit, int logical_bit) {
@@ -772,7 +788,10 @@ void rhm_model_reset(int asserted) {
   memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
   m.banks_done = 0;
   for (rank = 0; rank < m.ranks; rank++) m.self_refresh[rank] = 0;
-  enter_failsafe();
+  m.completed_cycle = -2;
+  if (m.enable_used) m.enabled = 0;
+  m.failsafe = 0;
+  enter_failsafe(1);
 }
 
 void rhm_model_failsafe(int cause) {
@@ -782,7 +801,7 @@ void rhm_model_failsafe(int cause) {
     memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
     m.banks_done = 0;
   }
-  enter_failsafe();
+  enter_failsafe(cause == RHM_MODEL_LOSS_GCT);
 }
 
 void rhm_model_end_failsafe(void) { m.failsafe = 0; }
@@ -824,7 +843,7 @@ int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row) {
       if (bank < 0) return 0;
       m.counter[RHM_MODEL_CNT_ACTS]++;
       events |= oracle_act(rank, (uint32_t)bank, (uint32_t)row);
-      if (!m.in_reset) events |= tracker_act((uint32_t)bank, id);
+      if (!m.in_reset && m.enabled) events |= tracker_act((uint32_t)bank, id);
       break;
     }
     case RHM_MODEL_CMD_REFAB:

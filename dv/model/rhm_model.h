@@ -100,10 +100,17 @@ void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast
 
 /* Design state changes seen by the testbench. rhm_model_reset(1) when rst_ni
  * falls and (0) when it rises: in between, commands still reach the device
- * oracle but not the tracker, and the release enters fail-safe. */
+ * oracle but not the tracker, and the release enters fail-safe. Call
+ * rhm_model_set_cycle before each observe, so that REFs in the cycle after an
+ * epoch's completing REF are dropped as the block drops them. */
 void rhm_model_reset(int asserted);
 void rhm_model_failsafe(int cause);
 void rhm_model_end_failsafe(void);
+
+/* The enable bit of the control register. While it is 0 the tracker ignores
+ * ACTs (the oracle still counts them). The model starts enabled, and once this
+ * has been called, every rhm_model_reset(0) leaves it disabled as the block is. */
+void rhm_model_set_enable(int enabled);
 void rhm_model_row_lost(int rank, int bg, int ba, int row);
 
 /* One observed command; returns RHM_MODEL_EV_* bits */

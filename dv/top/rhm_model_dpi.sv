@@ -95,6 +95,7 @@ package rhm_model_dpi;
   import "DPI-C" function void rhm_model_reset(input int asserted);
   import "DPI-C" function void rhm_model_failsafe(input int cause);
   import "DPI-C" function void rhm_model_end_failsafe();
+  import "DPI-C" function void rhm_model_set_enable(input int enabled);
   import "DPI-C" function void rhm_model_row_lost(
     input int rank,
     input int bg,

@@ -279,6 +279,19 @@ static void test_ref_counting(void) {
   CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), 0);
   CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), RHM_MODEL_EV_BOUNDARY);
   CHECK_EQ(rhm_model_epoch(), 2);
+
+  /* A REF in the cycle after the completing REF is lost, one in the cycle after that counts */
+  rhm_model_set_cycle(1000);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), 0);
+  rhm_model_set_cycle(1001);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), RHM_MODEL_EV_BOUNDARY);
+  rhm_model_set_cycle(1002);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), 0);
+  rhm_model_set_cycle(1003);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), 0);
+  rhm_model_set_cycle(1004);
+  CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 0, 0, 0, 0), RHM_MODEL_EV_BOUNDARY);
+  CHECK_EQ(rhm_model_epoch(), 4);
   rhm_model_free();
 }
 
@@ -438,6 +451,30 @@ static void test_failsafe_chain(void) {
   rhm_model_end_failsafe();
   CHECK_EQ(ACT(10), 0);
   CHECK_EQ(EST(10), 1);
+
+  /* A second loss in fail-safe keeps the seen state, unless the group counts were lost */
+  rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
+  CHECK_EQ(ACT(40), RHM_MODEL_EV_DUE);
+  CHECK_EQ(EST(41), 241);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 40, 242), RHM_MODEL_MIT_MATCHED);
+  rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
+  CHECK_EQ(ACT(40), 0);
+  CHECK_EQ(EST(40), 1);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  CHECK_EQ(ACT(40), RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 40, 242), RHM_MODEL_MIT_MATCHED);
+
+  /* The block leaves reset disabled and ignores ACTs until enabled */
+  rhm_model_set_enable(1);
+  rhm_model_reset(1);
+  rhm_model_reset(0);
+  CHECK_EQ(ACT(50), 0);
+  CHECK_EQ(rhm_model_true_count(0, 0, 0, 50), 0);
+  CHECK_EQ(EST(50), 241);
+  CHECK_EQ(rhm_model_disturbance(0, 0, 0, 51), 1);
+  rhm_model_set_enable(1);
+  CHECK_EQ(ACT(50), RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 50, 242), RHM_MODEL_MIT_MATCHED);
   CHECK_EQ(rhm_model_final_check(), 0);
   rhm_model_free();
 }
