@@ -66,7 +66,7 @@ module rhm_epoch
     power_down_d   = power_down_q;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       if (obs_valid_i && rank_hit[rank]) begin
-        unique case (obs_i.cmd)
+        case (obs_i.cmd)
           CMD_SRE: self_refresh_d[rank] = 1'b1;
           CMD_SRX: self_refresh_d[rank] = 1'b0;
           CMD_PDE: power_down_d[rank] = 1'b1;

@@ -296,7 +296,7 @@ module tb_rhm_epoch;
   task automatic run_postpone(int unsigned count);
     longint unsigned limit;
     limit = longint'(cfg.postpone_max + 1) * longint'(cfg.trefi);
-    foreach (ref_wait[rank]) ref_wait[rank] = $urandom_range(limit + 3, 1);
+    foreach (ref_wait[rank]) ref_wait[rank] = $urandom_range(32'(limit) + 3, 1);
     repeat (count) begin
       int unsigned due_rank;
       @(posedge clk);
@@ -320,7 +320,7 @@ module tb_rhm_epoch;
         else if (m_sr[due_rank]) cmd.cmd = CMD_SRX;
         obs_valid <= 1'b1;
         obs <= cmd;
-        ref_wait[due_rank] = $urandom_range(limit + 3, 1);
+        ref_wait[due_rank] = $urandom_range(32'(limit) + 3, 1);
       end
     end
   endtask

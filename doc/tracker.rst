@@ -1,0 +1,341 @@
+Epoch tracker and group-count table
+===================================
+
+The tracker front end has two units. ``rhm_epoch`` counts refreshes, decides
+where an epoch ends, watches REF postponement and keeps the fail-safe level.
+``rhm_gct`` counts every ACT in its group counter or, for the table rows, in an
+exact per-row counter, and hands ACTs of hot groups to ``rhm_rcc``. Both run
+on ``clk_i`` with the asynchronous active-low ``rst_ni``. Cycle numbers below
+count clock edges. An input is "seen in cycle t" when it is sampled at the
+edge that ends cycle t, and a register output that changes at that edge is
+"high from cycle t+1".
+
+rhm_epoch
+---------
+
+Refresh counting and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every bank has a refresh counter. A REFab seen in cycle t adds one to every
+bank of its rank, and a REFsb adds one to bank ``ba`` of every bank group of
+its rank. A REF is not counted when its rank is in self-refresh in cycle t.
+A bank whose counter reaches the target stops counting. If in cycle b every
+bank has reached the target, counting the REFs seen from the last boundary
+cycle up to cycle b-1, then cycle b+1 is a boundary cycle: ``boundary`` is
+high for that one cycle, ``epoch`` shows the incremented number from that
+cycle on, and ``STAT_EPOCH`` pulses with it. The REFs of the boundary cycle
+count for the new epoch, and two boundary cycles are never adjacent.
+
+The target is ``cfg.refs_per_epoch``, read at each REF of a bank, so a change
+applies from the next REF of each bank. A value of 0 is taken as 1. The
+register is a plain REF count: in fine-granularity mode (``cfg.fgr``), where a
+32 ms window holds 16,384 REFs, software programs 16,384 for the default
+window. ``cfg.fgr`` has no other effect here.
+
+For example, in the reduced size (two bank groups of two banks) with a target
+of 2, a REFab seen in cycle 10 brings every bank of its rank to 1, and REFsb
+with ``ba`` 0 in cycle 12 and ``ba`` 1 in cycle 14 bring them to 2. If the other
+rank has already reached the target, cycle 16 is the boundary cycle.
+
+Self-refresh and power-down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+SRE and SRX set and clear ``self_refresh[rank]``, PDE and PDX set and clear
+``power_down[rank]``, each from the cycle after the command. Both levels are
+0 after reset.
+
+REF postponement
+~~~~~~~~~~~~~~~~
+
+DDR5 lets the scheduler postpone at most ``postpone_max`` REFs, so no more
+than L = (``cfg.postpone_max`` + 1) x ``cfg.trefi`` cycles may pass between
+two REFs of a rank outside self-refresh. Each rank has a timer that restarts
+at every REFab or REFsb of the rank, and is held at its start while the rank
+is in self-refresh, while ``cfg.enable`` is 0 and while ``cfg.trefi`` is 0.
+The last cycle p in which the timer restarted is taken as a REF. If no REF of
+the rank is seen in cycles p+1 to p+L and the timer runs in every cycle up to
+p+L+1, ``ERR_REF_POSTPONE`` pulses in cycle p+L+2, once per gap. Pulses of
+both ranks in one cycle merge into one. SRX therefore starts a fresh interval.
+
+Fail-safe state
+~~~~~~~~~~~~~~~
+
+``failsafe`` is high after reset. A loss report (any bit of ``loss_i``) in
+cycle l raises it from l+1, and ``ERR_FAILSAFE`` and ``STAT_FAILSAFE`` pulse in
+cycle l+1. ``STAT_FAILSAFE`` also pulses once for the reset entry, in the
+second cycle after reset. The level falls from the cycle after the second
+boundary cycle that follows the last loss or reset (a boundary in the cycle of
+a loss does not count). ``cold_boot_exit_i`` in cycle c clears it from c+1
+only if no loss has been seen since reset, so it ends the reset fail-safe and
+never one caused by a loss.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``obs_valid_i``, ``obs_i``
+     - in
+     - REFab, REFsb, SRE, SRX, PDE, PDX; other commands are ignored
+   * - ``cfg_i``
+     - in
+     - ``refs_per_epoch``, ``trefi``, ``postpone_max``, ``enable``
+   * - ``cold_boot_exit_i``
+     - in
+     - one-cycle pulse from the cold-boot register
+   * - ``loss_i``
+     - in
+     - loss reports of every unit
+   * - ``epoch_o``
+     - out
+     - epoch number, boundary pulse, fail-safe, self-refresh and power-down levels
+   * - ``err_o``, ``stat_o``
+     - out
+     - ``ERR_REF_POSTPONE``, ``ERR_FAILSAFE``, ``STAT_FAILSAFE``, ``STAT_EPOCH``
+
+rhm_gct
+-------
+
+Organization
+~~~~~~~~~~~~
+
+Each rank has its own pipeline and its own 1R1W arrays. The entry array holds
+one word per group of the rank (``GROUPS_PER_RANK``), followed by one word per
+table row of every bank of the rank (``TABLE_ROWS x BANKS_PER_RANK``). A word
+is an epoch bit, a hot flag and a ``COUNT_W``-bit count. A second array holds
+one "seen" bit per entry, packed 64 to a word, and a flop per seen word says
+whether that word is valid. In the full size a rank has 40,960 entries and
+640 seen words, in the reduced size 768 entries and 12 seen words.
+
+A row is a table row when ``table_base <= row < table_base + TABLE_ROWS``.
+Its entry is ``GROUPS_PER_RANK + bank x TABLE_ROWS + (row - table_base)``,
+and any other row uses the entry of its group, ``bank x GROUPS_PER_BANK +
+row / GROUP_ROWS``.
+
+Pipeline and timing
+~~~~~~~~~~~~~~~~~~~
+
+The pipeline has a fixed latency and never stalls. An ACT seen on ``obs_i``
+in cycle t is issued at once, reads its entry and seen word in cycle t+1, is
+counted in cycle t+2, and writes and queues its result in cycle t+3. It is
+counted with the ``epoch``, ``failsafe`` and thresholds (``thr_i``) of cycle
+t+2. ACTs to one rank are at least two cycles apart, so every other cycle of
+a rank is free at least, and a free cycle goes to a waiting decrement or to
+the scrub. The two take turns while both wait. An operation in its counting
+cycle sees the results of the two operations ahead of it through forwarding,
+so ACTs, decrements and scrub writes to one entry in consecutive slots act
+in issue order.
+
+.. list-table:: Timing of an ACT seen in cycle t
+   :header-rows: 1
+
+   * - Effect
+     - Cycle
+   * - ``STAT_ACT`` pulse
+     - t+1
+   * - ``fifo_meta_o``, ``fifo_inj_o`` include it
+     - from t (combinationally in t)
+   * - ``unres_o`` includes it
+     - from t+1
+   * - counted, with the shared state of this cycle
+     - t+2
+   * - RCC operation or count event queued, ``STAT_HOT_GROUP``, ``ERR_GCT_PARITY``
+     - t+3, pulses in t+4
+   * - ``rcc_valid_o`` or ``cnt_valid_o`` at the earliest
+     - t+4
+   * - a cold ACT leaves ``unres_o`` and the credit counts
+     - from t+4
+   * - a queued ACT leaves them
+     - from the cycle after its last handshake
+
+While ``cfg.enable`` is 0, ACTs are ignored.
+
+Counting rules
+~~~~~~~~~~~~~~
+
+An entry is trusted when its seen bit is set, it has no parity error, and its
+epoch bit equals ``epoch[0]``. An entry that is not trusted reads as count 0,
+not hot, except in the careful case below. The careful case applies to an ACT
+when the entry is seen but has a parity error, when its seen word has a parity
+error, or when ``failsafe`` is high and the entry is not seen. Let n be the
+trusted count and ``near_due`` be t_h - 1.
+
+.. list-table:: ACT to a group row
+   :header-rows: 1
+
+   * - Case
+     - Output, in ACT order per rank
+     - Entry written
+   * - careful
+     - ``RCC_INIT`` (init ``near_due``), then ``RCC_INC``
+     - hot
+   * - hot and trusted
+     - ``RCC_INC``
+     - unchanged
+   * - n + 1 >= t_g
+     - ``RCC_INIT`` (init t_g)
+     - hot, count t_g
+   * - otherwise
+     - none, the ACT is resolved
+     - count n + 1
+
+Every RCC operation carries ``epoch[0]`` of the counting cycle. The test
+against t_g uses ``>=``, so a threshold lowered at a boundary never leaves a
+group counting past it.
+
+An ACT to a table row writes n + 1, or ``near_due`` + 1 in the careful case,
+saturating at ``COUNT_MAX``, and queues a count event with that count, the
+global bank, the row, the full epoch number and ``table_row`` set. Table-row
+ACTs never reach the RCC.
+
+A decrement (``dec_i``) names a table row. It is applied when the entry is
+trusted and ``dec.epoch`` equals the epoch of the counting cycle. The count
+becomes max(n - amount, 0), and if that changes it, a count event is queued.
+Otherwise the decrement is dropped without an event. A decrement is accepted
+into a one-entry buffer (``dec_ready_o`` is low while it is full) and enters
+the pipeline in a later free cycle. A decrement is ordered after every ACT
+seen up to the cycle of its handshake. It is only issued while the event
+queues have room for it without reaching the watermark.
+
+Epoch bit and scrub
+~~~~~~~~~~~~~~~~~~~
+
+An entry whose epoch bit differs from ``epoch[0]`` reads as zero, so a
+boundary resets every counter at once. The scrub keeps a bit from two epochs
+ago from looking current: from each boundary, and from reset, it walks every
+entry of the rank once and rewrites an entry that is stale or not seen as
+count 0 in the current epoch. A seen entry with a parity error is left for
+its next ACT.
+
+The scrub takes every free cycle of its rank, and at least every other one
+while a decrement waits. ACTs leave at least every other cycle free, so a
+pass ends within 4 x entries cycles of the boundary: 163,840 cycles (273 us
+at 600 MHz) in the full size and 3,072 in the reduced size. An epoch of 8,192
+REFs is about 19 M cycles at the nominal tREFI, and still 1.4 M cycles if
+every REF came tRFC (177 cycles) after the last, so the pass takes under 12%
+of the shortest possible epoch. The tRFC windows alone are enough, because a
+REF leaves the rank without ACTs for 177 cycles, of which the scrub gets at
+least 88, and 40,960 entries take about 470 REFs. If a boundary comes while a
+pass is still running (an epoch shortened by configuration, for example in
+tests), ``LOSS_GCT`` is raised. In the reduced size, ``refs_per_epoch x
+trefi`` must exceed 3,072 cycles.
+
+Fail-safe mode and the seen state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+"Not seen since the loss" is tracked by the seen bits. Every ACT sets the
+seen bit of its entry with a read-modify-write of the seen word. The valid
+flops of all seen words are cleared at once in the first cycle that
+``failsafe`` is high after being low, and in the cycle after we report
+``LOSS_GCT`` ourselves. An invalid word reads as all zero, and the next ACT
+to it writes it with only its own bit set. The operation counted in the
+clearing cycle already sees the cleared state, and its own bit stands.
+
+In fail-safe mode an ACT to an entry that is not seen takes the careful case.
+A group becomes hot with every row at t_h - 1 and the ACT's row reaches t_h,
+and a table row starts at t_h - 1 and this ACT brings it to t_h. The entry is
+then seen and counts normally, so a group is initialized once per loss. Out of
+fail-safe, an entry that is not seen reads as zero. That is correct, because
+fail-safe lasts until the second boundary after the loss, so the current
+epoch began after the last ACT that such an entry could hold.
+
+Note that ``epoch_o`` carries only the fail-safe level. A loss reported by
+another unit while fail-safe is already on does not clear the seen state, and
+groups seen between the two losses keep counting normally.
+
+Reset
+~~~~~
+
+The arrays are not reset and hold any value after power-up. The seen valid
+flops are reset, so every entry starts unseen, and the block starts in
+fail-safe mode, so the first ACT to every entry takes the careful case and
+the stored epoch bit and count are never used. Parity errors in entries that
+are not seen are ignored, and the scrub pass that starts at reset rewrites
+those entries without reporting them. After a cold-boot exit, unseen entries
+read as zero, which is the count of a group not activated since power-up.
+
+Event queues and credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rank has two FIFOs of ``EVT_FIFO_DEPTH`` entries: the RCC queue for
+hot-group ACTs and the table queue for count events. A careful group ACT
+takes one RCC queue entry and is sent as ``RCC_INIT`` then ``RCC_INC``.
+Table-row ACTs go through their own queue, so a stalled ``rcc_ready_i`` never
+holds them back.
+
+The occupancy of a rank counts both FIFOs and every ACT or decrement in the
+pipeline. ``fifo_hold_o`` is registered and high while the occupancy of the
+cycle before was at or above ``EVT_FIFO_WATERMARK``. With a depth of 32 the
+watermark is 19. When ``fifo_hold_o`` rises in cycle h, the occupancy was at
+most 18 in cycle h-2, which includes ACTs seen up to cycle h-3. The scheduler
+can still send demand ACTs seen in cycles h-2 to h+4 (our report, the
+act_allow register, L_ALLOW and the input register), which is at most four
+ACTs to one rank. The credits keep at most ``META_CREDITS`` metadata ACTs and
+``INJ_CREDITS`` injected ACTs in our custody, and decrements are refused from
+two below the watermark. The worst case is 18 + 4 + 4 + 4 = 30 of 32 entries,
+so neither FIFO can overflow. An overflow would drop the operation and raise
+``ERR_EVT_OVERFLOW`` and ``LOSS_GCT``, and it is asserted never to happen.
+
+``fifo_meta_o`` and ``fifo_inj_o`` count the ACTs of source ``SRC_META`` and
+``SRC_INJECT`` from the cycle they are on ``obs_i`` until they are resolved.
+``unres_o[bank]`` counts ACTs from the cycle after they are seen until they
+are resolved: a cold ACT after counting, a table ACT when its count event is
+taken, a hot-group ACT when its last RCC operation is taken.
+
+Ports and reports
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``obs_valid_i``, ``obs_i``
+     - in
+     - ACTs of every source
+   * - ``epoch_i``, ``thr_i``, ``cfg_i``
+     - in
+     - ``epoch``, ``boundary``, ``failsafe``; ``t_h``, ``t_g``; ``enable``, ``table_base``
+   * - ``rcc_valid_o``, ``rcc_ready_i``, ``rcc_op_o``
+     - out, in, out
+     - RCC stream per rank, in ACT order
+   * - ``cnt_valid_o``, ``cnt_ready_i``, ``cnt_o``
+     - out, in, out
+     - table-row count events per rank, in order per row
+   * - ``dec_valid_i``, ``dec_ready_o``, ``dec_i``
+     - in, out, in
+     - table-row decrements of both ranks
+   * - ``fifo_meta_o``, ``fifo_inj_o``, ``fifo_hold_o``
+     - out
+     - credits and hold, per rank
+   * - ``unres_o``
+     - out
+     - unresolved ACTs per bank
+   * - ``ram_inject_i``
+     - in
+     - ``RAMI_GCT`` for group-entry writes, ``RAMI_TABLE`` for table-entry writes
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Pulse
+   * - ``STAT_ACT``
+     - every ACT taken
+   * - ``STAT_HOT_GROUP``
+     - every ``RCC_INIT`` queued
+   * - ``ERR_GCT_PARITY``
+     - a seen entry or a seen word read with a parity error by an ACT, a decrement or the scrub
+   * - ``ERR_EVT_OVERFLOW``
+     - an operation dropped at a full FIFO
+   * - ``LOSS_GCT``
+     - an overflow, a seen word with a parity error, or a scrub pass not finished by the next boundary
+
+Pulses of the two ranks in one cycle merge into one. A parity error in a seen
+word sets the whole word on its next write, so that the entries sharing it are
+trusted until the loss report clears the seen state a few cycles later.

@@ -1,0 +1,1058 @@
+// rhm_gct against a transaction model of the tracker specification
+//
+// TB_TEST picks the traffic mix, +seed=N the random stream. The model counts
+// every ACT with the epoch, fail-safe level and thresholds of the cycle two
+// after it is seen, and predicts the RCC stream per rank, the count events
+// per row, unres_o, the credit counts and the report pulses.
+
+`define TB_STRING(text) `"text`"
+`ifndef TB_TEST
+`define TB_TEST cold_count
+`endif
+
+module tb_rhm_gct;
+
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned GROUPS_PER_BANK_TB = ROWS_PER_BANK / GROUP_ROWS;
+
+  logic clk = 1'b0;
+  logic rst_ni;
+  logic obs_valid;
+  obs_t obs;
+  epoch_info_t epoch_info;
+  thr_t thr;
+  static_cfg_t cfg;
+  logic [NUM_RANKS-1:0] rcc_valid;
+  logic [NUM_RANKS-1:0] rcc_ready;
+  rcc_op_t [NUM_RANKS-1:0] rcc_op;
+  logic [NUM_RANKS-1:0] cnt_valid;
+  logic [NUM_RANKS-1:0] cnt_ready;
+  cnt_evt_t [NUM_RANKS-1:0] cnt;
+  logic dec_valid;
+  logic dec_ready;
+  dec_t dec;
+  evt_cnt_t [NUM_RANKS-1:0] fifo_meta;
+  evt_cnt_t [NUM_RANKS-1:0] fifo_inj;
+  logic [NUM_RANKS-1:0] fifo_hold;
+  unres_t [NUM_BANKS-1:0] unres;
+  ram_inject_t ram_inject;
+  loss_vec_t loss;
+  err_vec_t err;
+  stat_vec_t stat;
+
+  always #5 clk = ~clk;
+
+  rhm_gct dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .obs_valid_i (obs_valid),
+      .obs_i       (obs),
+      .epoch_i     (epoch_info),
+      .thr_i       (thr),
+      .cfg_i       (cfg),
+      .rcc_valid_o (rcc_valid),
+      .rcc_ready_i (rcc_ready),
+      .rcc_op_o    (rcc_op),
+      .cnt_valid_o (cnt_valid),
+      .cnt_ready_i (cnt_ready),
+      .cnt_o       (cnt),
+      .dec_valid_i (dec_valid),
+      .dec_ready_o (dec_ready),
+      .dec_i       (dec),
+      .fifo_meta_o (fifo_meta),
+      .fifo_inj_o  (fifo_inj),
+      .fifo_hold_o (fifo_hold),
+      .unres_o     (unres),
+      .ram_inject_i(ram_inject),
+      .loss_o      (loss),
+      .err_o       (err),
+      .stat_o      (stat)
+  );
+
+  // Reference model
+
+  typedef struct {
+    int unsigned count;
+    bit hot;
+    int epoch;
+  } entry_t;
+
+  typedef struct {
+    rcc_op_e op;
+    int unsigned bank;
+    int unsigned row;
+    int unsigned init_value;
+    bit epoch_bit;
+    bit resolves;
+    src_e src;
+  } rcc_exp_t;
+
+  typedef struct {
+    int unsigned count;
+    int unsigned epoch;
+    bit is_act;
+    src_e src;
+  } cnt_exp_t;
+
+  typedef struct {
+    bit valid;
+    int unsigned rank;
+    int unsigned bank;
+    int unsigned row;
+    src_e src;
+    bit inject;
+  } act_rec_t;
+
+  // Entries keyed by "rank:kind:bank:index"
+  entry_t m_entry[string];
+  bit m_seen[string];
+  bit m_bad[string];
+  rcc_exp_t m_rcc[NUM_RANKS][$];
+  cnt_exp_t m_cnt[string][$];
+  int m_unres[NUM_BANKS];
+  int m_meta[NUM_RANKS];
+  int m_inj[NUM_RANKS];
+  act_rec_t act_hist[3];
+  int unsigned cold_due[$];
+  int unsigned cold_due_bank[$];
+  src_e cold_due_src[$];
+  bit failsafe_prev;
+  dec_t dec_delay[$];
+  int unsigned dec_delay_cycle[$];
+  int unsigned stat_act_due[$];
+  int unsigned stat_hot_due[$];
+
+  int unsigned exp_parity;
+  int unsigned exp_hot_groups;
+  int unsigned exp_acts;
+  int unsigned got_parity;
+  int unsigned got_hot_groups;
+  int unsigned got_acts;
+  int unsigned got_overflow;
+  int unsigned got_loss;
+
+  // Statistics
+  int unsigned cycles;
+  int unsigned errors;
+  int unsigned n_inc;
+  int unsigned n_init;
+  int unsigned n_init_inc;
+  int unsigned n_table;
+  int unsigned n_dec;
+  int unsigned n_dec_events;
+  int unsigned n_hold_cycles;
+  int unsigned n_stale_hits;
+  int unsigned n_resets;
+  int unsigned n_first_cycle_acts;
+  int unsigned n_flips;
+  int unsigned n_fs_entries;
+  int unsigned n_acts_both;
+  int unsigned max_rcc_depth;
+
+  function automatic bit is_table(int unsigned row);
+    return row >= cfg.table_base && row < cfg.table_base + TABLE_ROWS;
+  endfunction
+
+  function automatic string entry_key(int unsigned rank, int unsigned bank, int unsigned row);
+    if (is_table(row)) return $sformatf("%0d:t:%0d:%0d", rank, bank, row - cfg.table_base);
+    return $sformatf("%0d:g:%0d:%0d", rank, bank, row / GROUP_ROWS);
+  endfunction
+
+  function automatic string row_key(int unsigned rank, int unsigned bank, int unsigned row);
+    return $sformatf("%0d:%0d:%0d", rank, bank, row);
+  endfunction
+
+  function automatic int unsigned global_bank(int unsigned rank, int unsigned bank);
+    return rank * BANKS_PER_RANK + bank;
+  endfunction
+
+  function automatic void model_reset();
+    m_entry.delete();
+    m_seen.delete();
+    m_bad.delete();
+    m_cnt.delete();
+    foreach (m_rcc[rank]) m_rcc[rank].delete();
+    foreach (m_unres[bank]) m_unres[bank] = 0;
+    foreach (m_meta[rank]) begin
+      m_meta[rank] = 0;
+      m_inj[rank]  = 0;
+    end
+    foreach (act_hist[i]) act_hist[i].valid = 1'b0;
+    cold_due.delete();
+    cold_due_bank.delete();
+    cold_due_src.delete();
+    failsafe_prev = 1'b1;
+    stat_act_due.delete();
+    stat_hot_due.delete();
+    dec_delay.delete();
+    dec_delay_cycle.delete();
+  endfunction
+
+  // One ACT, counted with the state of the current cycle
+  function automatic void model_act(act_rec_t act, bit inject_write);
+    string key;
+    bit seen;
+    bit bad;
+    bit careful;
+    bit trusted;
+    int unsigned count;
+    bit hot;
+    int unsigned near_due;
+    int unsigned epoch;
+    entry_t entry;
+    rcc_exp_t op;
+
+    epoch = epoch_info.epoch;
+    key = entry_key(act.rank, act.bank, act.row);
+    seen = m_seen.exists(key);
+    bad = seen && m_bad.exists(key);
+    careful = bad || (epoch_info.failsafe && !seen);
+    trusted = seen && !bad && m_entry.exists(key) && (m_entry[key].epoch == int'(epoch));
+    if (seen && !bad && m_entry.exists(key) && !trusted) n_stale_hits++;
+    count = trusted ? m_entry[key].count : 0;
+    hot = trusted && m_entry[key].hot;
+    near_due = (thr.t_h == 0) ? 0 : thr.t_h - 1;
+    if (bad) exp_parity++;
+
+    entry.epoch = epoch;
+    entry.hot = 1'b0;
+    op.bank = act.bank;
+    op.row = act.row;
+    op.epoch_bit = epoch[0];
+    op.src = act.src;
+    op.init_value = 0;
+
+    if (is_table(act.row)) begin
+      cnt_exp_t event_exp;
+      count = careful ? near_due + 1 : count + 1;
+      if (count > COUNT_MAX) count = COUNT_MAX;
+      entry.count = count;
+      event_exp.count = count;
+      event_exp.epoch = epoch;
+      event_exp.is_act = 1'b1;
+      event_exp.src = act.src;
+      m_cnt[row_key(act.rank, act.bank, act.row)].push_back(event_exp);
+      n_table++;
+    end else if (careful) begin
+      entry.hot = 1'b1;
+      entry.count = thr.t_g;
+      op.op = RCC_INIT;
+      op.init_value = near_due;
+      op.resolves = 1'b0;
+      m_rcc[act.rank].push_back(op);
+      op.op = RCC_INC;
+      op.init_value = 0;
+      op.resolves = 1'b1;
+      m_rcc[act.rank].push_back(op);
+      exp_hot_groups++;
+      stat_hot_due.push_back(cycles + 2);
+      n_init_inc++;
+    end else if (hot) begin
+      entry.hot = 1'b1;
+      entry.count = count;
+      op.op = RCC_INC;
+      op.resolves = 1'b1;
+      m_rcc[act.rank].push_back(op);
+      n_inc++;
+    end else if (count + 1 >= thr.t_g) begin
+      entry.hot = 1'b1;
+      entry.count = thr.t_g;
+      op.op = RCC_INIT;
+      op.init_value = thr.t_g;
+      op.resolves = 1'b1;
+      m_rcc[act.rank].push_back(op);
+      exp_hot_groups++;
+      stat_hot_due.push_back(cycles + 2);
+      n_init++;
+    end else begin
+      entry.count = count + 1;
+      // Counted in a cold group: resolved three cycles after obs_i
+      cold_due.push_back(cycles + 1);
+      cold_due_bank.push_back(global_bank(act.rank, act.bank));
+      cold_due_src.push_back(act.src);
+    end
+    m_entry[key] = entry;
+    m_seen[key]  = 1'b1;
+    if (inject_write) m_bad[key] = 1'b1;
+    else if (m_bad.exists(key)) m_bad.delete(key);
+  endfunction
+
+  function automatic void model_dec(dec_t request);
+    string key;
+    int unsigned rank;
+    int unsigned bank;
+    int unsigned count;
+    int unsigned next;
+    bank_addr_t addr;
+    addr = bank_addr_t'(request.bank);
+    rank = (NUM_RANKS == 1) ? 0 : addr.rank;
+    bank = request.bank % BANKS_PER_RANK;
+    key  = entry_key(rank, bank, request.row);
+    n_dec++;
+    if (!m_seen.exists(key)) return;
+    if (m_bad.exists(key)) begin
+      exp_parity++;
+      return;
+    end
+    if (!m_entry.exists(key) || m_entry[key].epoch != int'(epoch_info.epoch)) return;
+    if (request.epoch != epoch_info.epoch) return;
+    count = m_entry[key].count;
+    next  = (count > request.amount) ? count - request.amount : 0;
+    if (next != count) begin
+      cnt_exp_t event_exp;
+      m_entry[key].count = next;
+      event_exp.count = next;
+      event_exp.epoch = epoch_info.epoch;
+      event_exp.is_act = 1'b0;
+      event_exp.src = SRC_DEMAND;
+      m_cnt[row_key(rank, bank, request.row)].push_back(event_exp);
+      n_dec_events++;
+    end
+  endfunction
+
+  task automatic check(string what, longint got, longint expected);
+    if (got !== expected) begin
+      errors++;
+      if (errors < 30) begin
+        $display("ERROR cycle %0d: %s is %0d, expected %0d", cycles, what, got, expected);
+      end
+    end
+  endtask
+
+  // Stimulus state
+
+  // Knobs
+  int unsigned act_pct;
+  int unsigned table_pct;
+  int unsigned hot_groups;
+  int unsigned rows_per_group;
+  int unsigned rcc_ready_pct;
+  int unsigned cnt_ready_pct;
+  int unsigned stall_ppm;
+  int unsigned stall_len;
+  int unsigned dec_pct;
+  int unsigned meta_pct;
+  int unsigned inj_pct;
+  bit single_rank;
+  bit force_act;
+  bit rst_prev;
+  bit dec_taken;
+  bit full_rate;
+
+  // Scheduler view
+  int last_act[NUM_RANKS];
+  bit hold_hist[NUM_RANKS][4];
+  int unsigned rcc_stall[NUM_RANKS];
+  int unsigned cnt_stall[NUM_RANKS];
+
+  // Own ACT sources: outstanding metadata requests and injections
+  int meta_wait[NUM_RANKS][$];
+  int meta_rsp_due[NUM_RANKS][$];
+  int inj_wait[NUM_RANKS];
+  int inj_show[NUM_RANKS];
+
+  // Decrements: rows kept quiet while one is in flight
+  int unsigned quiet_until[string];
+  cnt_exp_t recent_table_evt[$];
+  string recent_table_key[$];
+  bit dec_busy;
+  int dec_done_cycle;
+  int inject_at;
+  int last_change;
+
+  function automatic bit demand_allowed(int unsigned rank);
+    // act_allow is registered from fifo_hold, and the scheduler may still
+    // issue L_ALLOW cycles after it falls; obs_i adds the top-level flop.
+    for (int i = 1; i <= 3; i++) if (!hold_hist[rank][i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned pick_row(bit table_row);
+    int unsigned group;
+    if (table_row) return cfg.table_base + $urandom_range(rows_per_group - 1);
+    group = $urandom_range(hot_groups - 1);
+    return group * GROUP_ROWS + $urandom_range(rows_per_group - 1);
+  endfunction
+
+  task automatic drive_idle();
+    obs_valid  <= 1'b0;
+    dec_valid  <= 1'b0;
+    ram_inject <= '0;
+  endtask
+
+  // One cycle of traffic, driven just after the clock edge
+  task automatic drive_cycle(bit acts_ok);
+    obs_t cmd;
+    int unsigned rank;
+    bit go;
+    src_e src;
+
+    obs_valid <= 1'b0;
+    cmd = '0;
+    go  = 1'b0;
+    src = SRC_DEMAND;
+
+    // Pick a rank that may take an ACT this cycle
+    if (full_rate) rank = cycles % NUM_RANKS;
+    else if (single_rank) rank = 0;
+    else rank = $urandom_range(NUM_RANKS - 1);
+
+    if (acts_ok && (cycles - last_act[rank] >= 2)) begin
+      if (meta_wait[rank].size() > 0 && meta_wait[rank][0] <= int'(cycles)) begin
+        void'(meta_wait[rank].pop_front());
+        meta_rsp_due[rank].push_back(cycles + 4 + $urandom_range(6));
+        src = SRC_META;
+        go  = 1'b1;
+      end else if (inj_show[rank] > 0 && $urandom_range(1) == 0) begin
+        inj_show[rank]--;
+        src = SRC_INJECT;
+        go  = 1'b1;
+      end else if (force_act || (demand_allowed(
+              rank
+          ) && (full_rate || $urandom_range(
+              99
+          ) < act_pct))) begin
+        force_act = 1'b0;
+        go = 1'b1;
+      end
+    end
+
+    if (go) begin
+      string key;
+      int unsigned tries;
+      cmd.cmd = CMD_ACT;
+      cmd.src = src;
+      cmd.rank = rank_t'(rank);
+      tries = 0;
+      do begin
+        cmd.bg = bg_t'($urandom);
+        cmd.ba = ba_t'($urandom);
+        cmd.row = row_t'(pick_row((src == SRC_META) || ($urandom_range(99) < table_pct)));
+        key = row_key(rank, {cmd.bg, cmd.ba}, cmd.row);
+        tries++;
+      end while (quiet_until.exists(
+          key
+      ) && quiet_until[key] > cycles && tries < 50);
+      if (quiet_until.exists(key) && quiet_until[key] > cycles) begin
+        // Fall back to a group row, never quiet
+        cmd.row = row_t'(pick_row(1'b0));
+        key = row_key(rank, {cmd.bg, cmd.ba}, cmd.row);
+      end
+      last_act[rank] = cycles;
+      obs_valid <= 1'b1;
+      obs <= cmd;
+    end else if ($urandom_range(9) == 0) begin
+      cmd.cmd  = ($urandom_range(1) != 0) ? CMD_PRE : CMD_REFAB;
+      cmd.rank = rank_t'(rank);
+      cmd.row  = row_t'($urandom);
+      obs_valid <= 1'b1;
+      obs <= cmd;
+    end
+
+    // New metadata requests and injections, within their credits
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if ($urandom_range(
+              99
+          ) < meta_pct &&
+              meta_wait[r].size() + meta_rsp_due[r].size() + fifo_meta[r] < META_CREDITS) begin
+        meta_wait[r].push_back(cycles + 1 + $urandom_range(2));
+      end
+      if ($urandom_range(99) < inj_pct && inj_wait[r] + fifo_inj[r] < INJ_CREDITS) begin
+        inj_wait[r]++;
+        inj_show[r]++;
+      end
+    end
+
+    // Output readiness with occasional long stalls
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rcc_stall[r] > 0) rcc_stall[r]--;
+      else if ($urandom_range(999999) < stall_ppm) rcc_stall[r] = $urandom_range(stall_len);
+      if (cnt_stall[r] > 0) cnt_stall[r]--;
+      else if ($urandom_range(999999) < stall_ppm) cnt_stall[r] = $urandom_range(stall_len);
+      rcc_ready[r] <= (rcc_stall[r] == 0) && ($urandom_range(99) < rcc_ready_pct);
+      cnt_ready[r] <= (cnt_stall[r] == 0) && ($urandom_range(99) < cnt_ready_pct);
+    end
+
+    // Decrement of a recent table count, on a row kept quiet around it
+    if (dec_taken) begin
+      dec_valid <= 1'b0;
+      dec_taken = 1'b0;
+    end else if (!dec_valid && !dec_busy && recent_table_key.size() > 0 && $urandom_range(
+            99
+        ) < dec_pct) begin
+      int unsigned pick;
+      string key;
+      pick = $urandom_range(recent_table_key.size() - 1);
+      key  = recent_table_key[pick];
+      if (recent_table_evt[pick].epoch == epoch_info.epoch && cycles - last_change > 12) begin
+        int unsigned rank_sel;
+        int unsigned bank_sel;
+        int unsigned row_sel;
+        dec_t request;
+        void'($sscanf(key, "%d:%d:%d", rank_sel, bank_sel, row_sel));
+        request.bank = bank_t'(global_bank(rank_sel, bank_sel));
+        request.row = row_t'(row_sel);
+        request.amount = count_t'($urandom_range(1) != 0 ? recent_table_evt[pick].count :
+                                  $urandom_range(recent_table_evt[pick].count));
+        request.epoch = ($urandom_range(9) == 0) ? epoch_info.epoch - 1'b1 : epoch_info.epoch;
+        quiet_until[key] = cycles + 1000000;
+        dec_valid <= 1'b1;
+        dec <= request;
+        dec_busy = 1'b1;
+      end
+    end
+  endtask
+
+  // Scoreboard, at every clock edge
+
+  always @(posedge clk) begin
+    cycles++;
+    if (!rst_ni) begin
+      model_reset();
+      rst_prev = 1'b0;
+    end else begin
+      act_rec_t counted;
+
+      // Tallies and credits of this cycle
+      foreach (m_unres[bank]) check($sformatf("unres[%0d]", bank), unres[bank], m_unres[bank]);
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        bit this_act;
+        this_act = obs_valid && obs.cmd == CMD_ACT && cfg.enable &&
+            (NUM_RANKS == 1 || obs.rank == r);
+        check("fifo_meta", fifo_meta[r], m_meta[r] + int'(this_act && obs.src == SRC_META));
+        check("fifo_inj", fifo_inj[r], m_inj[r] + int'(this_act && obs.src == SRC_INJECT));
+      end
+      if (!rst_prev && act_hist[0].valid == 1'b0 && obs_valid && obs.cmd == CMD_ACT) begin
+        n_first_cycle_acts++;
+      end
+
+      // Outputs of this cycle
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (rcc_valid[r] && rcc_ready[r]) begin
+          if (m_rcc[r].size() == 0) begin
+            check($sformatf("unexpected RCC op on rank %0d", r), 1, 0);
+          end else begin
+            rcc_exp_t expected;
+            expected = m_rcc[r].pop_front();
+            check("rcc op", rcc_op[r].op, expected.op);
+            check("rcc bank", rcc_op[r].bank, expected.bank);
+            check("rcc row", rcc_op[r].row, expected.row);
+            check("rcc epoch bit", rcc_op[r].epoch_bit, expected.epoch_bit);
+            if (expected.op == RCC_INIT)
+              check("rcc init value", rcc_op[r].init_value, expected.init_value);
+            if (expected.resolves) begin
+              m_unres[global_bank(r, expected.bank)]--;
+              if (expected.src == SRC_META) m_meta[r]--;
+              if (expected.src == SRC_INJECT) m_inj[r]--;
+            end
+          end
+        end
+        if (cnt_valid[r] && cnt_ready[r]) begin
+          string key;
+          bank_addr_t addr;
+          addr = bank_addr_t'(cnt[r].bank);
+          check("cnt rank", (NUM_RANKS == 1) ? 0 : addr.rank, r);
+          check("cnt table_row", cnt[r].table_row, 1);
+          key = row_key(r, cnt[r].bank % BANKS_PER_RANK, cnt[r].row);
+          if (!m_cnt.exists(key) || m_cnt[key].size() == 0) begin
+            check($sformatf("unexpected count event %s", key), 1, 0);
+          end else begin
+            cnt_exp_t expected;
+            expected = m_cnt[key].pop_front();
+            check($sformatf("count of %s", key), cnt[r].count, expected.count);
+            check("count epoch", cnt[r].epoch, expected.epoch);
+            if (expected.is_act) begin
+              m_unres[cnt[r].bank]--;
+              if (expected.src == SRC_META) m_meta[r]--;
+              if (expected.src == SRC_INJECT) m_inj[r]--;
+            end
+            recent_table_key.push_back(key);
+            recent_table_evt.push_back(expected);
+            if (recent_table_key.size() > 16) begin
+              void'(recent_table_key.pop_front());
+              void'(recent_table_evt.pop_front());
+            end
+          end
+        end
+      end
+
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        for (int i = 3; i > 0; i--) hold_hist[r][i] = hold_hist[r][i-1];
+        hold_hist[r][0] = fifo_hold[r];
+        if (fifo_hold[r]) n_hold_cycles++;
+        if (m_rcc[r].size() > max_rcc_depth) max_rcc_depth = m_rcc[r].size();
+      end
+      check("loss_o", loss, 0);
+      if (err[ERR_GCT_PARITY]) got_parity++;
+      if (err[ERR_EVT_OVERFLOW]) got_overflow++;
+      if (stat[STAT_HOT_GROUP]) got_hot_groups++;
+      if (stat[STAT_ACT]) got_acts++;
+      check("STAT_ACT", stat[STAT_ACT], stat_act_due.size() > 0 && stat_act_due[0] == cycles);
+      if (stat_act_due.size() > 0 && stat_act_due[0] == cycles) void'(stat_act_due.pop_front());
+      check("STAT_HOT_GROUP", stat[STAT_HOT_GROUP],
+            stat_hot_due.size() > 0 && stat_hot_due[0] == cycles);
+      if (stat_hot_due.size() > 0 && stat_hot_due[0] == cycles) void'(stat_hot_due.pop_front());
+      check("other err bits", err & ~((1 << ERR_GCT_PARITY) | (1 << ERR_EVT_OVERFLOW)), 0);
+      check("other stat bits", stat & ~((1 << STAT_ACT) | (1 << STAT_HOT_GROUP)), 0);
+
+      // Cold ACTs resolved this cycle
+      while (cold_due.size() > 0 && cold_due[0] <= cycles) begin
+        int unsigned bank;
+        src_e src;
+        void'(cold_due.pop_front());
+        bank = cold_due_bank.pop_front();
+        src  = cold_due_src.pop_front();
+        m_unres[bank]--;
+        if (src == SRC_META) m_meta[bank/BANKS_PER_RANK]--;
+        if (src == SRC_INJECT) m_inj[bank/BANKS_PER_RANK]--;
+      end
+
+      // Seen state is lost when fail-safe is entered
+      if (epoch_info.failsafe && !failsafe_prev) begin
+        m_seen.delete();
+        n_fs_entries++;
+      end
+      failsafe_prev = epoch_info.failsafe;
+
+      // Count the ACT seen two cycles ago; its write is the next cycle
+      counted = act_hist[1];
+      if (counted.valid) model_act(counted, counted.inject);
+
+      // A decrement follows every ACT seen up to its acceptance, and its row
+      // is quiet from then on, so it is modelled after those ACTs.
+      if (dec_delay.size() > 0 && dec_delay_cycle[0] == cycles) begin
+        void'(dec_delay_cycle.pop_front());
+        model_dec(dec_delay.pop_front());
+      end
+      if (dec_valid && dec_ready) begin
+        dec_delay.push_back(dec);
+        dec_delay_cycle.push_back(cycles + 2);
+        dec_done_cycle = cycles;
+        dec_taken = 1'b1;
+      end
+
+      // ACT accepted this cycle
+      act_hist[1] = act_hist[0];
+      act_hist[0].valid = obs_valid && obs.cmd == CMD_ACT && cfg.enable;
+      act_hist[0].rank = (NUM_RANKS == 1) ? 0 : obs.rank;
+      act_hist[0].bank = {obs.bg, obs.ba};
+      act_hist[0].row = obs.row;
+      act_hist[0].src = obs.src;
+      act_hist[0].inject = (inject_at == int'(cycles) + 3);
+      if (act_hist[0].valid) begin
+        m_unres[global_bank(act_hist[0].rank, act_hist[0].bank)]++;
+        if (obs.src == SRC_META) m_meta[act_hist[0].rank]++;
+        if (obs.src == SRC_INJECT) begin
+          m_inj[act_hist[0].rank]++;
+          if (inj_wait[act_hist[0].rank] > 0) inj_wait[act_hist[0].rank]--;
+        end
+        exp_acts++;
+        stat_act_due.push_back(cycles + 1);
+        if (act_hist[1].valid) n_acts_both++;
+      end
+
+      // Metadata responses retire requests
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        while (meta_rsp_due[r].size() > 0 && meta_rsp_due[r][0] <= int'(cycles)) begin
+          void'(meta_rsp_due[r].pop_front());
+        end
+      end
+      rst_prev = 1'b1;
+    end
+  end
+
+  // Release a quiet row some time after its decrement
+  always @(posedge clk) begin
+    if (dec_busy && dec_done_cycle > 0 && int'(cycles) > dec_done_cycle + 30) begin
+      foreach (quiet_until[key]) begin
+        if (quiet_until[key] > cycles + 100000) quiet_until[key] = cycles;
+      end
+      dec_busy = 1'b0;
+      dec_done_cycle = 0;
+    end
+  end
+
+  // The only caller of drive_cycle, just after each clock edge. The test
+  // sequence below changes knobs and shared state at the falling edge.
+  bit auto_drive;
+  bit allow_acts;
+
+  always begin
+    @(posedge clk);
+    #1;
+    if (auto_drive) drive_cycle(allow_acts);
+  end
+
+  // Control of the shared state
+
+  task automatic epoch_flip();
+    wait_dec_idle();
+    @(negedge clk);
+    epoch_info.epoch = epoch_info.epoch + 1'b1;
+    epoch_info.boundary = 1'b1;
+    last_change = cycles;
+    n_flips++;
+    @(negedge clk);
+    epoch_info.boundary = 1'b0;
+    // New thresholds from the cycle after the boundary
+    if ($urandom_range(2) == 0) set_thresholds($urandom_range(12, 2), $urandom_range(40, 14));
+  endtask
+
+  function automatic void set_thresholds(int unsigned t_g, int unsigned t_h);
+    thr.t_h = count_t'(t_h);
+    thr.t_g = count_t'((t_g < t_h) ? t_g : t_h - 1);
+  endfunction
+
+  task automatic set_failsafe(bit level);
+    wait_dec_idle();
+    @(negedge clk);
+    epoch_info.failsafe = level;
+    last_change = cycles;
+  endtask
+
+  task automatic run(int unsigned count, bit acts = 1'b1);
+    allow_acts = acts;
+    repeat (count) @(negedge clk);
+    allow_acts = 1'b1;
+  endtask
+
+  // Shared state changes wait until no decrement is in flight
+  task automatic wait_dec_idle();
+    while (dec_busy || dec_valid) @(negedge clk);
+  endtask
+
+  task automatic do_reset(int unsigned length);
+    @(negedge clk);
+    rst_ni = 1'b0;
+    // rhm_epoch restarts in fail-safe at epoch 0
+    epoch_info.epoch = '0;
+    epoch_info.boundary = 1'b0;
+    epoch_info.failsafe = 1'b1;
+    repeat (length) @(negedge clk);
+    foreach (last_act[rank]) last_act[rank] = -10;
+    foreach (meta_wait[rank]) begin
+      meta_wait[rank].delete();
+      meta_rsp_due[rank].delete();
+      inj_wait[rank] = 0;
+      inj_show[rank] = 0;
+    end
+    dec_valid <= 1'b0;
+    dec_busy = 1'b0;
+    dec_done_cycle = 0;
+    quiet_until.delete();
+    recent_table_key.delete();
+    recent_table_evt.delete();
+    // An ACT in the first cycle after reset
+    force_act = 1'b1;
+    @(negedge clk);
+    rst_ni = 1'b1;
+    n_resets++;
+  endtask
+
+  // Quiet the inputs, release every output and wait for the model to empty
+  task automatic drain();
+    int unsigned saved_rcc;
+    int unsigned saved_cnt;
+    int unsigned saved_stall;
+    saved_rcc = rcc_ready_pct;
+    saved_cnt = cnt_ready_pct;
+    saved_stall = stall_ppm;
+    rcc_ready_pct = 100;
+    cnt_ready_pct = 100;
+    stall_ppm = 0;
+    meta_pct = 0;
+    inj_pct = 0;
+    dec_pct = 0;
+    foreach (rcc_stall[r]) begin
+      rcc_stall[r] = 0;
+      cnt_stall[r] = 0;
+    end
+    run(400, 1'b0);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      check("RCC ops left", m_rcc[r].size(), 0);
+      check("meta custody", m_meta[r], 0);
+      check("inj custody", m_inj[r], 0);
+    end
+    foreach (m_cnt[key]) check($sformatf("count events left for %s", key), m_cnt[key].size(), 0);
+    foreach (m_unres[bank]) check("unres at rest", m_unres[bank], 0);
+    rcc_ready_pct = saved_rcc;
+    cnt_ready_pct = saved_cnt;
+    stall_ppm = saved_stall;
+  endtask
+
+  // Parity: one ACT whose write stores bad parity, then ACTs to the same entry
+  task automatic parity_round(bit table_row);
+    obs_t cmd;
+    cmd = '0;
+    cmd.cmd = CMD_ACT;
+    cmd.rank = '0;
+    cmd.bg = bg_t'($urandom);
+    cmd.ba = ba_t'($urandom);
+    cmd.row = row_t'(pick_row(table_row));
+    auto_drive = 1'b0;
+    @(negedge clk);
+    obs_valid = 1'b0;
+    dec_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    obs_valid = 1'b1;
+    obs = cmd;
+    last_act[0] = cycles;
+    inject_at = cycles + 4;
+    @(negedge clk);
+    obs_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    ram_inject[table_row?RAMI_TABLE : RAMI_GCT] = 1'b1;
+    @(negedge clk);
+    ram_inject = '0;
+    repeat (3) @(negedge clk);
+    // The same entry again, once or twice
+    repeat ($urandom_range(
+        2, 1
+    )) begin
+      cmd.row = row_t'(table_row ? cmd.row : (cmd.row / GROUP_ROWS) * GROUP_ROWS +
+                       $urandom_range(rows_per_group - 1));
+      obs_valid = 1'b1;
+      obs = cmd;
+      last_act[0] = cycles;
+      @(negedge clk);
+      obs_valid = 1'b0;
+      repeat (2) @(negedge clk);
+    end
+    auto_drive = 1'b1;
+  endtask
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+  string test_name;
+  int unsigned seed;
+
+  initial begin
+    test_name = `TB_STRING(`TB_TEST);
+    void'($value$plusargs("test=%s", test_name));
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.table_base = row_t'(TABLE_BASE_DEFAULT);
+    cfg.quar_base = row_t'(QUAR_BASE_DEFAULT);
+    thr = '0;
+    set_thresholds(200, 242);
+    epoch_info = '0;
+    epoch_info.failsafe = 1'b1;
+    ram_inject = '0;
+    rcc_ready = '0;
+    cnt_ready = '0;
+    dec = '0;
+    obs = '0;
+    inject_at = -100;
+    last_change = 0;
+
+    act_pct = 60;
+    table_pct = 10;
+    hot_groups = 8;
+    rows_per_group = 8;
+    rcc_ready_pct = 80;
+    cnt_ready_pct = 80;
+    stall_ppm = 0;
+    stall_len = 0;
+    dec_pct = 0;
+    meta_pct = 0;
+    inj_pct = 0;
+    single_rank = 1'b0;
+    full_rate = 1'b0;
+    foreach (last_act[rank]) last_act[rank] = -10;
+    foreach (hold_hist[rank]) hold_hist[rank] = '{default: 1'b0};
+    foreach (inj_wait[rank]) begin
+      inj_wait[rank] = 0;
+      inj_show[rank] = 0;
+    end
+    dec_busy = 1'b0;
+    dec_done_cycle = 0;
+    dec_taken = 1'b0;
+    force_act = 1'b0;
+    model_reset();
+
+    drive_idle();
+    auto_drive = 1'b1;
+    allow_acts = 1'b1;
+    rst_ni = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    case (test_name)
+      "cold_count": begin
+        // Cold boot: no fail-safe, groups count from zero and rarely saturate
+        set_failsafe(1'b0);
+        hot_groups = 64;
+        rows_per_group = 128;
+        table_pct = 0;
+        run(30000);
+        set_thresholds(20, 60);
+        hot_groups = 4;
+        run(5000);
+      end
+      "saturation": begin
+        set_failsafe(1'b0);
+        set_thresholds(6, 30);
+        hot_groups = 6;
+        rcc_ready_pct = 40;
+        run(20000);
+        rcc_ready_pct = 95;
+        run(10000);
+      end
+      "table": begin
+        set_failsafe(1'b0);
+        set_thresholds(6, 30);
+        table_pct = 70;
+        rows_per_group = 6;
+        cnt_ready_pct = 50;
+        dec_pct = 30;
+        run(30000);
+        // Table ACTs keep flowing while the RCC stream is stopped
+        rcc_ready_pct = 0;
+        table_pct = 100;
+        run(3000);
+        rcc_ready_pct = 80;
+        run(5000);
+      end
+      "forward": begin
+        // Two hot entries per rank, so consecutive operations collide
+        set_failsafe(1'b0);
+        set_thresholds(12, 40);
+        hot_groups = 2;
+        rows_per_group = 2;
+        table_pct = 40;
+        act_pct = 100;
+        dec_pct = 50;
+        run(30000);
+        single_rank = 1'b1;
+        run(10000);
+        // Flips, so that the scrub meets ACTs on the same entries
+        single_rank = 1'b0;
+        for (int round = 0; round < 6; round++) begin
+          epoch_flip();
+          run(3500);
+        end
+      end
+      "epoch": begin
+        set_failsafe(1'b0);
+        set_thresholds(8, 30);
+        hot_groups = 16;
+        rows_per_group = 16;
+        table_pct = 20;
+        dec_pct = 10;
+        for (int round = 0; round < 12; round++) begin
+          run(4000 + $urandom_range(2000));
+          epoch_flip();
+        end
+        run(4000);
+      end
+      "failsafe": begin
+        set_thresholds(8, 30);
+        hot_groups = 16;
+        table_pct  = 25;
+        run(6000);
+        for (int round = 0; round < 10; round++) begin
+          set_failsafe(1'b0);
+          run($urandom_range(3000, 500));
+          set_failsafe(1'b1);
+          run($urandom_range(3000, 500));
+          if (round % 3 == 2) epoch_flip();
+        end
+      end
+      "parity": begin
+        set_failsafe(1'b0);
+        set_thresholds(8, 30);
+        hot_groups = 4;
+        rows_per_group = 4;
+        rcc_ready_pct = 100;
+        cnt_ready_pct = 100;
+        // Let the scrub finish, so that the rank writes only for its ACTs
+        run(8000);
+        drain();
+        for (int round = 0; round < 40; round++) begin
+          parity_round(round % 2 == 1);
+          if (round % 10 == 9) set_failsafe(round % 20 == 19);
+        end
+      end
+      "credits": begin
+        set_failsafe(1'b0);
+        set_thresholds(4, 30);
+        hot_groups = 3;
+        table_pct = 20;
+        act_pct = 100;
+        meta_pct = 30;
+        inj_pct = 30;
+        rcc_ready_pct = 70;
+        cnt_ready_pct = 70;
+        stall_ppm = 3000;
+        stall_len = 600;
+        run(60000);
+      end
+      "throughput": begin
+        set_failsafe(1'b0);
+        set_thresholds(10, 40);
+        hot_groups = 12;
+        table_pct = 15;
+        full_rate = 1'b1;
+        rcc_ready_pct = 100;
+        cnt_ready_pct = 100;
+        run(40000);
+      end
+      "reset": begin
+        set_thresholds(8, 30);
+        hot_groups = 8;
+        table_pct = 20;
+        stall_ppm = 2000;
+        stall_len = 50;
+        meta_pct = 10;
+        inj_pct = 10;
+        for (int round = 0; round < 25; round++) begin
+          run($urandom_range(2500, 300));
+          do_reset($urandom_range(3, 1));
+          if ($urandom_range(1) == 0) set_failsafe(1'b0);
+        end
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    drain();
+    check("parity errors", got_parity, exp_parity);
+    if (n_resets == 0) begin
+      check("STAT_HOT_GROUP pulses", got_hot_groups, exp_hot_groups);
+      check("STAT_ACT pulses", got_acts, exp_acts);
+    end
+    check("overflow errors", got_overflow, 0);
+    $display(
+        "%s seed %0d: %0d cycles, %0d ACTs (%0d back to back), %0d INC, %0d INIT, %0d INIT+INC, %0d table counts, %0d decrements (%0d events), %0d stale entries, %0d parity errors, %0d hold cycles, %0d flips, %0d fail-safe entries, %0d resets (%0d first-cycle ACTs), deepest RCC queue %0d",
+        test_name, seed, cycles, exp_acts, n_acts_both, n_inc, n_init, n_init_inc, n_table, n_dec,
+        n_dec_events, n_stale_hits, got_parity, n_hold_cycles, n_flips, n_fs_entries, n_resets,
+        n_first_cycle_acts, max_rcc_depth);
+    if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
+    case (test_name)
+      "saturation": if (n_init < 20 || n_inc < 1000) $fatal(1, "FAIL: weak coverage");
+      "table": if (n_table < 1000 || n_dec_events < 20) $fatal(1, "FAIL: weak coverage");
+      "forward": if (n_dec_events < 20 || n_inc < 1000) $fatal(1, "FAIL: weak coverage");
+      "epoch": if (n_flips < 12 || n_stale_hits < 50) $fatal(1, "FAIL: weak coverage");
+      "failsafe": if (n_init_inc < 50 || n_fs_entries < 10) $fatal(1, "FAIL: weak coverage");
+      "parity": if (got_parity < 20) $fatal(1, "FAIL: weak coverage");
+      "credits": if (n_hold_cycles < 100) $fatal(1, "FAIL: the hold was never exercised");
+      "throughput":
+      if (n_acts_both < 30000 || n_hold_cycles != 0) begin
+        $fatal(1, "FAIL: the pipeline did not keep up with one ACT per cycle");
+      end
+      "reset": if (n_resets < 25 || n_first_cycle_acts < 5) $fatal(1, "FAIL: weak coverage");
+      default: ;
+    endcase
+    $display("PASS tb_rhm_gct");
+    $finish;
+  end
+
+endmodule

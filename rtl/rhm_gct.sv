@@ -1,0 +1,317 @@
+// Group-count table and table-row counters
+//
+// Each rank has its own pipeline (rhm_gct_rank) with 1R1W arrays, and this
+// module routes ACTs and decrements to them and keeps the per-bank and
+// per-rank tallies of ACTs in our custody. The seen state that fail-safe mode
+// relies on is dropped whenever fail-safe is entered or we lose state
+// ourselves.
+`include "rhm_assert.svh"
+
+module rhm_gct
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic obs_valid_i,
+    input obs_t obs_i,
+
+    input epoch_info_t epoch_i,
+    input thr_t        thr_i,
+    input static_cfg_t cfg_i,
+
+    output logic    [NUM_RANKS-1:0] rcc_valid_o,
+    input  logic    [NUM_RANKS-1:0] rcc_ready_i,
+    output rcc_op_t [NUM_RANKS-1:0] rcc_op_o,
+
+    output logic     [NUM_RANKS-1:0] cnt_valid_o,
+    input  logic     [NUM_RANKS-1:0] cnt_ready_i,
+    output cnt_evt_t [NUM_RANKS-1:0] cnt_o,
+
+    input  logic dec_valid_i,
+    output logic dec_ready_o,
+    input  dec_t dec_i,
+
+    output evt_cnt_t [NUM_RANKS-1:0] fifo_meta_o,
+    output evt_cnt_t [NUM_RANKS-1:0] fifo_inj_o,
+    output logic     [NUM_RANKS-1:0] fifo_hold_o,
+    output unres_t   [NUM_BANKS-1:0] unres_o,
+
+    input  ram_inject_t ram_inject_i,
+    output loss_vec_t   loss_o,
+    output err_vec_t    err_o,
+    output stat_vec_t   stat_o
+);
+
+  // Ready only once out of reset
+  logic started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  // Table window, held in flops for the issue stage
+  row_t table_base_q;
+  logic [ROW_W:0] table_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_base_q <= row_t'(TABLE_BASE_DEFAULT);
+      table_end_q  <= (ROW_W + 1)'(TABLE_BASE_DEFAULT + TABLE_ROWS);
+    end else begin
+      table_base_q <= cfg_i.table_base;
+      table_end_q  <= {1'b0, cfg_i.table_base} + (ROW_W + 1)'(TABLE_ROWS);
+    end
+  end
+
+  // ACT decode
+  logic act;
+  logic [NUM_RANKS-1:0] act_rank;
+
+  assign act = obs_valid_i && (obs_i.cmd == CMD_ACT) && cfg_i.enable;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      act_rank[rank] = act && ((NUM_RANKS == 1) || (32'(obs_i.rank) == rank));
+    end
+  end
+
+  // Decrement buffer, one entry
+  logic dec_pending_q;
+  dec_t dec_q;
+  logic [NUM_RANKS-1:0] dec_rank_valid;
+  logic [NUM_RANKS-1:0] dec_rank_ready;
+  rank_t dec_rank;
+
+  assign dec_ready_o = started_q && !dec_pending_q;
+  assign dec_rank = dec_q.bank[BANK_W-1-:RANK_W];
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      dec_rank_valid[rank] = dec_pending_q && ((NUM_RANKS == 1) || (32'(dec_rank) == rank));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_pending_q <= 1'b0;
+    end else if (dec_valid_i && dec_ready_o) begin
+      dec_pending_q <= 1'b1;
+    end else if (|dec_rank_ready) begin
+      dec_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dec_valid_i && dec_ready_o) begin
+      dec_q <= dec_i;
+    end
+  end
+
+  // Seen state is dropped on entry to fail-safe and on our own losses
+  logic failsafe_prev_q;
+  logic own_loss_q;
+  logic seen_flush;
+
+  assign seen_flush = (epoch_i.failsafe && !failsafe_prev_q) || own_loss_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failsafe_prev_q <= 1'b1;
+    end else begin
+      failsafe_prev_q <= epoch_i.failsafe;
+    end
+  end
+
+  // Rank pipelines
+  logic   [NUM_RANKS-1:0] cold_done;
+  rbank_t [NUM_RANKS-1:0] cold_bank;
+  src_e   [NUM_RANKS-1:0] cold_src;
+  logic   [NUM_RANKS-1:0] table_done;
+  rbank_t [NUM_RANKS-1:0] table_bank;
+  src_e   [NUM_RANKS-1:0] table_src;
+  logic   [NUM_RANKS-1:0] rcc_done;
+  rbank_t [NUM_RANKS-1:0] rcc_bank;
+  src_e   [NUM_RANKS-1:0] rcc_src;
+  logic   [NUM_RANKS-1:0] parity_err;
+  logic   [NUM_RANKS-1:0] overflow;
+  logic   [NUM_RANKS-1:0] rank_loss;
+  logic   [NUM_RANKS-1:0] hot_group;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
+    rhm_gct_rank #(
+        .RANK(rank)
+    ) u_rank (
+        .clk_i,
+        .rst_ni,
+        .act_valid_i   (act_rank[rank]),
+        .act_src_i     (obs_i.src),
+        .act_bank_i    (rbank_t'({obs_i.bg, obs_i.ba})),
+        .act_row_i     (obs_i.row),
+        .dec_valid_i   (dec_rank_valid[rank]),
+        .dec_ready_o   (dec_rank_ready[rank]),
+        .dec_i         (dec_q),
+        .epoch_i,
+        .thr_i,
+        .table_base_i  (table_base_q),
+        .table_end_i   (table_end_q),
+        .seen_flush_i  (seen_flush),
+        .inject_group_i(ram_inject_i[RAMI_GCT]),
+        .inject_table_i(ram_inject_i[RAMI_TABLE]),
+        .rcc_valid_o   (rcc_valid_o[rank]),
+        .rcc_ready_i   (rcc_ready_i[rank]),
+        .rcc_op_o      (rcc_op_o[rank]),
+        .cnt_valid_o   (cnt_valid_o[rank]),
+        .cnt_ready_i   (cnt_ready_i[rank]),
+        .cnt_o         (cnt_o[rank]),
+        .fifo_hold_o   (fifo_hold_o[rank]),
+        .cold_done_o   (cold_done[rank]),
+        .cold_bank_o   (cold_bank[rank]),
+        .cold_src_o    (cold_src[rank]),
+        .table_done_o  (table_done[rank]),
+        .table_bank_o  (table_bank[rank]),
+        .table_src_o   (table_src[rank]),
+        .rcc_done_o    (rcc_done[rank]),
+        .rcc_bank_o    (rcc_bank[rank]),
+        .rcc_src_o     (rcc_src[rank]),
+        .parity_err_o  (parity_err[rank]),
+        .overflow_o    (overflow[rank]),
+        .loss_o        (rank_loss[rank]),
+        .hot_group_o   (hot_group[rank])
+    );
+  end
+
+  // Unresolved ACTs per bank
+  unres_t [NUM_BANKS-1:0] unres_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unres_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        int unsigned rank;
+        rbank_t local_bank;
+        logic [2:0] done;
+        rank = bank / BANKS_PER_RANK;
+        local_bank = rbank_t'(bank % BANKS_PER_RANK);
+        done = {
+          cold_done[rank] && (cold_bank[rank] == local_bank),
+          table_done[rank] && (table_bank[rank] == local_bank),
+          rcc_done[rank] && (rcc_bank[rank] == local_bank)
+        };
+        unres_q[bank] <= unres_q[bank] +
+            unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank)) -
+            unres_t'(done[0]) - unres_t'(done[1]) - unres_t'(done[2]);
+      end
+    end
+  end
+
+  assign unres_o = unres_q;
+
+  // Own ACT sources in custody, counting the one on obs_i this cycle
+  evt_cnt_t [NUM_RANKS-1:0] meta_q;
+  evt_cnt_t [NUM_RANKS-1:0] inj_q;
+
+  function automatic evt_cnt_t leaving(input logic cold, input src_e cold_source, input logic tbl,
+                                       input src_e tbl_source, input logic rcc,
+                                       input src_e rcc_source, input src_e source);
+    return evt_cnt_t'(cold && (cold_source == source)) + evt_cnt_t'(tbl && (tbl_source == source)) +
+        evt_cnt_t'(rcc && (rcc_source == source));
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_q <= '0;
+      inj_q  <= '0;
+    end else begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        meta_q[rank] <= meta_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_META)) -
+            leaving(
+            cold_done[rank],
+            cold_src[rank],
+            table_done[rank],
+            table_src[rank],
+            rcc_done[rank],
+            rcc_src[rank],
+            SRC_META
+        );
+        inj_q[rank] <= inj_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_INJECT)) -
+            leaving(
+            cold_done[rank],
+            cold_src[rank],
+            table_done[rank],
+            table_src[rank],
+            rcc_done[rank],
+            rcc_src[rank],
+            SRC_INJECT
+        );
+      end
+    end
+  end
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      fifo_meta_o[rank] = meta_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_META));
+      fifo_inj_o[rank]  = inj_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_INJECT));
+    end
+  end
+
+  // Reports
+  logic act_q;
+  logic hot_group_q;
+  logic parity_err_q;
+  logic overflow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_q <= 1'b0;
+      hot_group_q <= 1'b0;
+      parity_err_q <= 1'b0;
+      overflow_q <= 1'b0;
+      own_loss_q <= 1'b0;
+    end else begin
+      act_q <= act;
+      hot_group_q <= |hot_group;
+      parity_err_q <= |parity_err;
+      overflow_q <= |overflow;
+      own_loss_q <= |rank_loss;
+    end
+  end
+
+  always_comb begin
+    err_o = '0;
+    err_o[ERR_GCT_PARITY] = parity_err_q;
+    err_o[ERR_EVT_OVERFLOW] = overflow_q;
+    stat_o = '0;
+    stat_o[STAT_ACT] = act_q;
+    stat_o[STAT_HOT_GROUP] = hot_group_q;
+    loss_o = '0;
+    loss_o[LOSS_GCT] = own_loss_q;
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.fgr, cfg_i.refs_per_epoch, cfg_i.trefi, cfg_i.postpone_max,
+                        cfg_i.meta_timeout, cfg_i.quar_base, cfg_i.swizzle, ram_inject_i};
+
+  // Invariants
+  `RHM_ASSERT_KNOWN(ObsValidKnown, obs_valid_i)
+  `RHM_ASSERT_KNOWN(DecValidKnown, dec_valid_i)
+  `RHM_ASSERT_KNOWN(DecReadyKnown, dec_ready_o)
+  `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
+  `RHM_ASSERT_ONEHOT0(OneActPerCycle, act_rank)
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
+    `RHM_ASSERT(UnresBelowMax, unres_q[bank] != '1)
+  end
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank_check
+    `RHM_ASSERT(MetaCreditsHeld, 32'(fifo_meta_o[rank]) <= META_CREDITS)
+    `RHM_ASSERT(InjCreditsHeld, 32'(fifo_inj_o[rank]) <= INJ_CREDITS)
+  end
+
+endmodule

@@ -1,0 +1,716 @@
+// Group and table counters of one rank
+//
+// One fixed-latency pipeline (issue, read, update, write) serves ACTs,
+// table-row decrements and the epoch scrub, and never stalls, because ACTs
+// to a rank are at least two cycles apart and the other slots go to
+// decrements and the scrub. The two writes that can race a read are
+// forwarded, so back-to-back operations on one entry see each other. Hot-group
+// ACTs wait in the RCC event FIFO, table counts in their own FIFO, so table
+// rows never queue behind a head stalled on the RCC.
+`include "rhm_assert.svh"
+
+module rhm_gct_rank
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+#(
+    parameter int unsigned RANK = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ACT to this rank, already filtered by enable
+    input logic   act_valid_i,
+    input src_e   act_src_i,
+    input rbank_t act_bank_i,
+    input row_t   act_row_i,
+
+    // Decrement of a table row of this rank
+    input  logic dec_valid_i,
+    output logic dec_ready_o,
+    input  dec_t dec_i,
+
+    input epoch_info_t epoch_i,
+    input thr_t thr_i,
+    input row_t table_base_i,
+    input logic [ROW_W:0] table_end_i,
+    input logic seen_flush_i,
+    input logic inject_group_i,
+    input logic inject_table_i,
+
+    output logic     rcc_valid_o,
+    input  logic     rcc_ready_i,
+    output rcc_op_t  rcc_op_o,
+    output logic     cnt_valid_o,
+    input  logic     cnt_ready_i,
+    output cnt_evt_t cnt_o,
+    output logic     fifo_hold_o,
+
+    // ACTs leaving custody: counted cold or lost, table event taken, RCC op taken
+    output logic   cold_done_o,
+    output rbank_t cold_bank_o,
+    output src_e   cold_src_o,
+    output logic   table_done_o,
+    output rbank_t table_bank_o,
+    output src_e   table_src_o,
+    output logic   rcc_done_o,
+    output rbank_t rcc_bank_o,
+    output src_e   rcc_src_o,
+
+    output logic parity_err_o,
+    output logic overflow_o,
+    output logic loss_o,
+    output logic hot_group_o
+);
+
+  // Entry space: group counters, then one counter per table row of every bank
+  localparam int unsigned ENTRIES = GROUPS_PER_RANK + TABLE_ROWS * BANKS_PER_RANK;
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned SEEN_BITS = (INDEX_W > 6) ? 64 : (1 << (INDEX_W - 1));
+  localparam int unsigned SEEN_SHIFT = $clog2(SEEN_BITS);
+  localparam int unsigned SEEN_WORDS = (ENTRIES + SEEN_BITS - 1) / SEEN_BITS;
+  localparam int unsigned SEEN_ADDR_W = clog2_min1(SEEN_WORDS);
+  localparam int unsigned FIFO_COUNT_W = $clog2(EVT_FIFO_DEPTH + 1);
+  localparam int unsigned HELD_W = FIFO_COUNT_W + 2;
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [SEEN_ADDR_W-1:0] seen_addr_t;
+  typedef logic [SEEN_BITS-1:0] seen_word_t;
+  typedef logic [HELD_W-1:0] held_t;
+
+  typedef struct packed {
+    logic   epoch_bit;
+    logic   hot;
+    count_t count;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    OP_ACT   = 2'd0,
+    OP_DEC   = 2'd1,
+    OP_SCRUB = 2'd2
+  } op_e;
+
+  typedef struct packed {
+    op_e op;
+    logic is_table;
+    index_t index;
+    src_e src;
+    rbank_t bank;
+    row_t row;
+    count_t amount;
+    epoch_t dec_epoch;
+  } op_t;
+
+  typedef enum logic [1:0] {
+    EVT_INC = 2'd0,
+    EVT_INIT = 2'd1,
+    EVT_INIT_INC = 2'd2
+  } rcc_kind_e;
+
+  typedef struct packed {
+    rcc_kind_e kind;
+    rbank_t bank;
+    row_t row;
+    count_t init_value;
+    logic epoch_bit;
+    src_e src;
+  } rcc_entry_t;
+
+  typedef struct packed {
+    cnt_evt_t evt;
+    logic is_act;
+    src_e src;
+  } table_entry_t;
+
+  // Write and push stage, kept one more cycle for forwarding
+  typedef struct packed {
+    op_e op;
+    index_t index;
+    src_e src;
+    rbank_t bank;
+    logic we;
+    entry_t wdata;
+    logic seen_we;
+    logic seen_set;
+    seen_word_t seen_wdata;
+    logic rcc_push;
+    rcc_entry_t rcc_entry;
+    logic table_push;
+    table_entry_t table_entry;
+    logic cold_done;
+    logic parity_err;
+    logic seen_err;
+  } result_t;
+
+  typedef struct packed {
+    logic we;
+    entry_t wdata;
+    logic seen_we;
+    logic seen_set;
+    seen_word_t seen_wdata;
+  } written_t;
+
+  function automatic seen_addr_t seen_addr(input index_t index);
+    return seen_addr_t'(index >> SEEN_SHIFT);
+  endfunction
+
+  function automatic logic is_table_row(input row_t row, input row_t base,
+                                        input logic [ROW_W:0] limit);
+    return (row >= base) && ({1'b0, row} < limit);
+  endfunction
+
+  function automatic index_t entry_index(input logic is_table, input rbank_t bank, input row_t row,
+                                         input logic [TABLE_IDX_W-1:0] base_low);
+    logic [TABLE_IDX_W-1:0] offset;
+    offset = row[TABLE_IDX_W-1:0] - base_low;
+    if (is_table) begin
+      return index_t'(GROUPS_PER_RANK) + index_t'({bank, offset});
+    end
+    return index_t'({bank, row[ROW_W-1:GROUP_W]});
+  endfunction
+
+  // Issue
+
+  logic scrub_active_q;
+  index_t scrub_ptr_q;
+  logic dec_turn_q;
+  logic hold_q;
+  held_t held_q;
+  logic dec_room;
+  logic take_dec;
+  logic take_scrub;
+  logic dec_is_table;
+  op_t issue_op;
+  logic issue_valid;
+
+  assign dec_room = !hold_q && (32'(held_q) + 2 < EVT_FIFO_WATERMARK);
+  assign dec_is_table = is_table_row(dec_i.row, table_base_i, table_end_i);
+
+  always_comb begin
+    take_dec   = 1'b0;
+    take_scrub = 1'b0;
+    if (!act_valid_i) begin
+      if (dec_valid_i && dec_room && (dec_turn_q || !scrub_active_q)) begin
+        take_dec = 1'b1;
+      end else if (scrub_active_q) begin
+        take_scrub = 1'b1;
+      end
+    end
+  end
+
+  assign dec_ready_o = take_dec;
+
+  always_comb begin
+    issue_op = '0;
+    issue_valid = act_valid_i || take_dec || take_scrub;
+    if (act_valid_i) begin
+      issue_op.op = OP_ACT;
+      issue_op.is_table = is_table_row(act_row_i, table_base_i, table_end_i);
+      issue_op.index =
+          entry_index(issue_op.is_table, act_bank_i, act_row_i, table_base_i[TABLE_IDX_W-1:0]);
+      issue_op.src = act_src_i;
+      issue_op.bank = act_bank_i;
+      issue_op.row = act_row_i;
+    end else if (take_dec) begin
+      issue_op.op = OP_DEC;
+      issue_op.is_table = dec_is_table;
+      issue_op.bank = dec_i.bank[RBANK_W-1:0];
+      issue_op.row = dec_i.row;
+      issue_op.index = entry_index(1'b1, issue_op.bank, dec_i.row, table_base_i[TABLE_IDX_W-1:0]);
+      issue_op.amount = dec_i.amount;
+      issue_op.dec_epoch = dec_i.epoch;
+    end else begin
+      issue_op.op = OP_SCRUB;
+      issue_op.index = scrub_ptr_q;
+    end
+  end
+
+  // Scrub pointer, restarted at every boundary
+  logic scrub_late;
+
+  assign scrub_late = epoch_i.boundary && scrub_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_active_q <= 1'b1;
+      scrub_ptr_q <= '0;
+      dec_turn_q <= 1'b0;
+    end else begin
+      if (epoch_i.boundary) begin
+        scrub_active_q <= 1'b1;
+        scrub_ptr_q <= '0;
+      end else if (take_scrub) begin
+        scrub_ptr_q <= scrub_ptr_q + 1'b1;
+        if (scrub_ptr_q == index_t'(ENTRIES - 1)) begin
+          scrub_active_q <= 1'b0;
+        end
+      end
+      if (dec_valid_i && dec_room && scrub_active_q && !act_valid_i) begin
+        dec_turn_q <= !dec_turn_q;
+      end
+    end
+  end
+
+  // Read stage
+
+  logic read_valid_q;
+  op_t  read_op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_valid) begin
+      read_op_q <= issue_op;
+    end
+  end
+
+  // Seen-word valid flags, cleared at once when the seen state is lost
+  logic [SEEN_WORDS-1:0] seen_valid_q;
+  logic read_seen_valid;
+
+  assign read_seen_valid = seen_valid_q[seen_addr(read_op_q.index)];
+
+  // Address matches against the two operations ahead
+  logic update_valid_q;
+  op_t update_op_q;
+  logic write_valid_q;
+  result_t write_q;
+  written_t last_q;
+  logic match_write_d, match_write_q;
+  logic match_last_d, match_last_q;
+  logic seen_match_write_d, seen_match_write_q;
+  logic seen_match_last_d, seen_match_last_q;
+  logic seen_valid_d, seen_valid_flag_q;
+
+  assign match_write_d = update_valid_q && (update_op_q.index == read_op_q.index);
+  assign match_last_d = write_valid_q && (write_q.index == read_op_q.index);
+  assign seen_match_write_d = update_valid_q && (seen_addr(
+      update_op_q.index
+  ) == seen_addr(
+      read_op_q.index
+  ));
+  assign seen_match_last_d = write_valid_q && (seen_addr(
+      write_q.index
+  ) == seen_addr(
+      read_op_q.index
+  ));
+  assign seen_valid_d = read_seen_valid && !seen_flush_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      update_op_q <= read_op_q;
+      match_write_q <= match_write_d;
+      match_last_q <= match_last_d;
+      seen_match_write_q <= seen_match_write_d;
+      seen_match_last_q <= seen_match_last_d;
+      seen_valid_flag_q <= seen_valid_d;
+    end
+  end
+
+  // Arrays
+  entry_t entry_rdata;
+  logic entry_rerr;
+  seen_word_t seen_rdata;
+  logic seen_rerr;
+
+  rhm_ram_1r1w #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(ENTRIES)
+  ) u_entry_ram (
+      .clk_i,
+      .re_i        (read_valid_q),
+      .raddr_i     (read_op_q.index),
+      .rdata_o     (entry_rdata),
+      .rerr_o      (entry_rerr),
+      .we_i        (write_valid_q && write_q.we),
+      .waddr_i     (write_q.index),
+      .wdata_i     (write_q.wdata),
+      .err_inject_i(write_q.index >= index_t'(GROUPS_PER_RANK) ? inject_table_i : inject_group_i)
+  );
+
+  rhm_ram_1r1w #(
+      .WIDTH(SEEN_BITS),
+      .DEPTH(SEEN_WORDS)
+  ) u_seen_ram (
+      .clk_i,
+      .re_i        (read_valid_q),
+      .raddr_i     (seen_addr(read_op_q.index)),
+      .rdata_o     (seen_rdata),
+      .rerr_o      (seen_rerr),
+      .we_i        (write_valid_q && write_q.seen_we),
+      .waddr_i     (seen_addr(write_q.index)),
+      .wdata_i     (write_q.seen_wdata),
+      .err_inject_i(1'b0)
+  );
+
+  // Update stage
+
+  entry_t entry;
+  logic entry_err;
+  seen_word_t seen_word;
+  logic seen_word_err;
+  logic seen;
+  logic stale;
+  logic failsafe;
+  logic cur_bit;
+  count_t near_due;
+  result_t result;
+
+  assign cur_bit  = epoch_i.epoch[0];
+  assign failsafe = epoch_i.failsafe;
+  assign near_due = (thr_i.t_h == '0) ? '0 : thr_i.t_h - 1'b1;
+
+  // Forwarding: the write stage is newer than the last write
+  always_comb begin
+    entry_err = 1'b0;
+    if (match_write_q && write_q.we) begin
+      entry = write_q.wdata;
+    end else if (match_last_q && last_q.we) begin
+      entry = last_q.wdata;
+    end else begin
+      entry = entry_rdata;
+      entry_err = entry_rerr;
+    end
+
+    seen_word_err = 1'b0;
+    if (seen_match_write_q && write_q.seen_we) begin
+      seen_word = write_q.seen_set ? write_q.seen_wdata : '0;
+    end else if (seen_match_last_q && last_q.seen_we) begin
+      seen_word = last_q.seen_set ? last_q.seen_wdata : '0;
+    end else if (seen_valid_flag_q) begin
+      seen_word = seen_rdata;
+      seen_word_err = seen_rerr;
+    end else begin
+      seen_word = '0;
+    end
+  end
+
+  // The operation in the update stage during a flush already sees the
+  // cleared state, so its own seen write stands and starts a fresh word.
+  seen_word_t seen_current;
+
+  assign seen_current = seen_flush_i ? '0 : seen_word;
+  assign seen = seen_current[update_op_q.index[SEEN_SHIFT-1:0]];
+  assign stale = entry.epoch_bit != cur_bit;
+
+  always_comb begin
+    logic careful;
+    logic trusted;
+    count_t count;
+    logic hot;
+    logic [COUNT_W:0] count_next;
+    logic dec_apply;
+    count_t dec_count;
+
+    result = '0;
+    result.op = update_op_q.op;
+    result.index = update_op_q.index;
+    result.src = update_op_q.src;
+    result.bank = update_op_q.bank;
+
+    // A seen entry with bad parity, or any entry without seen state in
+    // fail-safe mode, is taken as hot at t_h - 1.
+    careful = seen_word_err || (seen && entry_err) || (failsafe && !seen);
+    trusted = seen && !entry_err && !seen_word_err && !stale;
+    count = trusted ? entry.count : '0;
+    hot = trusted && entry.hot;
+    count_next = {1'b0, count} + 1'b1;
+    dec_apply = 1'b0;
+    dec_count = '0;
+
+    result.rcc_entry.bank = update_op_q.bank;
+    result.rcc_entry.row = update_op_q.row;
+    result.rcc_entry.epoch_bit = cur_bit;
+    result.rcc_entry.src = update_op_q.src;
+    result.table_entry.evt.bank = bank_t'({rank_t'(RANK), update_op_q.bank});
+    result.table_entry.evt.row = update_op_q.row;
+    result.table_entry.evt.epoch = epoch_i.epoch;
+    result.table_entry.evt.table_row = 1'b1;
+    result.table_entry.src = update_op_q.src;
+
+    case (update_op_q.op)
+      OP_ACT: begin
+        result.parity_err = seen_word_err || (seen && entry_err);
+        result.seen_err = seen_word_err;
+        result.we = 1'b1;
+        result.seen_we = 1'b1;
+        result.seen_set = 1'b1;
+        result.seen_wdata = seen_word_err ? '1 : seen_current;
+        result.seen_wdata[update_op_q.index[SEEN_SHIFT-1:0]] = 1'b1;
+        result.wdata.epoch_bit = cur_bit;
+        if (update_op_q.is_table) begin
+          if (careful) begin
+            count_next = {1'b0, near_due} + 1'b1;
+          end
+          if (count_next > (COUNT_W + 1)'(COUNT_MAX)) begin
+            count_next = (COUNT_W + 1)'(COUNT_MAX);
+          end
+          result.wdata.count = count_next[COUNT_W-1:0];
+          result.table_push = 1'b1;
+          result.table_entry.is_act = 1'b1;
+          result.table_entry.evt.count = count_next[COUNT_W-1:0];
+        end else if (careful) begin
+          result.wdata.hot = 1'b1;
+          result.wdata.count = thr_i.t_g;
+          result.rcc_push = 1'b1;
+          result.rcc_entry.kind = EVT_INIT_INC;
+          result.rcc_entry.init_value = near_due;
+        end else if (hot) begin
+          result.wdata.hot = 1'b1;
+          result.wdata.count = count;
+          result.rcc_push = 1'b1;
+          result.rcc_entry.kind = EVT_INC;
+        end else if (count_next >= {1'b0, thr_i.t_g}) begin
+          result.wdata.hot = 1'b1;
+          result.wdata.count = thr_i.t_g;
+          result.rcc_push = 1'b1;
+          result.rcc_entry.kind = EVT_INIT;
+          result.rcc_entry.init_value = thr_i.t_g;
+        end else begin
+          result.wdata.count = count_next[COUNT_W-1:0];
+          result.cold_done   = 1'b1;
+        end
+      end
+
+      OP_DEC: begin
+        // Only a counted entry of the same epoch loses the amount
+        dec_apply = update_op_q.is_table && trusted && (update_op_q.dec_epoch == epoch_i.epoch);
+        dec_count = (count > update_op_q.amount) ? count - update_op_q.amount : '0;
+        if (dec_apply && (dec_count != count)) begin
+          result.we = 1'b1;
+          result.wdata.epoch_bit = cur_bit;
+          result.wdata.count = dec_count;
+          result.table_push = 1'b1;
+          result.table_entry.evt.count = dec_count;
+        end
+        result.parity_err = seen_word_err || (seen && entry_err);
+        result.seen_err   = seen_word_err;
+      end
+
+      default: begin
+        // Scrub: an entry never seen since the last loss, or one of an
+        // earlier epoch, restarts at zero. A seen entry with bad parity is
+        // left for its next ACT.
+        if ((!seen && !seen_word_err) || (!entry_err && stale)) begin
+          result.we = 1'b1;
+          result.wdata.epoch_bit = cur_bit;
+        end
+        result.parity_err = seen_word_err || (seen && entry_err);
+        result.seen_err   = seen_word_err;
+      end
+    endcase
+  end
+
+  // Write stage
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= update_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update_valid_q) begin
+      write_q.op <= result.op;
+      write_q.index <= result.index;
+      write_q.src <= result.src;
+      write_q.bank <= result.bank;
+      write_q.we <= result.we;
+      write_q.wdata <= result.wdata;
+      write_q.seen_we <= result.seen_we;
+      write_q.seen_set <= result.seen_set;
+      write_q.seen_wdata <= result.seen_wdata;
+      write_q.rcc_push <= result.rcc_push;
+      write_q.rcc_entry <= result.rcc_entry;
+      write_q.table_push <= result.table_push;
+      write_q.table_entry <= result.table_entry;
+      write_q.cold_done <= result.cold_done;
+      write_q.parity_err <= result.parity_err;
+      write_q.seen_err <= result.seen_err;
+    end
+    if (write_valid_q) begin
+      last_q.we <= write_q.we;
+      last_q.wdata <= write_q.wdata;
+      last_q.seen_we <= write_q.seen_we;
+      last_q.seen_set <= write_q.seen_set && !seen_flush_i;
+      last_q.seen_wdata <= write_q.seen_wdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_valid_q <= '0;
+    end else if (seen_flush_i) begin
+      seen_valid_q <= '0;
+    end else if (write_valid_q && write_q.seen_we && write_q.seen_set) begin
+      seen_valid_q[seen_addr(write_q.index)] <= 1'b1;
+    end
+  end
+
+  // Event FIFOs
+  logic rcc_push;
+  logic rcc_in_ready;
+  logic rcc_out_valid;
+  logic rcc_pop;
+  rcc_entry_t rcc_head;
+  logic [FIFO_COUNT_W-1:0] rcc_count;
+  logic table_push;
+  logic table_in_ready;
+  logic table_out_valid;
+  logic table_pop;
+  table_entry_t table_head;
+  logic [FIFO_COUNT_W-1:0] table_count;
+  logic rcc_lost;
+  logic table_lost;
+
+  assign rcc_push   = write_valid_q && write_q.rcc_push && rcc_in_ready;
+  assign table_push = write_valid_q && write_q.table_push && table_in_ready;
+  assign rcc_lost   = write_valid_q && write_q.rcc_push && !rcc_in_ready;
+  assign table_lost = write_valid_q && write_q.table_push && !table_in_ready;
+
+  rhm_fifo #(
+      .WIDTH($bits(rcc_entry_t)),
+      .DEPTH(EVT_FIFO_DEPTH)
+  ) u_rcc_fifo (
+      .clk_i,
+      .rst_ni,
+      .flush_i    (1'b0),
+      .in_valid_i (rcc_push),
+      .in_ready_o (rcc_in_ready),
+      .in_data_i  (write_q.rcc_entry),
+      .out_valid_o(rcc_out_valid),
+      .out_ready_i(rcc_pop),
+      .out_data_o (rcc_head),
+      .count_o    (rcc_count)
+  );
+
+  rhm_fifo #(
+      .WIDTH($bits(table_entry_t)),
+      .DEPTH(EVT_FIFO_DEPTH)
+  ) u_table_fifo (
+      .clk_i,
+      .rst_ni,
+      .flush_i    (1'b0),
+      .in_valid_i (table_push),
+      .in_ready_o (table_in_ready),
+      .in_data_i  (write_q.table_entry),
+      .out_valid_o(table_out_valid),
+      .out_ready_i(table_pop),
+      .out_data_o (table_head),
+      .count_o    (table_count)
+  );
+
+  // RCC stream: a fail-safe entry goes out as INIT, then INC
+  logic init_sent_q;
+  logic rcc_first_of_two;
+
+  assign rcc_first_of_two = (rcc_head.kind == EVT_INIT_INC) && !init_sent_q;
+  assign rcc_valid_o = rcc_out_valid;
+  assign rcc_pop = rcc_out_valid && rcc_ready_i && !rcc_first_of_two;
+
+  always_comb begin
+    rcc_op_o = '0;
+    rcc_op_o.bank = rcc_head.bank;
+    rcc_op_o.row = rcc_head.row;
+    rcc_op_o.epoch_bit = rcc_head.epoch_bit;
+    if ((rcc_head.kind == EVT_INIT) || rcc_first_of_two) begin
+      rcc_op_o.op = RCC_INIT;
+      rcc_op_o.init_value = rcc_head.init_value;
+    end else begin
+      rcc_op_o.op = RCC_INC;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_sent_q <= 1'b0;
+    end else if (rcc_pop) begin
+      init_sent_q <= 1'b0;
+    end else if (rcc_out_valid && rcc_ready_i && rcc_first_of_two) begin
+      init_sent_q <= 1'b1;
+    end
+  end
+
+  assign cnt_valid_o = table_out_valid;
+  assign cnt_o = table_head.evt;
+  assign table_pop = table_out_valid && cnt_ready_i;
+
+  // Occupancy for the hold: every ACT or decrement in the pipeline counts as
+  // if it were already in a FIFO.
+  held_t held;
+
+  always_comb begin
+    held = held_t'(rcc_count) + held_t'(table_count);
+    held = held + held_t'(read_valid_q && (read_op_q.op != OP_SCRUB));
+    held = held + held_t'(update_valid_q && (update_op_q.op != OP_SCRUB));
+    held = held + held_t'(write_valid_q && (write_q.op != OP_SCRUB));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      hold_q <= 1'b0;
+    end else begin
+      held_q <= held;
+      hold_q <= 32'(held) >= EVT_FIFO_WATERMARK;
+    end
+  end
+
+  assign fifo_hold_o = hold_q;
+
+  // Custody and reports
+  assign cold_done_o = write_valid_q && (write_q.op == OP_ACT) &&
+      (write_q.cold_done || rcc_lost || table_lost);
+  assign cold_bank_o = write_q.bank;
+  assign cold_src_o = write_q.src;
+  assign table_done_o = table_pop && table_head.is_act;
+  assign table_bank_o = table_head.evt.bank[RBANK_W-1:0];
+  assign table_src_o = table_head.src;
+  assign rcc_done_o = rcc_pop;
+  assign rcc_bank_o = rcc_head.bank;
+  assign rcc_src_o = rcc_head.src;
+
+  assign parity_err_o = write_valid_q && write_q.parity_err;
+  assign overflow_o = rcc_lost || table_lost;
+  assign loss_o = overflow_o || scrub_late || (write_valid_q && write_q.seen_err);
+  assign hot_group_o = rcc_push && (write_q.rcc_entry.kind != EVT_INC);
+
+  logic unused_dec;
+  assign unused_dec = ^{dec_i.bank, epoch_i.self_refresh,
+                        epoch_i.power_down, thr_i.t_rh, thr_i.slack, thr_i.n_pro, thr_i.blast2};
+
+  // Invariants
+  `RHM_ASSERT_INIT(TableRowsPow2, (1 << TABLE_IDX_W) == TABLE_ROWS)
+  `RHM_ASSERT_INIT(WatermarkFits, EVT_FIFO_WATERMARK < EVT_FIFO_DEPTH)
+  `RHM_ASSERT(ActSpacing, !(act_valid_i && read_valid_q && (read_op_q.op == OP_ACT)))
+  `RHM_ASSERT(NoRccOverflow, !rcc_lost)
+  `RHM_ASSERT(NoTableOverflow, !table_lost)
+  `RHM_ASSERT(HeldInRange, 32'(held) <= EVT_FIFO_DEPTH)
+  `RHM_ASSERT_IMPLY(DecOnlyTableRows, dec_valid_i && dec_ready_o, dec_is_table)
+  `RHM_ASSERT_HANDSHAKE(RccHandshake, rcc_valid_o, rcc_ready_i, rcc_op_o)
+  `RHM_ASSERT_HANDSHAKE(CntHandshake, cnt_valid_o, cnt_ready_i, cnt_o)
+  `RHM_ASSERT_KNOWN(RccValidKnown, rcc_valid_o)
+  `RHM_ASSERT_KNOWN(CntValidKnown, cnt_valid_o)
+  `RHM_ASSERT_KNOWN(HoldKnown, fifo_hold_o)
+  `RHM_COVER(CoverForwardWrite, update_valid_q && match_write_q && write_q.we)
+  `RHM_COVER(CoverForwardLast, update_valid_q && match_last_q && last_q.we)
+  `RHM_COVER(CoverInitInc, rcc_valid_o && rcc_ready_i && rcc_first_of_two)
+  `RHM_COVER(CoverHold, fifo_hold_o)
+  `RHM_COVER(CoverScrubLate, scrub_late)
+
+endmodule
