@@ -15,7 +15,7 @@ module rhm_tb
   localparam bit PRAC_EN = HAS_PRAC;
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   logic req_valid;
   logic req_ready;
@@ -167,15 +167,17 @@ module rhm_tb
   );
 
   // Outputs in reset, checked at every edge while rst_ni is low
+  always @(negedge rst_n) reset_seen = 1'b1;
+
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset_seen && !rst_n) begin
       if (req_ready || out_valid || inj_valid || meta_req_valid || meta_rsp_ready || pready ||
           pslverr || irq) begin
         fail("a valid, ready or response output is high in reset");
       end
       if (act_allow != '0 || act_stop != '0) fail("act_allow or act_stop high in reset");
     end
-    if (!PRAC_EN && rst_n && act_stop != '0) fail("act_stop high in a build without PRAC");
+    if (reset_seen && !PRAC_EN && rst_n && act_stop != '0) fail("act_stop high in a build without PRAC");
   end
 
   // Handshake rules on the block's outputs
@@ -186,7 +188,7 @@ module rhm_tb
   inj_t inj_q;
   meta_req_t meta_req_q;
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (reset_seen && rst_n) begin
       if (out_hold_q && (!out_valid || out != out_q)) fail("req_o dropped or changed before ready");
       if (inj_hold_q && (!inj_valid || inj != inj_q)) fail("inj_o dropped or changed before ready");
       if (meta_hold_q && (!meta_req_valid || meta_req != meta_req_q)) begin
@@ -212,7 +214,6 @@ module rhm_tb
   `include "rhm_tb_tests.svh"
 
   initial begin
-    rst_n = 1'b0;
     cycle = 0;
     errors = 0;
     default_knobs();

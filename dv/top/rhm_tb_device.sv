@@ -152,9 +152,9 @@ module rhm_tb_device
 
     rhm_model_set_cycle(longint'(cycle));
 
-    // Reset edges of the block
-    if (!rst_ni && !rst_q) rhm_model_reset(1);
-    if (rst_ni && rst_q) rhm_model_reset(0);
+    // The block ignores ACTs from reset until it is enabled, so the model's
+    // tracker is held in reset until the enable write
+    if (!rst_ni && !rst_q && reset_seen) rhm_model_reset(1);
     rst_q = !rst_ni;
 
     allow_hist[2] = allow_hist[1];
@@ -168,7 +168,7 @@ module rhm_tb_device
       inj_accepted[bank_index(inj_i.rank, inj_i.bg, inj_i.ba)]++;
     end
 
-    if (obs_valid_i) begin
+    if (obs_valid_i && reset_seen) begin
       bank = bank_index(obs_i.rank, obs_i.bg, obs_i.ba);
 
       // Throttle rules at the block's input

@@ -76,6 +76,7 @@ task automatic program_block(input bit cold_boot);
                                    int'(knobs.n_pro), int'(knobs.blast));
   end
   u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
+  rhm_model_reset(0);
   if (cold_boot) begin
     u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
     rhm_model_end_failsafe();
@@ -129,14 +130,21 @@ endtask
 
 task automatic wait_host_empty(input longint unsigned limit);
   longint unsigned end_cycle;
+  longint unsigned target[NUM_BANKS];
   end_cycle = cycle + limit;
-  while (host_q.size() != 0 || u_sched.pending != 0 || u_reqsb.inside_count() != 0) begin
-    @(posedge clk);
-    if (cycle > end_cycle) begin
-      fail($sformatf("host traffic not served within %0d cycles (%0d queued)", limit,
-                     host_q.size()));
-      break;
-    end
+  while (host_q.size() != 0 && cycle <= end_cycle) @(posedge clk);
+
+  // Directed requests still in the host, the block or the scheduler's queues
+  wait_cycles(8);
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    target[b] = served_bank[b] + u_sched.demand_q[b].size();
+  end
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    while (served_bank[b] < target[b] && cycle <= end_cycle) @(posedge clk);
+  end
+  if (cycle > end_cycle) begin
+    fail($sformatf("host traffic not served within %0d cycles (%0d queued)", limit,
+                   host_q.size()));
   end
 endtask
 

@@ -128,6 +128,7 @@ package rhm_tb_pkg;
   longint unsigned cycle;
   int unsigned errors;
   bit dut_in_reset;
+  bit reset_seen = 1'b0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -223,6 +224,9 @@ package rhm_tb_pkg;
   // Self-refresh and power-down requests per rank, in cycles of residence
   int unsigned sr_request[NUM_RANKS];
   int unsigned pd_request[NUM_RANKS];
+
+  // Demand requests served per bank: ACT issued or dropped with error
+  longint unsigned served_bank[NUM_BANKS];
 
   // Statistics
   longint unsigned stat_cycles;

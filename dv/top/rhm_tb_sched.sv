@@ -232,6 +232,8 @@ module rhm_tb_sched
         if (!req_i.error) begin
           demand_q[bank_index(req_i.rank, req_i.bg, req_i.ba)].push_back(req_i);
           pending++;
+        end else begin
+          served_bank[bank_index(req_i.rank, req_i.bg, req_i.ba)]++;
         end
       end
       if (inj_valid_i && inj_ready_o) begin
@@ -358,6 +360,7 @@ module rhm_tb_sched
             req_out_t req;
             req = demand_q[b].pop_front();
             pending--;
+            served_bank[b]++;
             do_act(b, req.row, SRC_DEMAND, 0, now, o);
             auto_pre[b] = knobs.auto_precharge;
             demand_rr = b + 1;

@@ -17,6 +17,9 @@ task automatic test_uniform();
   measure_begin();
   wait_boundaries(2, 400_000);
   measure_end(1.0);
+  if (real'(stat_acts[SRC_DEMAND] - meas_acts_start) / real'(cycle - meas_cycle_start) < 0.45) begin
+    fail("uniform traffic fell below 0.45 demand ACTs per cycle, not the peak rate");
+  end
 endtask
 
 // T_H - 1 activations just before and just after a boundary, single-sided in
@@ -90,8 +93,8 @@ task automatic test_half_double(input int unsigned blast);
   end
 endtask
 
-// Many-sided hammering: aggressors two rows apart, first in one bank, then in
-// every bank at once
+// Many-sided hammering: aggressors two rows apart, first eight in one bank to
+// three times T_H, then six in every bank at once to twice T_H
 task automatic test_many_sided();
   knobs.refs_per_epoch = 64;
   knobs.traffic_percent = 5;
@@ -102,8 +105,8 @@ task automatic test_many_sided();
     int unsigned t_h;
     int unsigned rows[$];
     t_h = rhm_model_t_h();
-    for (int k = 0; k < 10; k++) rows.push_back(neighbor(0, 4000, 2 * k));
-    hammer(0, rows, 2 * t_h);
+    for (int k = 0; k < 8; k++) rows.push_back(neighbor(0, 4000, 2 * k));
+    hammer(0, rows, 3 * t_h);
     wait_host_empty(400_000);
     for (int n = 0; n < int'(2 * t_h); n++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
@@ -264,7 +267,7 @@ endtask
 // the first cycle after reset. A warm reset keeps the front end, DRAM and the
 // device; a cold one restarts them with the block.
 task automatic test_reset(input bit cold);
-  knobs.refs_per_epoch = 32;
+  knobs.refs_per_epoch = 16;
   knobs.traffic = TRAFFIC_HOT;
   knobs.traffic_percent = 80;
   knobs.meta_lat_max = 200;
@@ -334,6 +337,10 @@ task automatic test_dr03();
     knobs.inj_bp_percent = 0;
   end
   expect_no_error(1 << ERR_EVT_OVERFLOW_BIT, "tracker event FIFO");
+  if (stat_acts[SRC_META] < 1000 || stat_inj == 0) begin
+    fail($sformatf("scenario not reached: %0d metadata ACTs, %0d injections", stat_acts[SRC_META],
+                   stat_inj));
+  end
 endtask
 
 // DR-05: more rows due in one bank than the queue holds, resolving through
@@ -366,7 +373,7 @@ endtask
 // DR-08: reset of the block alone with RCT reads outstanding and answered late;
 // nothing may be issued until meta_idle_i is high
 task automatic test_dr08();
-  knobs.refs_per_epoch = 32;
+  knobs.refs_per_epoch = 16;
   knobs.traffic = TRAFFIC_HOT;
   knobs.meta_lat_min = 200;
   knobs.meta_lat_max = 600;
@@ -392,7 +399,7 @@ task automatic test_dr09();
   int unsigned t_h;
   bank = 6;
   aggressor = 3000;
-  knobs.refs_per_epoch = 64;
+  knobs.refs_per_epoch = 32;
   knobs.traffic_percent = 10;
   watchdog_limit = 1_500_000;
   start_env(1'b1);
@@ -472,9 +479,10 @@ task automatic test_dr11();
   wait_cycles(10_000);
   measure_begin();
   wait_cycles(100_000);
-  u_device.measure_stop();
-  $display("%s: %.3f demand ACTs per cycle", TEST,
-           real'(stat_acts[SRC_DEMAND] - meas_acts_start) / real'(cycle - meas_cycle_start));
+  measure_end(100.0);
+  if (real'(stat_acts[SRC_DEMAND] - meas_acts_start) / real'(cycle - meas_cycle_start) < 0.8) begin
+    fail("the observed stream did not reach 0.8 demand ACTs per cycle");
+  end
   expect_no_error(1 << ERR_EVT_OVERFLOW_BIT, "tracker event FIFO");
 endtask
 

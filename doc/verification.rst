@@ -1,0 +1,244 @@
+Top-level verification
+======================
+
+The top-level testbench puts ``rhm_top`` between behavioral models of the
+parts it talks to: a scheduler that issues DDR5 commands and reports them on
+the observed stream, a controller front end on the metadata port, a host that
+sends requests, and a device whose disturbance and rolling refresh are played
+by the reference model's oracle. Everything is written from the interface
+specification and the reference model's API, without looking inside the
+RTL. Expected values come from the reference model (tracker, due rows,
+oracle) or from the testbench's own bookkeeping (request order, handshakes,
+reset rules), never from the design.
+
+Every test runs the reduced configuration (``RHM_CFG_REDUCED``: 2 ranks, 4
+banks per rank, 8,192 rows per bank) from a random initial state with
+assertions on, with backpressure on every port that has a ready. The epoch is
+shortened by programming REFs_per_epoch, and the device's refresh window is
+set to the same number of REFs, so that every row is still refreshed once
+per epoch. Each test programs the registers and sets enable first, because
+the block leaves reset disabled, with ``act_allow_o`` low.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/top/rhm_tb.sv``
+     - The block and the models, the reset-state and handshake checks on the
+       block's outputs, and the cycle watchdog
+   * - ``dv/top/rhm_tb_env.svh``
+     - Set-up, reset, register programming, directed hammering, the
+       act_allow measurement and the end-of-test checks
+   * - ``dv/top/rhm_tb_tests.svh``, ``dv/top/rhm_tb_tops.sv``
+     - The test sequences, and one wrapper module per test so that each
+       prints ``PASS <test>``
+   * - ``dv/top/rhm_tb_sched.sv``
+     - Scheduler model
+   * - ``dv/top/rhm_tb_meta.sv``
+     - Front-end model on the metadata port
+   * - ``dv/top/rhm_tb_device.sv``
+     - Device side: feeds the reference model, checks the throttle rules and
+       folds refresh injections into mitigations
+   * - ``dv/top/rhm_tb_host.sv``, ``dv/top/rhm_tb_reqsb.sv``
+     - Host request generator and request-path scoreboard
+   * - ``dv/top/rhm_tb_apb.sv``, ``dv/top/rhm_tb_regs_pkg.sv``
+     - APB4 master and the register addresses it uses
+   * - ``dv/top/rhm_tb_pkg.sv``
+     - Knobs, DDR5 timings, shared queues and statistics
+
+The scheduler is a closed-page model. Each request that leaves the block
+becomes one demand ACT, and a PRE follows after tRAS. It keeps tRC (30
+cycles), tRAS (20), tRP (10), tRRD_S (2), tFAW (8), tREFI (2,340 cycles, or
+1,170 with fine-granularity refresh), tRFC (177, or 96), tRFCsb (78) and the
+self-refresh and power-down exit times. It never puts two ACTs to one rank
+less than two cycles apart, and by default no two ACTs on the subchannel
+either. Refresh is REFab per rank, or REFsb per bank index, with optional
+postponement up to a programmable count. Self-refresh and power-down are
+entered on a test's request, or at random on an idle rank. Demand ACTs read
+``act_allow_o`` two cycles late, the latest that the interface allows.
+Injected ACTs, then metadata ACTs, then demand ACTs take the ACT slot in that
+order. A refresh-row injection becomes an ACT and a PRE with source injected,
+and an RFM injection waits for its banks to close.
+
+The front end accepts metadata requests with random backpressure, asks the
+scheduler for a metadata ACT of the line's row (one for a whole row burst),
+and answers at least 4 cycles after that ACT, after a random latency, in
+random order. It stores line data with byte masks and the poison bit, and it
+poisons every line of a row that the oracle reports as flipped. On a test's
+command it answers the next RCT reads as corrected, uncorrectable, poisoned
+or with out-of-range counts (every byte 255), withholds an answer past the
+block's time-out and sends it late, or sends a response whose tag is not
+outstanding. ``meta_idle_i`` is high only while it holds nothing of the
+block's.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - No oracle violation and no device flip; no estimate below the true
+       count (reference model)
+     - Every observed command
+   * - Mitigations per row and epoch: every reported mitigation is due or
+       proactive in the model, no due row is missing at the end, and no due
+       row takes slack or more ACTs before its mitigation takes effect
+     - Each whole set of refresh ACTs, and the end of the test
+   * - A demand ACT to bank b only if ``act_allow_o[b]`` was high in one of
+       the last three cycles, and no ACT with ``act_stop_o[b]`` high for
+       three cycles
+     - Every observed ACT
+   * - Each request leaves once, unchanged, one cycle after acceptance, in
+       arrival order, with ``error`` set exactly for the table groups, and
+       translated as the model's remap table says
+     - Request output
+   * - Metadata requests only to the reserved region, never two to one line,
+       no tag reused while outstanding, nothing issued after a reset before
+       ``meta_idle_i`` was high
+     - Metadata request port
+   * - Valid held with a stable payload until ready on every output
+     - Every cycle
+   * - In reset: every valid, ready and APB response output low,
+       ``act_allow_o`` and ``act_stop_o`` low
+     - Every cycle in reset
+   * - No APB access left without PREADY for 64 cycles, no refused write of
+       a programming step
+     - Every access
+   * - A cycle watchdog stops a hung test
+     - Every cycle
+
+Mitigations are not visible as such at the ports, so the testbench folds
+refresh injections back into the mitigated row. The block runs one job per
+bank at a time, so the refresh ACTs of one bank come in whole victim sets:
+rows at distance 1, or 1 and 2, from the aggressor in physical order, fewer
+at a bank's edge. When a set is complete, the aggressor is reported to the
+model. Where two aggressors fit the rows seen (a row at the bank's edge), the
+one with the higher estimate in the model is taken, and an edge row only if
+its estimate is at least T_H/2.
+
+Tests
+-----
+
+Every test ends by stopping traffic, letting every queue and every mitigation
+in flight finish, and running the model's final check. It prints
+``PASS <test>`` or fails with ``$error`` or ``$fatal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 18 12
+
+   * - Test
+     - Stimulus and what it checks
+     - Measures
+     - Review finding
+   * - ``top_uniform``
+     - Uniform random requests at the peak rate of one ACT every two cycles,
+       at T_RH 500, with 64 REFs per epoch so that a group receives about
+       136 ACTs per epoch as in the full size. tRC is shortened to 10 cycles
+       because 8 banks could not carry the peak rate otherwise. 1% of the
+       requests go to the table groups. Fails if act_allow is low on 1% or
+       more of the cycles on any bank, or if the demand rate falls below
+       0.45 ACTs per cycle.
+     - act_allow low fraction (worst bank and any bank), demand ACT rate
+     -
+   * - ``top_epoch_edge``
+     - T_H - 1 ACTs single-sided in one bank and double-sided in another,
+       ending just before a boundary, then T_H - 1 and more after it, twice.
+     -
+     -
+   * - ``top_half_double_r1``, ``top_half_double_r2``
+     - The near aggressors are brought to T_H - 2 by demand, then the far
+       aggressor is hammered to three times T_H, so that its own victim
+       refreshes push the near aggressors over T_H. Blast radius and device
+       radius 1, and 2.
+     -
+     -
+   * - ``top_many_sided``
+     - Eight aggressors two rows apart in one bank, each to three times T_H,
+       then six in every bank at once, each to twice T_H.
+     -
+     - DR-05
+   * - ``top_wave``
+     - Pools of eight rows in two banks brought to T_H - 1, then eight rounds
+       of one ACT per row, so that more rows are due than the queue holds.
+     -
+     - DR-05
+   * - ``top_meta_errors``
+     - Hot groups in every bank keep the RCT lines moving. Corrected,
+       uncorrectable, poisoned, out-of-range, timed-out and unknown-tag
+       responses are forced on RCT reads. Fails if any class found no read.
+     - Late responses, unknown tags sent
+     -
+   * - ``top_thresholds``
+     - T_RH lowered to 300, slack raised to 12, T_G set above T_H, then all
+       back to their defaults, one per epoch, under hot traffic and a
+       double-sided attack. The device threshold stays at 500 and the model
+       checks the bound across each change.
+     -
+     -
+   * - ``top_refresh_modes``
+     - REF postponement up to 4, self-refresh of each rank and of both, and
+       random power-down, under hot traffic and an attack.
+     -
+     -
+   * - ``top_fgr``
+     - Fine-granularity refresh, with REFsb for one epoch.
+     -
+     -
+   * - ``top_reset_warm``
+     - Four resets of the block alone in mid-traffic, from 1 to 30 cycles
+       long. In the first cycle after each reset a metadata ACT from before
+       the reset is observed, the held host request and any pending metadata
+       response are offered, injection is ready, and an APB read starts.
+       Fail-safe mode stays on.
+     -
+     - DR-09
+   * - ``top_reset_cold``
+     - The same with the front end, DRAM and device restarted as well, and
+       the cold-boot register written.
+     -
+     -
+   * - ``top_dr03``
+     - Forty hot groups in two banks, so that RCT traffic activates the
+       table rows, while injections are held back for 4,000 cycles at a
+       time and then released. No tracker overflow may be reported. Fails if
+       the scenario did not produce metadata ACTs and injections.
+     -
+     - DR-03
+   * - ``top_dr05``
+     - Seven rows of one bank in hot groups brought to T_H - 1, the row-count
+       cache thrashed, then one ACT each, so that they resolve as due
+       through misses at the same time.
+     -
+     - DR-05
+   * - ``top_dr08``
+     - Four resets of the block alone while metadata reads are outstanding
+       with 200 to 600 cycles of latency. Responses from before the reset
+       arrive after it. Nothing may be issued before ``meta_idle_i`` is
+       high.
+     -
+     - DR-08
+   * - ``top_dr09``
+     - A victim collects T_H - 2 ACTs from its neighbor before a boundary and
+       T_H - 4 after it, with its rolling refresh placed mid-epoch. Then the
+       block alone is reset and the other neighbor of the aggressor is
+       hammered, so that victim refreshes activate the aggressor.
+     - Victim disturbance before the reset
+     - DR-09
+   * - ``top_dr10``
+     - Seven banks throttled by pools of rows at T_H - 1, with hot traffic
+       and injection backpressure, and a chain in the eighth bank where one
+       mitigation makes two rows due. No tracker overflow may be reported.
+     -
+     - DR-10
+   * - ``top_dr11``
+     - One ACT per cycle, alternating ranks, with auto-precharge, tRC of 8
+       cycles and hot traffic. No tracker overflow may be reported.
+     - Demand ACT rate
+     - DR-11
