@@ -168,8 +168,9 @@ Interface
    * - ``rhm_model_phys_row``, ``rhm_model_logical_row``
      - Swizzle and its inverse
    * - ``rhm_model_remap_move``, ``rhm_model_translate``,
-       ``rhm_model_remap_check``
-     - Remap table: where a row's data is, and a check of a translation
+       ``rhm_model_remap_occupant``, ``rhm_model_remap_check``
+     - Remap table: moves, where a row's data is, what a slot holds, and a
+       check of a translation
    * - ``rhm_model_final_check``, ``rhm_model_summary``
      - Summary, and the number of errors
 
@@ -191,14 +192,17 @@ Interface
    * - late
      - Due rows that took slack or more ACTs before their report
    * - remap mismatches
-     - Translations that differ from the table
+     - Translations that differ from the table, and moves into a slot that
+       is occupied or was used earlier in the epoch
 
 Not modeled
 -----------
 
-* The remap table is only a map from a row to its location, filled by the
-  testbench. FPT and RPT, the Bloom filters and the pointer cache are not
-  modeled.
+* The remap table holds FPT (a row's location) and RPT (a slot's row) as
+  the testbench reports moves. It flags a move into a slot that holds another
+  row, or into a slot already used in this epoch. The DRAM copies of the
+  tables, their warm-start repair, the Bloom filters and the pointer cache
+  are not modeled.
 * RFM is ignored. An in-DRAM RFM restores victims in a real device, so the
   oracle is conservative there.
 * The device does not refresh in self-refresh, because no REF is reported

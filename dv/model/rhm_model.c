@@ -125,6 +125,8 @@ typedef struct {
 
   map_t due;
   map_t remap;
+  map_t reverse;
+  map_t slot_epoch;
 
   uint32_t *flips;
   uint32_t flip_head;
@@ -615,6 +617,8 @@ void rhm_model_free(void) {
   free(m.refresh_index);
   free(m.due.slots);
   free(m.remap.slots);
+  free(m.reverse.slots);
+  free(m.slot_epoch.slots);
   free(m.flips);
   memset(&m, 0, sizeof(m));
 }
@@ -676,8 +680,11 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   }
   map_init(&m.due, 1024);
   map_init(&m.remap, 1024);
+  map_init(&m.reverse, 1024);
+  map_init(&m.slot_epoch, 1024);
   if (!m.row || !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
-      !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots) {
+      !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots ||
+      !m.reverse.slots || !m.slot_epoch.slots) {
     printf("rhm_model: out of memory\n");
     rhm_model_free();
     return -1;
@@ -993,19 +1000,70 @@ int rhm_model_logical_row(int rank, int phys_row) {
 
 /* Remap table */
 
+static void remap_error(uint32_t id, const char *what) {
+  int rank;
+  int bg;
+  int ba;
+  int row;
+  split_id(id, &rank, &bg, &ba, &row);
+  m.counter[RHM_MODEL_CNT_REMAP_MISMATCHES]++;
+  note("move into rank %d bg %d ba %d row %d: %s", rank, bg, ba, row, what);
+}
+
+/* Forward entries name a row's location, reverse entries a slot's row. A move
+ * into a slot that holds another row, or that took a row earlier in this
+ * epoch, would lose data and is an error. */
 void rhm_model_remap_move(int rank, int bg, int ba, int row, int to_rank, int to_bg, int to_ba,
                           int to_row) {
   uint32_t id;
   uint32_t to_id;
-  entry_t *entry;
+  uint32_t from_id;
+  entry_t *forward;
+  entry_t *reverse;
+  entry_t *used;
   if (row_id(rank, bg, ba, row, &id) < 0 || row_id(to_rank, to_bg, to_ba, to_row, &to_id) < 0)
     return;
-  entry = map_find(&m.remap, id);
+  forward = map_find(&m.remap, id);
+  from_id = forward ? forward->value : id;
+  if (to_id == from_id) return;
+
+  /* Return home */
   if (to_id == id) {
-    if (entry) map_remove(&m.remap, entry);
+    map_remove(&m.remap, forward);
+    reverse = map_find(&m.reverse, from_id);
+    if (reverse) map_remove(&m.reverse, reverse);
     return;
   }
+
+  /* Migration or onward move */
+  reverse = map_find(&m.reverse, to_id);
+  if (reverse) remap_error(to_id, "slot holds another row");
+  used = map_find(&m.slot_epoch, to_id);
+  if (used && used->epoch == m.epoch) remap_error(to_id, "slot used twice in one epoch");
+  used = map_insert(&m.slot_epoch, to_id);
+  used->epoch = m.epoch;
+  reverse = map_insert(&m.reverse, to_id);
+  reverse->value = id;
+  if (from_id != id) {
+    reverse = map_find(&m.reverse, from_id);
+    if (reverse) map_remove(&m.reverse, reverse);
+  }
   map_insert(&m.remap, id)->value = to_id;
+}
+
+int rhm_model_remap_occupant(int rank, int bg, int ba, int row, int *home_rank, int *home_bg,
+                             int *home_ba, int *home_row) {
+  uint32_t id;
+  entry_t *reverse;
+  *home_rank = rank;
+  *home_bg = bg;
+  *home_ba = ba;
+  *home_row = row;
+  if (row_id(rank, bg, ba, row, &id) < 0) return 0;
+  reverse = map_find(&m.reverse, id);
+  if (!reverse) return 0;
+  split_id(reverse->value, home_rank, home_bg, home_ba, home_row);
+  return 1;
 }
 
 int rhm_model_translate(int rank, int bg, int ba, int row, int *to_rank, int *to_bg, int *to_ba,

@@ -137,12 +137,17 @@ int rhm_model_disturbance(int rank, int bg, int ba, int row);
 int rhm_model_phys_row(int rank, int row);
 int rhm_model_logical_row(int rank, int phys_row);
 
-/* Remap table: the location that holds a row's data. Moving a row to its own
- * home clears its entry. rhm_model_translate returns 1 if the row is away. */
+/* Remap table: the location that holds a row's data (FPT), and the row that a
+ * slot holds (RPT). Moving a row to its own home returns it and clears both.
+ * A move into an occupied slot, or into a slot already used in this epoch, is
+ * counted as a remap mismatch. rhm_model_translate returns 1 if the row is
+ * away, rhm_model_remap_occupant 1 if the location holds a quarantined row. */
 void rhm_model_remap_move(int rank, int bg, int ba, int row, int to_rank, int to_bg, int to_ba,
                           int to_row);
 int rhm_model_translate(int rank, int bg, int ba, int row, int *to_rank, int *to_bg, int *to_ba,
                         int *to_row);
+int rhm_model_remap_occupant(int rank, int bg, int ba, int row, int *home_rank, int *home_bg,
+                             int *home_ba, int *home_row);
 /* Returns 0 when the design's output matches the table, else 1 (counted) */
 int rhm_model_remap_check(int rank, int bg, int ba, int row, int out_rank, int out_bg, int out_ba,
                           int out_row);

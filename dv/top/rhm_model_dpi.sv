@@ -185,6 +185,16 @@ package rhm_model_dpi;
     output int to_ba,
     output int to_row
   );
+  import "DPI-C" function int rhm_model_remap_occupant(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row,
+    output int home_rank,
+    output int home_bg,
+    output int home_ba,
+    output int home_row
+  );
   import "DPI-C" function int rhm_model_remap_check(
     input int rank,
     input int bg,

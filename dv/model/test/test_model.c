@@ -492,9 +492,32 @@ static void test_remap(void) {
   CHECK_EQ(row, 900);
   CHECK_EQ(rhm_model_remap_check(0, 0, 0, 5, 0, 0, 0, 900), 0);
   CHECK_EQ(rhm_model_remap_check(0, 0, 0, 5, 0, 0, 0, 5), 1);
+  CHECK_EQ(rhm_model_remap_occupant(0, 0, 0, 900, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 5);
+
+  /* Onward move frees the old slot, return frees the last one */
+  rhm_model_remap_move(0, 0, 0, 5, 0, 0, 0, 901);
+  CHECK_EQ(rhm_model_remap_occupant(0, 0, 0, 900, &rank, &bg, &ba, &row), 0);
+  CHECK_EQ(rhm_model_remap_occupant(0, 0, 0, 901, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 901);
   rhm_model_remap_move(0, 0, 0, 5, 0, 0, 0, 5);
   CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 0);
+  CHECK_EQ(rhm_model_remap_occupant(0, 0, 0, 901, &rank, &bg, &ba, &row), 0);
   CHECK_EQ(COUNTER(REMAP_MISMATCHES), 1);
+
+  /* Slot 900 again in the same epoch, then slot 902 while it holds row 6 */
+  rhm_model_remap_move(0, 0, 0, 7, 0, 0, 0, 900);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 2);
+  rhm_model_remap_move(0, 0, 0, 6, 0, 0, 0, 902);
+  rhm_model_remap_move(0, 0, 0, 8, 0, 0, 0, 902);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 4);
+
+  /* A slot freed in one epoch takes a row in the next */
+  rhm_model_remap_move(0, 0, 0, 6, 0, 0, 0, 6);
+  for (row = 0; row < 8; row++) REFAB();
+  rhm_model_remap_move(0, 0, 0, 9, 0, 0, 0, 901);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 4);
   rhm_model_free();
 }
 
