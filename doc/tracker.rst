@@ -221,8 +221,10 @@ of the shortest possible epoch. The tRFC windows alone are enough, because a
 REF leaves the rank without ACTs for 177 cycles, of which the scrub gets at
 least 88, and 40,960 entries take about 470 REFs. If a boundary comes while a
 pass is still running (an epoch shortened by configuration, for example in
-tests), ``LOSS_GCT`` is raised. In the reduced size, ``refs_per_epoch x
-trefi`` must exceed 3,072 cycles.
+tests), entries of that rank may alias. The rank then drops its seen state
+in the boundary cycle itself, before any such entry is counted, and
+``LOSS_GCT`` pulses in the next cycle. In the reduced size,
+``refs_per_epoch x trefi`` must exceed 3,072 cycles.
 
 Fail-safe mode and the seen state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -230,8 +232,9 @@ Fail-safe mode and the seen state
 "Not seen since the loss" is tracked by the seen bits. Every ACT sets the
 seen bit of its entry with a read-modify-write of the seen word. The valid
 flops of all seen words are cleared at once in the first cycle that
-``failsafe`` is high after being low, and in the cycle after we report
-``LOSS_GCT`` ourselves. An invalid word reads as all zero, and the next ACT
+``failsafe`` is high after being low, and in the cycle after we report an
+overflow or a seen-word parity error. A late scrub pass clears them for its
+own rank only, as described above. An invalid word reads as all zero, and the next ACT
 to it writes it with only its own bit set. The operation counted in the
 clearing cycle already sees the cleared state, and its own bit stands.
 
@@ -242,6 +245,11 @@ then seen and counts normally, so a group is initialized once per loss. Out of
 fail-safe, an entry that is not seen reads as zero. That is correct, because
 fail-safe lasts until the second boundary after the loss, so the current
 epoch began after the last ACT that such an entry could hold.
+
+Between our own loss report and the rise of ``failsafe`` two cycles later,
+unseen entries still read as zero. The few entries counted in those cycles
+become unseen again when the rising fail-safe level clears the seen state,
+so their next ACT takes the careful case.
 
 Note that ``epoch_o`` carries only the fail-safe level. A loss reported by
 another unit while fail-safe is already on does not clear the seen state, and
@@ -257,6 +265,11 @@ the stored epoch bit and count are never used. Parity errors in entries that
 are not seen are ignored, and the scrub pass that starts at reset rewrites
 those entries without reporting them. After a cold-boot exit, unseen entries
 read as zero, which is the count of a group not activated since power-up.
+
+While ``rst_ni`` is low, ``dec_ready_o``, ``rcc_valid_o`` and ``cnt_valid_o`` are
+low and ``obs_i`` is ignored. An ACT in the first cycle after reset is counted,
+and ``dec_ready_o`` rises in the second cycle. ``rhm_epoch`` leaves reset with
+epoch 0, ``failsafe`` high and both levels of every rank low.
 
 Event queues and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~

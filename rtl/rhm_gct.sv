@@ -116,9 +116,10 @@ module rhm_gct
   // Seen state is dropped on entry to fail-safe and on our own losses
   logic failsafe_prev_q;
   logic own_loss_q;
+  logic own_flush_q;
   logic seen_flush;
 
-  assign seen_flush = (epoch_i.failsafe && !failsafe_prev_q) || own_loss_q;
+  assign seen_flush = (epoch_i.failsafe && !failsafe_prev_q) || own_flush_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,6 +142,7 @@ module rhm_gct
   logic   [NUM_RANKS-1:0] parity_err;
   logic   [NUM_RANKS-1:0] overflow;
   logic   [NUM_RANKS-1:0] rank_loss;
+  logic   [NUM_RANKS-1:0] rank_flush;
   logic   [NUM_RANKS-1:0] hot_group;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
@@ -182,6 +184,7 @@ module rhm_gct
         .parity_err_o  (parity_err[rank]),
         .overflow_o    (overflow[rank]),
         .loss_o        (rank_loss[rank]),
+        .flush_o       (rank_flush[rank]),
         .hot_group_o   (hot_group[rank])
     );
   end
@@ -274,12 +277,14 @@ module rhm_gct
       parity_err_q <= 1'b0;
       overflow_q <= 1'b0;
       own_loss_q <= 1'b0;
+      own_flush_q <= 1'b0;
     end else begin
       act_q <= act;
       hot_group_q <= |hot_group;
       parity_err_q <= |parity_err;
       overflow_q <= |overflow;
       own_loss_q <= |rank_loss;
+      own_flush_q <= |rank_flush;
     end
   end
 

@@ -59,6 +59,7 @@ module rhm_gct_rank
     output logic parity_err_o,
     output logic overflow_o,
     output logic loss_o,
+    output logic flush_o,
     output logic hot_group_o
 );
 
@@ -229,6 +230,13 @@ module rhm_gct_rank
 
   assign scrub_late = epoch_i.boundary && scrub_active_q;
 
+  // A pass that did not finish may leave entries whose epoch bit aliases the
+  // new epoch, so the seen state of this rank is dropped in the boundary
+  // cycle itself, before any of them is counted.
+  logic seen_flush;
+
+  assign seen_flush = seen_flush_i || scrub_late;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_active_q <= 1'b1;
@@ -299,7 +307,7 @@ module rhm_gct_rank
   ) == seen_addr(
       read_op_q.index
   ));
-  assign seen_valid_d = read_seen_valid && !seen_flush_i;
+  assign seen_valid_d = read_seen_valid && !seen_flush;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -402,7 +410,7 @@ module rhm_gct_rank
   // cleared state, so its own seen write stands and starts a fresh word.
   seen_word_t seen_current;
 
-  assign seen_current = seen_flush_i ? '0 : seen_word;
+  assign seen_current = seen_flush ? '0 : seen_word;
   assign seen = seen_current[update_op_q.index[SEEN_SHIFT-1:0]];
   assign stale = entry.epoch_bit != cur_bit;
 
@@ -547,7 +555,7 @@ module rhm_gct_rank
       last_q.we <= write_q.we;
       last_q.wdata <= write_q.wdata;
       last_q.seen_we <= write_q.seen_we;
-      last_q.seen_set <= write_q.seen_set && !seen_flush_i;
+      last_q.seen_set <= write_q.seen_set && !seen_flush;
       last_q.seen_wdata <= write_q.seen_wdata;
     end
   end
@@ -555,7 +563,7 @@ module rhm_gct_rank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seen_valid_q <= '0;
-    end else if (seen_flush_i) begin
+    end else if (seen_flush) begin
       seen_valid_q <= '0;
     end else if (write_valid_q && write_q.seen_we && write_q.seen_set) begin
       seen_valid_q[seen_addr(write_q.index)] <= 1'b1;
@@ -688,6 +696,7 @@ module rhm_gct_rank
   assign parity_err_o = write_valid_q && write_q.parity_err;
   assign overflow_o = rcc_lost || table_lost;
   assign loss_o = overflow_o || scrub_late || (write_valid_q && write_q.seen_err);
+  assign flush_o = overflow_o || (write_valid_q && write_q.seen_err);
   assign hot_group_o = rcc_push && (write_q.rcc_entry.kind != EVT_INC);
 
   logic unused_dec;

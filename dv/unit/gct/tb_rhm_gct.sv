@@ -123,6 +123,8 @@ module tb_rhm_gct;
   dec_t dec_delay[$];
   int unsigned dec_delay_cycle[$];
   int unsigned stat_act_due[$];
+  int unsigned loss_due[$];
+  int unsigned loss_flush[$];
   int unsigned stat_hot_due[$];
 
   int unsigned exp_parity;
@@ -149,6 +151,7 @@ module tb_rhm_gct;
   int unsigned n_first_cycle_acts;
   int unsigned n_flips;
   int unsigned n_fs_entries;
+  int unsigned n_own_losses;
   int unsigned n_acts_both;
   int unsigned max_rcc_depth;
 
@@ -187,6 +190,8 @@ module tb_rhm_gct;
     failsafe_prev = 1'b1;
     stat_act_due.delete();
     stat_hot_due.delete();
+    loss_due.delete();
+    loss_flush.delete();
     dec_delay.delete();
     dec_delay_cycle.delete();
   endfunction
@@ -344,7 +349,7 @@ module tb_rhm_gct;
 
   // Scheduler view
   int last_act[NUM_RANKS];
-  bit hold_hist[NUM_RANKS][4];
+  bit hold_hist[NUM_RANKS][5];
   int unsigned rcc_stall[NUM_RANKS];
   int unsigned cnt_stall[NUM_RANKS];
 
@@ -364,9 +369,11 @@ module tb_rhm_gct;
   int last_change;
 
   function automatic bit demand_allowed(int unsigned rank);
-    // act_allow is registered from fifo_hold, and the scheduler may still
-    // issue L_ALLOW cycles after it falls; obs_i adds the top-level flop.
-    for (int i = 1; i <= 3; i++) if (!hold_hist[rank][i]) return 1'b1;
+    // The latest a demand ACT may be seen: act_allow falls the cycle after
+    // fifo_hold rises, the scheduler may issue L_ALLOW cycles after that, and
+    // the top-level flop adds one. This drives for the next cycle, so a hold
+    // that rose in any of the last five cycles still lets it through.
+    for (int i = 0; i < 5; i++) if (!hold_hist[rank][i]) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -580,12 +587,13 @@ module tb_rhm_gct;
       end
 
       for (int r = 0; r < NUM_RANKS; r++) begin
-        for (int i = 3; i > 0; i--) hold_hist[r][i] = hold_hist[r][i-1];
+        for (int i = 4; i > 0; i--) hold_hist[r][i] = hold_hist[r][i-1];
         hold_hist[r][0] = fifo_hold[r];
         if (fifo_hold[r]) n_hold_cycles++;
         if (m_rcc[r].size() > max_rcc_depth) max_rcc_depth = m_rcc[r].size();
       end
-      check("loss_o", loss, 0);
+      check("loss_o", loss, (loss_due.size() > 0 && loss_due[0] == cycles) ? (1 << LOSS_GCT) : 0);
+      if (loss_due.size() > 0 && loss_due[0] == cycles) void'(loss_due.pop_front());
       if (err[ERR_GCT_PARITY]) got_parity++;
       if (err[ERR_EVT_OVERFLOW]) got_overflow++;
       if (stat[STAT_HOT_GROUP]) got_hot_groups++;
@@ -610,7 +618,13 @@ module tb_rhm_gct;
         if (src == SRC_INJECT) m_inj[bank/BANKS_PER_RANK]--;
       end
 
-      // Seen state is lost when fail-safe is entered
+      // Seen state is lost when fail-safe is entered, and when the GCT
+      // reports its own loss
+      if (loss_flush.size() > 0 && loss_flush[0] == cycles) begin
+        void'(loss_flush.pop_front());
+        m_seen.delete();
+        n_own_losses++;
+      end
       if (epoch_info.failsafe && !failsafe_prev) begin
         m_seen.delete();
         n_fs_entries++;
@@ -688,11 +702,17 @@ module tb_rhm_gct;
 
   // Control of the shared state
 
-  task automatic epoch_flip();
+  task automatic epoch_flip(bit scrub_late = 1'b0);
     wait_dec_idle();
     @(negedge clk);
     epoch_info.epoch = epoch_info.epoch + 1'b1;
     epoch_info.boundary = 1'b1;
+    // Both ranks drop their seen state in the boundary cycle and report the
+    // unfinished pass in the cycle after it
+    if (scrub_late) begin
+      loss_due.push_back(cycles + 2);
+      loss_flush.push_back(cycles + 1);
+    end
     last_change = cycles;
     n_flips++;
     @(negedge clk);
@@ -996,6 +1016,26 @@ module tb_rhm_gct;
         stall_len = 600;
         run(60000);
       end
+      "scrub_late": begin
+        // Boundaries closer than one scrub pass raise LOSS_GCT, and the
+        // seen state is dropped
+        set_failsafe(1'b0);
+        set_thresholds(8, 30);
+        hot_groups = 16;
+        table_pct  = 20;
+        run(4000);
+        for (int round = 0; round < 8; round++) begin
+          epoch_flip();
+          run($urandom_range(600, 20));
+          epoch_flip(1'b1);
+          run(4000);
+          if (round % 2 == 1) begin
+            set_failsafe(1'b1);
+            run(2000);
+            set_failsafe(1'b0);
+          end
+        end
+      end
       "throughput": begin
         set_failsafe(1'b0);
         set_thresholds(10, 40);
@@ -1044,6 +1084,7 @@ module tb_rhm_gct;
       "failsafe": if (n_init_inc < 50 || n_fs_entries < 10) $fatal(1, "FAIL: weak coverage");
       "parity": if (got_parity < 20) $fatal(1, "FAIL: weak coverage");
       "credits": if (n_hold_cycles < 100) $fatal(1, "FAIL: the hold was never exercised");
+      "scrub_late": if (n_own_losses < 8) $fatal(1, "FAIL: weak coverage");
       "throughput":
       if (n_acts_both < 30000 || n_hold_cycles != 0) begin
         $fatal(1, "FAIL: the pipeline did not keep up with one ACT per cycle");
