@@ -349,6 +349,8 @@ Ports and reports
    * - ``LOSS_GCT``
      - an overflow, a seen word with a parity error, or a scrub pass not finished by the next boundary
 
-Pulses of the two ranks in one cycle merge into one. A parity error in a seen
+Pulses of the two ranks in one cycle merge into one. A seen word that reads
+with bad parity makes its ACT take the careful case, and ``LOSS_GCT`` and the
+seen-state clear follow in the cycle after the write. A parity error in a seen
 word sets the whole word on its next write, so that the entries sharing it are
 trusted until the loss report clears the seen state a few cycles later.

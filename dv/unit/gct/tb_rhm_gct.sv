@@ -104,6 +104,7 @@ module tb_rhm_gct;
     int unsigned row;
     src_e src;
     bit inject;
+    bit seen_err;
   } act_rec_t;
 
   // Entries keyed by "rank:kind:bank:index"
@@ -213,7 +214,7 @@ module tb_rhm_gct;
     epoch = epoch_info.epoch;
     key = entry_key(act.rank, act.bank, act.row);
     seen = m_seen.exists(key);
-    bad = seen && m_bad.exists(key);
+    bad = (seen && m_bad.exists(key)) || act.seen_err;
     careful = bad || (epoch_info.failsafe && !seen);
     trusted = seen && !bad && m_entry.exists(key) && (m_entry[key].epoch == int'(epoch));
     if (seen && !bad && m_entry.exists(key) && !trusted) n_stale_hits++;
@@ -366,6 +367,7 @@ module tb_rhm_gct;
   bit dec_busy;
   int dec_done_cycle;
   int inject_at;
+  int seen_err_at;
   int last_change;
 
   function automatic bit demand_allowed(int unsigned rank);
@@ -656,6 +658,7 @@ module tb_rhm_gct;
       act_hist[0].row = obs.row;
       act_hist[0].src = obs.src;
       act_hist[0].inject = (inject_at == int'(cycles) + 3);
+      act_hist[0].seen_err = (seen_err_at == int'(cycles) + 2);
       if (act_hist[0].valid) begin
         m_unres[global_bank(act_hist[0].rank, act_hist[0].bank)]++;
         if (obs.src == SRC_META) m_meta[act_hist[0].rank]++;
@@ -804,7 +807,9 @@ module tb_rhm_gct;
   endtask
 
   // Parity: one ACT whose write stores bad parity, then ACTs to the same entry
-  task automatic parity_round(bit table_row);
+  // With seen_word set, the seen word read for that ACT returns bad parity
+  // instead, which the RAM wrapper offers no injection for.
+  task automatic parity_round(bit table_row, bit seen_word);
     obs_t cmd;
     cmd = '0;
     cmd.cmd = CMD_ACT;
@@ -817,17 +822,38 @@ module tb_rhm_gct;
     obs_valid = 1'b0;
     dec_valid = 1'b0;
     repeat (2) @(negedge clk);
+    if (seen_word) begin
+      // An ACT to the entry first, so that its seen word is valid
+      obs_valid = 1'b1;
+      obs = cmd;
+      @(negedge clk);
+      obs_valid = 1'b0;
+      repeat (4) @(negedge clk);
+    end
     obs_valid = 1'b1;
     obs = cmd;
     last_act[0] = cycles;
-    inject_at = cycles + 4;
-    @(negedge clk);
-    obs_valid = 1'b0;
-    repeat (2) @(negedge clk);
-    ram_inject[table_row?RAMI_TABLE : RAMI_GCT] = 1'b1;
-    @(negedge clk);
-    ram_inject = '0;
-    repeat (3) @(negedge clk);
+    if (seen_word) begin
+      seen_err_at = cycles + 3;
+      loss_due.push_back(cycles + 5);
+      loss_flush.push_back(cycles + 5);
+      @(negedge clk);
+      obs_valid = 1'b0;
+      @(negedge clk);
+      force dut.g_rank[0].u_rank.u_seen_ram.rerr_o = 1'b1;
+      @(negedge clk);
+      release dut.g_rank[0].u_rank.u_seen_ram.rerr_o;
+      repeat (3) @(negedge clk);
+    end else begin
+      inject_at = cycles + 4;
+      @(negedge clk);
+      obs_valid = 1'b0;
+      repeat (2) @(negedge clk);
+      ram_inject[table_row?RAMI_TABLE : RAMI_GCT] = 1'b1;
+      @(negedge clk);
+      ram_inject = '0;
+      repeat (3) @(negedge clk);
+    end
     // The same entry again, once or twice
     repeat ($urandom_range(
         2, 1
@@ -872,6 +898,7 @@ module tb_rhm_gct;
     dec = '0;
     obs = '0;
     inject_at = -100;
+    seen_err_at = -100;
     last_change = 0;
 
     act_pct = 60;
@@ -998,7 +1025,7 @@ module tb_rhm_gct;
         run(8000);
         drain();
         for (int round = 0; round < 40; round++) begin
-          parity_round(round % 2 == 1);
+          parity_round(round % 2 == 1, round % 5 == 4);
           if (round % 10 == 9) set_failsafe(round % 20 == 19);
         end
       end
@@ -1082,7 +1109,7 @@ module tb_rhm_gct;
       "forward": if (n_dec_events < 20 || n_inc < 1000) $fatal(1, "FAIL: weak coverage");
       "epoch": if (n_flips < 12 || n_stale_hits < 50) $fatal(1, "FAIL: weak coverage");
       "failsafe": if (n_init_inc < 50 || n_fs_entries < 10) $fatal(1, "FAIL: weak coverage");
-      "parity": if (got_parity < 20) $fatal(1, "FAIL: weak coverage");
+      "parity": if (got_parity < 20 || n_own_losses < 8) $fatal(1, "FAIL: weak coverage");
       "credits": if (n_hold_cycles < 100) $fatal(1, "FAIL: the hold was never exercised");
       "scrub_late": if (n_own_losses < 8) $fatal(1, "FAIL: weak coverage");
       "throughput":
