@@ -172,9 +172,11 @@ in flight finish, and running the model's final check. It prints
    * - ``top_meta_errors``
      - Hot groups in every bank keep the RCT lines moving. Corrected,
        uncorrectable, poisoned, out-of-range, timed-out and unknown-tag
-       responses are forced on RCT reads. Fails if any class found no read.
+       responses are forced on RCT reads, and RCT writes are acknowledged
+       (and land) only after the block's time-out. Fails if any class found
+       no access.
      - Late responses, unknown tags sent
-     -
+     - R2-6
    * - ``top_thresholds``
      - T_RH lowered to 300, slack raised to 12, T_G set above T_H, then all
        back to their defaults, one per epoch, under hot traffic and a

@@ -15,7 +15,7 @@ module rhm_tb
   localparam bit PRAC_EN = HAS_PRAC;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic rst_n = 1'b0;
 
   logic req_valid;
   logic req_ready;
@@ -167,7 +167,8 @@ module rhm_tb
   );
 
   // Outputs in reset, checked at every edge while rst_ni is low
-  always @(negedge rst_n) reset_seen = 1'b1;
+  // Flops with an asynchronous reset are reset by the first edge in reset
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   always @(posedge clk) begin
     if (reset_seen && !rst_n) begin

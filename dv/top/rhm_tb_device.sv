@@ -39,7 +39,9 @@ module rhm_tb_device
   longint unsigned violations;
   longint unsigned underestimates;
   longint unsigned boundaries;
+  // Blast radius in force in the block, and the one written for the next boundary
   int unsigned blast_now = 1;
+  int unsigned blast_next = 1;
 
   bit rst_q = 1'b0;
 
@@ -198,6 +200,7 @@ module rhm_tb_device
                                  int'(obs_i.bg), int'(obs_i.ba), int'(obs_i.row));
       if (events & 'h1) begin
         boundaries++;
+        blast_now = blast_next;
         for (int unsigned b = 0; b < NUM_BANKS; b++) refs_since[b] = 0;
       end
       if (events & 'h8) begin

@@ -60,7 +60,7 @@ task automatic write_thresholds(input int unsigned t_rh, input int unsigned slac
   knobs.t_g = t_g;
   knobs.n_pro = n_pro;
   knobs.blast = blast;
-  u_device.blast_now = blast;
+  u_device.blast_next = blast;
 endtask
 
 // Registers after a reset: static configuration, thresholds, then enable
@@ -74,7 +74,11 @@ task automatic program_block(input bit cold_boot);
   if (REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED) begin
     rhm_model_set_reset_thresholds(int'(knobs.t_rh), int'(knobs.slack), int'(knobs.t_g),
                                    int'(knobs.n_pro), int'(knobs.blast));
+    u_device.blast_now = knobs.blast;
+  end else begin
+    u_device.blast_now = REG_BLAST_RESET;
   end
+  if (act_allow != '0) fail("act_allow high while the block is disabled");
   u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
   rhm_model_reset(0);
   if (cold_boot) begin
@@ -87,7 +91,6 @@ endtask
 task automatic start_env(input bit cold_boot);
   if (knobs.device_radius < knobs.blast) knobs.device_radius = knobs.blast;
   power_up_models();
-  u_device.blast_now = knobs.blast;
   u_sched.start();
   reset_block(urange(4, 12));
   program_block(cold_boot);

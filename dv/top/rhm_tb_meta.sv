@@ -29,6 +29,8 @@ module rhm_tb_meta
   entry_t held[$];
   fault_e fault_q[$];
   int unsigned unknown_tag_pending = 0;
+  int unsigned write_timeout_pending = 0;
+  longint unsigned write_timeouts;
 
   // Line store: data and poison per line address
   logic [LINE_BITS-1:0] store[longint unsigned];
@@ -89,6 +91,7 @@ module rhm_tb_meta
     store.delete();
     poisoned.delete();
     unknown_tag_pending = 0;
+    write_timeout_pending = 0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) burst_open[b] = 1'b0;
   endfunction
 
@@ -166,6 +169,12 @@ module rhm_tb_meta
       if (meta_req_i.op == META_RD && is_table_row(meta_req_i.addr.row) && fault_q.size() != 0) begin
         e.fault = fault_q.pop_front();
         fault_count[e.fault]++;
+      end
+      if (meta_req_i.op == META_WR && write_timeout_pending != 0) begin
+        // The write lands only when its late acknowledgement is sent
+        write_timeout_pending--;
+        write_timeouts++;
+        e.fault = FAULT_TIMEOUT;
       end
       held.push_back(e);
     end

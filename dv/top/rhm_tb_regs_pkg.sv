@@ -17,6 +17,8 @@ package rhm_tb_regs_pkg;
   localparam int unsigned REG_POSTPONE_MAX = 'h03c;
   localparam int unsigned REG_META_TIMEOUT = 'h040;
 
+  localparam int unsigned REG_UNMAPPED = 'hffc;
+
   localparam int unsigned REG_BLAST_RESET = 1;
   localparam bit REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED = 1'b0;
 

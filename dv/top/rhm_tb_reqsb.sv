@@ -31,6 +31,7 @@ module rhm_tb_reqsb
   longint unsigned seq;
   bit out_busy_q;
   longint unsigned presented;
+  longint unsigned last_handshake = 0;
   longint unsigned max_latency;
   longint unsigned latency_sum;
   longint unsigned errors_flagged;
@@ -79,9 +80,10 @@ module rhm_tb_reqsb
               fail($sformatf("request out of order or changed: expected %p, got %p", e.req,
                              out_i));
             end
-            if (presented != e.accepted + 1) begin
-              fail($sformatf("request tag %0d shown %0d cycles after acceptance, expected 1",
-                             out_i.tag, presented - e.accepted));
+            // One cycle after acceptance, or right after the request ahead of it left
+            if (presented != ((e.accepted > last_handshake) ? e.accepted : last_handshake) + 1) begin
+              fail($sformatf("request tag %0d shown %0d cycles after acceptance and %0d after the one ahead left, expected 1",
+                             out_i.tag, presented - e.accepted, presented - last_handshake));
             end
             key = row_key(e.req.rank, e.req.bg, e.req.ba, e.req.row);
             if (by_row.exists(key) && by_row[key].size() != 0) void'(by_row[key].pop_front());
@@ -130,6 +132,7 @@ module rhm_tb_reqsb
           end
         end
         if (tags_inside[e.req.tag] != 0) tags_inside[e.req.tag]--;
+        last_handshake = cycle;
         if (presented - e.accepted > max_latency) max_latency = presented - e.accepted;
         latency_sum += presented - e.accepted;
       end

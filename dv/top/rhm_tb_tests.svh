@@ -160,7 +160,8 @@ task automatic add_hot_groups(input int unsigned per_bank, input int unsigned fi
 endtask
 
 // Uncorrectable, poisoned, corrected, out-of-range, timed-out and unknown-tag
-// responses while RCT lines are in use
+// responses while RCT lines are in use, and writes acknowledged late after
+// the block's time-out, which land only then
 task automatic test_meta_errors();
   knobs.refs_per_epoch = 64;
   knobs.traffic = TRAFFIC_HOT;
@@ -174,7 +175,9 @@ task automatic test_meta_errors();
     u_meta.inject(fault_e'(kind), 4);
     wait_cycles(12_000);
   end
+  u_meta.write_timeout_pending = 4;
   wait_cycles(20_000);
+  if (u_meta.write_timeouts == 0) fail("no RCT write was timed out");
   for (int kind = FAULT_CORRECTED; kind < FAULT_UNKNOWN_TAG; kind++) begin
     if (u_meta.fault_count[kind] == 0) fail($sformatf("no RCT read took fault class %0d", kind));
   end
@@ -197,6 +200,10 @@ task automatic test_thresholds();
   watchdog_limit = 1_500_000;
   add_hot_groups(3, 11);
   start_env(1'b1);
+
+  // Static registers refuse writes while enabled, and unmapped addresses fail
+  u_apb.write_expect_error(REG_REFS_PER_EPOCH, knobs.refs_per_epoch + 1);
+  u_apb.write_expect_error(REG_UNMAPPED, 'h5a5a);
   wait_boundaries(1, 200_000);
   for (int step = 0; step < 4; step++) begin
     int unsigned victim;
