@@ -51,11 +51,12 @@ DDR5 lets the scheduler postpone at most ``postpone_max`` REFs, so no more
 than L = (``cfg.postpone_max`` + 1) x ``cfg.trefi`` cycles may pass between
 two REFs of a rank outside self-refresh. Each rank has a timer that restarts
 at every REFab or REFsb of the rank, and is held at its start while the rank
-is in self-refresh, while ``cfg.enable`` is 0 and while ``cfg.trefi`` is 0.
-The last cycle p in which the timer restarted is taken as a REF. If no REF of
+is in self-refresh, while ``cfg.enable`` is 0 and while ``cfg.trefi`` is 0, so
+SRX starts a fresh interval. The last cycle p in which the timer restarted is
+taken as a REF. If no REF of
 the rank is seen in cycles p+1 to p+L and the timer runs in every cycle up to
 p+L+1, ``ERR_REF_POSTPONE`` pulses in cycle p+L+2, once per gap. Pulses of
-both ranks in one cycle merge into one. SRX therefore starts a fresh interval.
+both ranks in one cycle merge into one.
 
 Fail-safe state
 ~~~~~~~~~~~~~~~
@@ -123,8 +124,8 @@ The pipeline has a fixed latency and never stalls. An ACT seen on ``obs_i``
 in cycle t is issued at once, reads its entry and seen word in cycle t+1, is
 counted in cycle t+2, and writes and queues its result in cycle t+3. It is
 counted with the ``epoch``, ``failsafe`` and thresholds (``thr_i``) of cycle
-t+2. ACTs to one rank are at least two cycles apart, so every other cycle of
-a rank is free at least, and a free cycle goes to a waiting decrement or to
+t+2. ACTs to one rank are at least two cycles apart, so at least every other
+cycle of a rank is free, and a free cycle goes to a waiting decrement or to
 the scrub. The two take turns while both wait. An operation in its counting
 cycle sees the results of the two operations ahead of it through forwarding,
 so ACTs, decrements and scrub writes to one entry in consecutive slots act
