@@ -32,10 +32,10 @@ module rhm_tb_apb
   end
 
   task automatic access(input bit write, input int unsigned addr, input int unsigned wdata,
-                        output int unsigned rdata, output bit slverr);
+                        output int unsigned rdata, output bit slverr, input bit at_once = 1'b0);
     int unsigned waits;
     bus.get(1);
-    @(posedge clk_i);
+    if (!at_once) @(posedge clk_i);
     psel_o <= 1'b1;
     penable_o <= 1'b0;
     pwrite_o <= write;
@@ -78,6 +78,13 @@ module rhm_tb_apb
   task automatic read(input int unsigned addr, output int unsigned data);
     bit slverr;
     access(1'b0, addr, 0, data, slverr);
+    if (slverr) fail($sformatf("APB read of %h refused", addr));
+  endtask
+
+  // A read whose setup phase is the cycle that starts at the current edge
+  task automatic read_at_once(input int unsigned addr, output int unsigned data);
+    bit slverr;
+    access(1'b0, addr, 0, data, slverr, 1'b1);
     if (slverr) fail($sformatf("APB read of %h refused", addr));
   endtask
 

@@ -33,13 +33,33 @@ task automatic power_up_models();
   u_meta.cold_start();
 endtask
 
-// Reset of the block alone: asserted between edges, released on an edge
-task automatic reset_block(input int unsigned length);
+// Reset of the block alone: asserted between edges, released on an edge. In
+// the first cycle after it, a metadata ACT held back through the reset is
+// observed and an APB read starts.
+task automatic reset_block(input int unsigned length, input bit cold = 1'b0);
   dut_in_reset = 1'b1;
+  meta_act_not_before = '1;
   @(negedge clk);
   rst_n = 1'b0;
+  if (cold) begin
+    u_sched.start();
+    power_up_models();
+    rhm_model_reset(1);
+  end
   repeat (length) @(posedge clk);
+  @(negedge clk);
+  meta_act_not_before = cycle + 1;
+  @(posedge clk);
   rst_n <= 1'b1;
+  if (reset_seen) begin
+    fork
+      begin
+        int unsigned data;
+        u_apb.read_at_once(REG_CTRL, data);
+        if (data != 0) fail($sformatf("control register reads %h after reset", data));
+      end
+    join_none
+  end
   @(posedge clk);
   dut_in_reset = 1'b0;
 endtask

@@ -3,6 +3,7 @@ module rhm_tb_meta
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
   import rhm_tb_pkg::*;
+  import rhm_model_dpi::*;
 (
   input logic clk_i,
   input logic dut_rst_ni,
@@ -39,6 +40,14 @@ module rhm_tb_meta
   int unsigned next_act_id = 0;
   bit burst_open[NUM_BANKS];
   int unsigned burst_act[NUM_BANKS];
+
+  // RCT lines whose counts the block loses, and when it gives up on them
+  typedef struct {
+    line_addr_t addr;
+    longint unsigned at;
+  } lost_t;
+  lost_t lost_q[$];
+  longint unsigned lines_lost;
 
   // Reset bookkeeping for the rule that nothing is issued before idle
   bit wait_idle = 1'b0;
@@ -84,10 +93,28 @@ module rhm_tb_meta
     end
   endfunction
 
+  // The block replaces every count of a failed RCT read by T_H - 1, so the
+  // model's rows of that line are raised the same way
+  function automatic void report_lost(input line_addr_t addr);
+    int unsigned first;
+    if (!is_table_row(addr.row)) return;
+    first = (addr.row - table_base - RCT_ROW_OFFSET) * (ROW_BYTES * 8 / COUNT_W) +
+        addr.col * RCT_ROWS_PER_LINE;
+    lines_lost++;
+    for (int unsigned k = 0; k < RCT_ROWS_PER_LINE; k++) begin
+      if (first + k < ROWS_PER_BANK) begin
+        rhm_model_row_lost(int'(addr.rank), int'(addr.bg), int'(addr.ba), int'(first + k));
+      end
+    end
+  endfunction
+
   // Power-up of the front end, for a cold reset
   function automatic void cold_start();
     held.delete();
     fault_q.delete();
+    lost_q.delete();
+    meta_act_q.delete();
+    meta_act_done.delete();
     store.delete();
     poisoned.delete();
     unknown_tag_pending = 0;
@@ -111,6 +138,13 @@ module rhm_tb_meta
       int unsigned flat;
       flat = poison_q.pop_front();
       poison_row(flat / ROWS_PER_BANK, flat % ROWS_PER_BANK);
+    end
+
+    for (int i = lost_q.size() - 1; i >= 0; i--) begin
+      if (lost_q[i].at <= now) begin
+        report_lost(lost_q[i].addr);
+        lost_q.delete(i);
+      end
     end
 
     // Reset of the block alone: it must issue nothing until idle is seen
@@ -217,6 +251,10 @@ module rhm_tb_meta
         key = line_key(e.req.addr);
         if (e.fault == FAULT_TIMEOUT && !e.late) begin
           // Withhold the answer past the block's time-out, then send it late
+          lost_t lost;
+          lost.addr = e.req.addr;
+          lost.at = e.accepted + knobs.meta_timeout;
+          if (e.req.op == META_RD) lost_q.push_back(lost);
           held[pick].late = 1'b1;
           held[pick].earliest = now + 2 * knobs.meta_timeout + urange(0, 64);
         end else begin
@@ -234,6 +272,11 @@ module rhm_tb_meta
           end else begin
             rsp.data = store.exists(key) ? store[key] : '0;
             if (poisoned.exists(key) && poisoned[key]) rsp.status = RSP_POISONED;
+          end
+          if (e.req.op == META_RD && !e.late &&
+              (rsp.status == RSP_POISONED || e.fault == FAULT_UNCORR ||
+               e.fault == FAULT_POISONED || e.fault == FAULT_OUT_OF_RANGE)) begin
+            report_lost(e.req.addr);
           end
           case (e.fault)
             FAULT_CORRECTED: rsp.status = RSP_CORRECTED;

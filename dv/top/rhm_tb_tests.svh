@@ -288,33 +288,11 @@ task automatic test_reset(input bit cold);
     wait_cycles(urange(100, 3000));
     length = (n == 1) ? 1 : urange(2, 30);
 
-    // First cycle after reset: a metadata ACT of a request from before, the
-    // host request held through reset, any pending response, injection ready
-    // and an APB access
-    meta_act_not_before = cycle + length + 2;
+    // First cycle after reset: a metadata ACT held back through the reset,
+    // the host request held through it, any pending metadata response,
+    // injection ready and an APB read
     knobs.inj_bp_percent = 0;
-    if (cold) begin
-      dut_in_reset = 1'b1;
-      @(negedge clk);
-      rst_n = 1'b0;
-      u_sched.start();
-      power_up_models();
-      rhm_model_reset(1);
-      repeat (length) @(posedge clk);
-      rst_n <= 1'b1;
-      @(posedge clk);
-      dut_in_reset = 1'b0;
-    end else begin
-      fork
-        reset_block(length);
-        begin
-          int unsigned data;
-          wait (rst_n == 1'b0);
-          @(posedge clk iff rst_n == 1'b1);
-          u_apb.read(REG_CTRL, data);
-        end
-      join
-    end
+    reset_block(length, cold);
     knobs.inj_bp_percent = 20;
     program_block(cold);
   end
