@@ -122,7 +122,11 @@ enters the mode for a loss without a reset. It clears the seen state only
 when fail-safe was off or the group counts were lost (``LOSS_GCT``), and every
 loss restarts the count of two boundaries. A loss of the mitigation queue
 also cancels the due rows. ``rhm_model_row_lost`` raises a row of a hot group
-to T_H - 1, as for an RCT line that came back uncorrectable.
+to T_H - 1, as for an RCT line that came back uncorrectable. The row cache
+keeps the count of a row whose write-back to that line was pending, which the
+testbench cannot see, so a due that follows a lost count is not owed. If it
+is never mitigated it is counted as excused, not missing, and it is never
+late. The row is exact again after its next reported mitigation.
 
 Note that the fail-safe chain covers whole banks. Each victim refresh
 activates rows at T_H - 1, which become due in turn, so a single ACT after the

@@ -13,6 +13,7 @@
 /* Row flags */
 #define ROW_EST_VALID 0x1u
 #define ROW_SEEN 0x2u
+#define ROW_LOST 0x4u
 
 /* Group flags */
 #define GROUP_HOT 0x1u
@@ -52,6 +53,7 @@ typedef struct {
   uint16_t acts_after;
   uint16_t slack;
   uint8_t late;
+  uint8_t soft;
   uint8_t used;
 } entry_t;
 
@@ -399,7 +401,7 @@ static void row_touch(uint32_t id) {
   if (m.row[id].tag != tag_now()) {
     m.row[id].tag = tag_now();
     m.row[id].true_count = 0;
-    m.row[id].flags &= (uint8_t)~ROW_EST_VALID;
+    m.row[id].flags &= (uint8_t)~(ROW_EST_VALID | ROW_LOST);
   }
 }
 
@@ -490,7 +492,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
   due = map_find(&m.due, id);
   if (due) {
     due->acts_after++;
-    if (due->acts_after >= due->slack && !due->late) {
+    if (due->acts_after >= due->slack && !due->late && !due->soft) {
       due->late = 1;
       m.counter[RHM_MODEL_CNT_LATE]++;
       note("bank %u row %u took %u activations after becoming due", bank, row, due->acts_after);
@@ -500,6 +502,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
     due->epoch = m.epoch;
     due->count = (uint16_t)estimate;
     due->slack = (uint16_t)(m.active.slack > 0 ? m.active.slack : 1);
+    due->soft = (m.row[id].flags & ROW_LOST) != 0;
     m.counter[RHM_MODEL_CNT_DUE]++;
     events |= RHM_MODEL_EV_DUE;
   }
@@ -826,7 +829,7 @@ void rhm_model_row_lost(int rank, int bg, int ba, int row) {
   }
   row_touch(id);
   m.row[id].estimate = (uint16_t)value;
-  m.row[id].flags |= ROW_EST_VALID;
+  m.row[id].flags |= ROW_EST_VALID | ROW_LOST;
 }
 
 /* Observed commands */
@@ -922,6 +925,7 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   if (decrement > 0 && row_valid(id)) m.row[id].estimate = (uint16_t)(m.row[id].estimate - decrement);
   row_touch(id);
   m.row[id].true_count = 0;
+  m.row[id].flags &= (uint8_t)~ROW_LOST;
   return outcome;
 }
 
@@ -1104,7 +1108,7 @@ void rhm_model_summary(void) {
       "due outstanding",    "matched",        "proactive",          "unexpected",
       "missing",            "late",           "cancelled by reset", "oracle violations",
       "device flips",       "underestimates", "fail-safe entries",  "highest disturbance",
-      "remap mismatches",   "errors"};
+      "remap mismatches",   "errors",         "lost rows not owed"};
   int id;
   printf("rhm_model: summary\n");
   for (id = 0; id < RHM_MODEL_NUM_CNT; id++)
@@ -1119,13 +1123,18 @@ int rhm_model_final_check(void) {
     printf("rhm_model: final check without init\n");
     return 1;
   }
-  m.counter[RHM_MODEL_CNT_MISSING] = m.due.used;
+  /* A row due only because its count was lost may be exact in the design */
+  m.counter[RHM_MODEL_CNT_MISSING] = 0;
+  m.counter[RHM_MODEL_CNT_EXCUSED] = 0;
   for (i = 0; i < m.due.size; i++) {
-    if (m.due.slots[i].used) {
+    if (m.due.slots[i].used && m.due.slots[i].soft) {
+      m.counter[RHM_MODEL_CNT_EXCUSED]++;
+    } else if (m.due.slots[i].used) {
       int rank;
       int bg;
       int ba;
       int row;
+      m.counter[RHM_MODEL_CNT_MISSING]++;
       split_id(m.due.slots[i].key, &rank, &bg, &ba, &row);
       note("missing mitigation: rank %d bg %d ba %d row %d, due in epoch %u", rank, bg, ba, row,
            m.due.slots[i].epoch);

@@ -72,7 +72,8 @@ extern "C" {
 #define RHM_MODEL_CNT_MAX_DISTURB 15
 #define RHM_MODEL_CNT_REMAP_MISMATCHES 16
 #define RHM_MODEL_CNT_ERRORS 17
-#define RHM_MODEL_NUM_CNT 18
+#define RHM_MODEL_CNT_EXCUSED 18
+#define RHM_MODEL_NUM_CNT 19
 
 /* Setup. rhm_model_init returns 0, or -1 with a message for a bad geometry.
  * The swizzle maps physical bit phys_bit from logical bit logical_bit, then
@@ -111,6 +112,9 @@ void rhm_model_end_failsafe(void);
  * ACTs (the oracle still counts them). The model starts enabled, and once this
  * has been called, every rhm_model_reset(0) leaves it disabled as the block is. */
 void rhm_model_set_enable(int enabled);
+/* A row of a lost RCT line reads T_H - 1. The design keeps a row whose
+ * write-back was pending, so a due that follows is not required: if it is
+ * never mitigated it counts as excused, not missing, and it is never late. */
 void rhm_model_row_lost(int rank, int bg, int ba, int row);
 
 /* One observed command; returns RHM_MODEL_EV_* bits */

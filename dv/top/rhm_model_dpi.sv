@@ -33,6 +33,7 @@ package rhm_model_dpi;
   localparam int CNT_MAX_DISTURB = 15;
   localparam int CNT_REMAP_MISMATCHES = 16;
   localparam int CNT_ERRORS = 17;
+  localparam int CNT_EXCUSED = 18;
 
   // Setup
   import "DPI-C" function int rhm_model_init(

@@ -89,11 +89,27 @@ static void test_hydra_estimate(void) {
   CHECK_EQ(ACT(300) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
   CHECK_EQ(EST(300), 242);
 
-  /* A lost RCT line comes back at T_H - 1 */
+  /* A lost RCT line comes back at T_H - 1, and the due that follows is not owed */
   rhm_model_row_lost(0, 0, 0, 301);
   CHECK_EQ(EST(301), 241);
   rhm_model_row_lost(0, 0, 0, 5);
   CHECK_EQ(EST(5), 0);
+  CHECK_EQ(ACT(301), RHM_MODEL_EV_DUE);
+  for (i = 0; i < 10; i++) ACT(301);
+  CHECK_EQ(COUNTER(LATE), 0);
+  CHECK_EQ(rhm_model_final_check(), 1);
+  CHECK_EQ(COUNTER(EXCUSED), 1);
+  CHECK_EQ(COUNTER(MISSING), 1);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 300, -1), RHM_MODEL_MIT_MATCHED);
+
+  /* Once mitigated, the row is exact again and owes its next due */
+  rhm_model_row_lost(0, 0, 0, 302);
+  CHECK_EQ(ACT(302), RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 302, -1), RHM_MODEL_MIT_MATCHED);
+  for (i = 0; i < 242; i++) ACT(302);
+  CHECK_EQ(rhm_model_final_check(), 1);
+  CHECK_EQ(COUNTER(EXCUSED), 1);
+  CHECK_EQ(COUNTER(MISSING), 1);
 }
 
 static void test_double_sided(void) {
