@@ -1,0 +1,212 @@
+Design review
+=============
+
+Reviewers who had no part in the plan worked concrete cases through it step
+by step (operations meeting on the same state, full queues, errors and resets
+in mid-operation) and recomputed its budgets, reporting only faults they
+could show with a failing case. A second round worked further cases through
+the plan as fixed by the first.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 40 9 30 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A write to X is already in rhm_remap's pipeline or output register
+       when the move of X starts. Only new requests are held, the copy read
+       goes out first, and the write lands in the old location after the
+       copy.
+     - critical
+     - The hold covers every stage and the output register, the copy read
+       waits until no request to X is left in rhm_remap, and held requests
+       are released only after the copy and the pointer writes are
+       acknowledged.
+     - ``model/migration.m``
+   * - DR-02
+     - A migration into half A is in flight at an epoch boundary. The drain
+       of A reads its RPT entry before it is written, finds A empty and
+       clears the filter, so X is in no filter and its slot is reused.
+     - critical
+     - A half is drained only after every migration into it has written its
+       pointers.
+     - ``model/migration.m``
+   * - DR-03
+     - Walks of rows whose FPT entries share a table row activate that row
+       again and again, act_allow cannot stop them, and the table row passes
+       its slack while its refresh waits. RCT write-backs and refresh
+       injections into a full tracker FIFO do the same.
+     - critical
+     - A metadata request to a due table row waits until the row's
+       mitigation takes effect. The block's own ACT sources run on credits
+       against a reserved part of the tracker FIFO.
+     - no test yet
+   * - DR-04
+     - X was quarantined from P. Proactive refreshes of P's neighbors
+       activate P until P is due, and the engine then copies P's stale data
+       over X's live copy.
+     - critical
+     - Dispatch checks what a due location holds. An empty home row or slot
+       gets victim refresh. A migration also refreshes the victims of the
+       location it leaves.
+     - no test yet
+   * - DR-05
+     - A bank has four pinned due rows, and two rows at T_H - 1 miss in the
+       RCC and both turn due. The sixth is dropped, returns one ACT later and
+       ends the epoch at T_RH/2, so its victim reaches T_RH across a
+       boundary.
+     - major
+     - act_allow counts unresolved ACTs as possible due rows, and a due row
+       that finds no room goes to a per-bank overflow that keeps the bank
+       throttled and is never dropped.
+     - no test yet
+   * - DR-06
+     - A demand write to P waits in the front end for act_allow, act_allow
+       waits for the migration of P, and the copy read is ordered behind the
+       write, so the bank is never released.
+     - critical
+     - The front end opens a row for a marked copy burst with an ACT of
+       source metadata, which act_allow does not gate, and completes the
+       earlier transfers to that row inside that activation.
+     - no test yet (``model/migration.m`` checks the ordering part only)
+   * - DR-07
+     - Held requests are released to slot S, a write lands in S, and the
+       block is reset before RPT[S] is written. The warm start finds S empty,
+       requests go to the stale home, and S is later reused.
+     - critical
+     - Both copies of RPT[S] and FPT[X] are written and acknowledged before
+       release, the old RPT entry is cleared last, and a warm start lets FPT
+       decide between RPT entries naming one row.
+     - ``model/migration.m``, see also R2-2
+   * - DR-08
+     - An RCT read with tag 5 is outstanding when the block alone is reset. A
+       new request reuses tag 5 and receives the old response.
+     - critical
+     - After reset rhm_meta issues nothing and discards responses until
+       ``meta_idle_i`` reports that the front end holds none of its requests.
+     - no test yet
+   * - DR-09
+     - V has 478 activations from A over two epochs when the block is reset.
+       In fail-safe mode only demand ACTs make rows due, so 22 victim
+       refreshes of A bring V to 500.
+     - critical
+     - In fail-safe mode every group not seen since the loss is hot with each
+       row at T_H - 1, so the first activation from any source makes a row
+       due, and the refresh chain is bounded by one mitigation per row.
+     - no test yet
+   * - DR-10
+     - With act_allow low on every bank, refresh injections and metadata ACTs
+       still arrive and the tracker FIFO overflows. Separately, mitigating
+       one due row whose victims are at T_H - 1 makes two rows due while
+       freeing one queue entry.
+     - critical
+     - Credits for the block's own ACT sources, table-row ACTs that bypass a
+       FIFO head stalled on the RCC, and a queue overflow sized from the jobs
+       in flight per bank, which dispatch limits.
+     - no test yet
+   * - DR-11
+     - The GCT and RCC as one-port macros need a read and a write per ACT, so
+       they run at half the rate of the observed stream and the scrub has no
+       slot.
+     - critical
+     - GCT, table counters and RCC are split by rank and use 1R1W arrays.
+       Two cycles between ACTs to one rank leave a free read and write slot
+       every other cycle, and the scrub uses tRFC.
+     - no test yet
+   * - DR-12
+     - Self-refresh on one rank stretches an epoch past 35 ms while the other
+       rank is attacked, more than 40,960 migrations fill a half, and the
+       allocation pointer wraps onto occupied slots.
+     - major
+     - Allocations are counted per half and a full half refuses migrations.
+       The bound is stated per epoch.
+     - no test yet
+   * - DR-13
+     - 20,000 migrations in each of two epochs need 34 ms of copying once the
+       returns are counted, so a half is not drained in time and the
+       quarantine stops every other epoch.
+     - major
+     - Admission control from the REF count, with returns included in the
+       bound (18,750 sustainable migrations per epoch).
+     - no test yet
+   * - DR-14
+     - A pointer-cache fill or a filter write takes the port of a one-port RAM
+       when a request needs it, so the request leaves after 2 or 4 cycles
+       instead of 1 or 3.
+     - minor
+     - 1R1W filters and cache, req_ready dropped in the cycle before a
+       maintenance read, a moved row kept in the compare until its filter
+       bit and cache entry are written, and a filter being cleared reads as
+       negative.
+     - ``model/migration.m`` for the compare and clear rules, no test yet for
+       the latency
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 40 9 30 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A miss is served from T_G while the row's own write-back is still
+       queued.
+     - (pending)
+     - (pending)
+     - (pending)
+   * - R2-2
+     - X moves on from slot P to slot S. RPT[S] and FPT[X] are written
+       together, RPT[S] is held in rhm_meta because its table row is due,
+       FPT[X] = S lands, and the block is reset. The warm start drops RPT[P]
+       because FPT names S, finds RPT[S] empty, leaves X in no filter and
+       sends X's requests to its stale home. A reset between the two FPT
+       copies likewise leaves the mirror stale.
+     - critical
+     - FPT is written only after both copies of RPT[S] are acknowledged. The
+       warm start makes both copies of FPT and RPT agree for every row that
+       an RPT entry names, FPT first, before requests are accepted.
+     - ``model/migration.m`` (passes; fails with ``PLAN_POINTER_ORDER`` or
+       ``PLAN_WARM_START``), ``migration_pointer_order``,
+       ``migration_onward_reset``, ``migration_warm_rpt_mirror``,
+       ``migration_warm_fpt_mirror``, ``migration_warm_repair_reset``
+   * - R2-3
+     - The block's own activations continue at RAAMMT and during PRAC
+       back-off.
+     - (pending)
+     - (pending)
+     - (pending)
+   * - R2-4
+     - The due-row overflow is sized without the victims left by refresh
+       jobs that have finished.
+     - (pending)
+     - (pending)
+     - (pending)
+   * - R2-5
+     - Row X was returned home and its bit is still in the drained half's
+       filter, with a negative cache entry. A write to X accepted at t is
+       positive, hits and leaves at t+3. The clear starts at t+1, so a read
+       of X accepted at t+1 is negative and leaves at t+2, ahead of the
+       write.
+     - critical
+     - Before a filter starts to read as negative, req_ready is dropped
+       until the pointer-cache stages are empty.
+     - ``model/migration.m`` (passes; fails with ``PLAN_BLOOM_CLEAR``),
+       ``migration_bloom_clear``
+   * - R2-6
+     - A metadata write that timed out lands late and overwrites newer
+       counts.
+     - (pending)
+     - (pending)
+     - (pending)
