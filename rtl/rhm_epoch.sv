@@ -253,6 +253,7 @@ module rhm_epoch
     epoch_o.epoch = epoch_q;
     epoch_o.boundary = boundary_q;
     epoch_o.failsafe = failsafe_q;
+    epoch_o.failsafe_entry = failsafe_entry_q;
     epoch_o.self_refresh = self_refresh_q;
     epoch_o.power_down = power_down_q;
   end

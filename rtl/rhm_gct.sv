@@ -113,21 +113,13 @@ module rhm_gct
     end
   end
 
-  // Seen state is dropped on entry to fail-safe and on our own losses
-  logic failsafe_prev_q;
+  // Seen state is dropped at every fail-safe entry, a loss while already in
+  // fail-safe included, and on our own losses
   logic own_loss_q;
   logic own_flush_q;
   logic seen_flush;
 
-  assign seen_flush = (epoch_i.failsafe && !failsafe_prev_q) || own_flush_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      failsafe_prev_q <= 1'b1;
-    end else begin
-      failsafe_prev_q <= epoch_i.failsafe;
-    end
-  end
+  assign seen_flush = epoch_i.failsafe_entry || own_flush_q;
 
   // Rank pipelines
   logic   [NUM_RANKS-1:0] cold_done;

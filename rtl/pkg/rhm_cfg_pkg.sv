@@ -22,7 +22,7 @@ package rhm_cfg_pkg;
   localparam int unsigned MISS_ENTRIES = 2;
   localparam int unsigned QUAR_ROWS_PER_HALF = 1;
   localparam int unsigned TABLE_GROUPS = 1;
-  localparam int unsigned EVT_FIFO_DEPTH = 8;
+  localparam int unsigned EVT_FIFO_DEPTH = 16;
 `elsif RHM_CFG_REDUCED
   localparam string CFG_NAME = "reduced";
   localparam int unsigned NUM_RANKS = 2;

@@ -228,6 +228,7 @@ package rhm_pkg;
     epoch_t epoch;
     logic boundary;
     logic failsafe;
+    logic failsafe_entry;
     logic [NUM_RANKS-1:0] self_refresh;
     logic [NUM_RANKS-1:0] power_down;
   } epoch_info_t;

@@ -120,7 +120,6 @@ module tb_rhm_gct;
   int unsigned cold_due[$];
   int unsigned cold_due_bank[$];
   src_e cold_due_src[$];
-  bit failsafe_prev;
   dec_t dec_delay[$];
   int unsigned dec_delay_cycle[$];
   int unsigned stat_act_due[$];
@@ -188,7 +187,6 @@ module tb_rhm_gct;
     cold_due.delete();
     cold_due_bank.delete();
     cold_due_src.delete();
-    failsafe_prev = 1'b1;
     stat_act_due.delete();
     stat_hot_due.delete();
     loss_due.delete();
@@ -627,11 +625,10 @@ module tb_rhm_gct;
         m_seen.delete();
         n_own_losses++;
       end
-      if (epoch_info.failsafe && !failsafe_prev) begin
+      if (epoch_info.failsafe_entry) begin
         m_seen.delete();
         n_fs_entries++;
       end
-      failsafe_prev = epoch_info.failsafe;
 
       // Count the ACT seen two cycles ago; its write is the next cycle
       counted = act_hist[1];
@@ -729,11 +726,16 @@ module tb_rhm_gct;
     thr.t_g = count_t'((t_g < t_h) ? t_g : t_h - 1);
   endfunction
 
+  // rhm_epoch pulses failsafe_entry on every entry, and on every loss while
+  // fail-safe is already on
   task automatic set_failsafe(bit level);
     wait_dec_idle();
     @(negedge clk);
+    epoch_info.failsafe_entry = level;
     epoch_info.failsafe = level;
     last_change = cycles;
+    @(negedge clk);
+    epoch_info.failsafe_entry = 1'b0;
   endtask
 
   task automatic run(int unsigned count, bit acts = 1'b1);
@@ -754,6 +756,7 @@ module tb_rhm_gct;
     epoch_info.epoch = '0;
     epoch_info.boundary = 1'b0;
     epoch_info.failsafe = 1'b1;
+    epoch_info.failsafe_entry = 1'b0;
     repeat (length) @(negedge clk);
     foreach (last_act[rank]) last_act[rank] = -10;
     foreach (meta_wait[rank]) begin
