@@ -145,6 +145,11 @@ Requests that were inside the block at the reset (in the pipeline, parked or
 held) are lost. Transfers already accepted by the front end are performed as
 usual.
 
+The reset also loses the epoch, so the warm start cannot tell whether a half
+that is empty was drained earlier in the current refresh window. Whether such
+a half may take migrations at once, or only after the next epoch boundary, is
+for the epoch specification to settle, and the model does not check it.
+
 Remap ordering
 --------------
 
