@@ -318,7 +318,10 @@ builds with the quarantine, a request to a row that is being moved is held
 until the move completes, and it then leaves addressed to the row's new
 location, and a request whose translation needs a table walk waits for the
 walk, together with every later request to that row, while requests to other
-rows pass. A request to a row of the reserved region leaves with ``error``
+rows pass. ``req_ready_o`` may also fall for a few cycles while a Bloom
+filter is cleared, so that no request overtakes an earlier one to its row (the
+quarantine specification gives the rule). A request to a row of the reserved
+region leaves with ``error``
 set and is not translated. A request whose translation failed in both copies
 of a pointer table also leaves with ``error`` set.
 
@@ -355,6 +358,10 @@ While ``rst_ni`` is low, ``req_ready_o``, ``req_valid_o``, ``inj_valid_o``,
 ``irq_o`` are low, ``act_allow_o`` and ``act_stop_o`` are low, and the
 observed stream is ignored. No port accepts a transfer while the logic behind
 it is in reset, and every port may transfer in the first cycle after reset.
+Requests accepted on ``req_i`` that have not left on ``req_o`` when the
+reset starts are lost, and the host must recover them as it recovers any
+request lost in a reset. Transfers that the front end or the scheduler
+accepted before the reset are still performed by them.
 
 After reset the block is disabled and in fail-safe mode. Every ACT lost
 during reset is covered by fail-safe mode, which takes every group not seen
