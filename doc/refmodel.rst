@@ -118,9 +118,9 @@ the first ACT to a group, or to a table row, not seen since the loss makes
 every row of it read T_H - 1, so that ACT makes its row due. A mitigated row
 then counts exactly. The mode ends at the second epoch boundary, or with
 ``rhm_model_end_failsafe`` for the cold-boot register. ``rhm_model_failsafe``
-enters the mode for a loss without a reset. It clears the seen state only
-when fail-safe was off or the group counts were lost (``LOSS_GCT``), and every
-loss restarts the count of two boundaries. A loss of the mitigation queue
+enters the mode for a loss without a reset. Every loss clears the seen state,
+also while fail-safe is already on, and restarts the count of two
+boundaries. A loss of the mitigation queue
 also cancels the due rows. ``rhm_model_row_lost`` raises a row of a hot group
 to T_H - 1, as for an RCT line that came back uncorrectable. The row cache
 keeps the count of a row whose write-back to that line was pending, which the

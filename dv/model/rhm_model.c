@@ -382,10 +382,8 @@ static int boundary(void) {
   return events;
 }
 
-/* The seen state is cleared when fail-safe starts, and again only by a loss
- * of the group counts themselves */
-static void enter_failsafe(int clear_seen) {
-  if (!m.failsafe || clear_seen) failsafe_clear_seen();
+static void enter_failsafe(void) {
+  failsafe_clear_seen();
   m.failsafe = 1;
   m.failsafe_left = 2;
   m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
@@ -800,8 +798,7 @@ void rhm_model_reset(int asserted) {
   for (rank = 0; rank < m.ranks; rank++) m.self_refresh[rank] = 0;
   m.completed_cycle = -2;
   if (m.enable_used) m.enabled = 0;
-  m.failsafe = 0;
-  enter_failsafe(1);
+  enter_failsafe();
 }
 
 void rhm_model_failsafe(int cause) {
@@ -811,7 +808,7 @@ void rhm_model_failsafe(int cause) {
     memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
     m.banks_done = 0;
   }
-  enter_failsafe(cause == RHM_MODEL_LOSS_GCT);
+  enter_failsafe();
 }
 
 void rhm_model_end_failsafe(void) { m.failsafe = 0; }

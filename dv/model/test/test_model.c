@@ -468,15 +468,15 @@ static void test_failsafe_chain(void) {
   CHECK_EQ(ACT(10), 0);
   CHECK_EQ(EST(10), 1);
 
-  /* A second loss in fail-safe keeps the seen state, unless the group counts were lost */
+  /* Every loss clears the seen state, also one while fail-safe is on */
   rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
   CHECK_EQ(ACT(40), RHM_MODEL_EV_DUE);
   CHECK_EQ(EST(41), 241);
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 40, 242), RHM_MODEL_MIT_MATCHED);
-  rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
   CHECK_EQ(ACT(40), 0);
   CHECK_EQ(EST(40), 1);
-  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
+  CHECK_EQ(EST(40), 241);
   CHECK_EQ(ACT(40), RHM_MODEL_EV_DUE);
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 40, 242), RHM_MODEL_MIT_MATCHED);
 
