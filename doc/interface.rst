@@ -327,9 +327,10 @@ of a pointer table also leaves with ``error`` set.
 
 In builds without the quarantine, the request path is a register slice. A
 request leaves one cycle after it is accepted, unchanged except for
-``error``, which is set for a row in the table groups (rows ``table_base`` to
-``table_base + 255`` of every bank, with the register default at the top of
-the bank). Requests leave in arrival order.
+``error``, which is set for a row in the table groups of every bank (rows
+``table_base`` to ``table_base + TABLE_ROWS - 1``, where TABLE_ROWS is 256 in
+the full configuration and 128 in the reduced one, with the register default
+at the top of the bank). Requests leave in arrival order.
 
 .. list-table:: Added latency on the request path, in cycles
    :header-rows: 1

@@ -232,9 +232,10 @@ Fail-safe mode and the seen state
 
 "Not seen since the loss" is tracked by the seen bits. Every ACT sets the
 seen bit of its entry with a read-modify-write of the seen word. The valid
-flops of all seen words are cleared at once in the first cycle that
-``failsafe`` is high after being low, and in the cycle after we report an
-overflow or a seen-word parity error. A late scrub pass clears them for its
+flops of all seen words are cleared at once in every cycle in which
+``failsafe_entry`` is high (rhm_epoch pulses it on each entry to fail-safe,
+and again on every loss reported while fail-safe is already on), and in the
+cycle after we report an overflow or a seen-word parity error. A late scrub pass clears them for its
 own rank only, as described above. An invalid word reads as all zero, and the next ACT
 to it writes it with only its own bit set. The operation counted in the
 clearing cycle already sees the cleared state, and its own bit stands.

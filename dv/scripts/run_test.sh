@@ -65,7 +65,7 @@ if ((run_verilator)); then
     export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
   fi
   if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-    -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
+    -CFLAGS -O2 -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
     -Mdir "$out/verilator" -o sim >"$out/build.log" 2>&1; then
     finish 2 "build error, see $out/build.log"
   fi
