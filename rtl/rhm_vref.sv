@@ -1,0 +1,396 @@
+// Victim refresh engine
+//
+// A job names an aggressor row. We map it to physical adjacency through the
+// rank's swizzle, take the neighbors at distance 1 (and 2 with blast radius 2)
+// that lie inside the bank, map them back to logical rows and issue one
+// refresh-row injection per victim, inner victims first, against the rank's
+// injection credits. A job retires once each of its refresh ACTs has been seen
+// on the observed stream; the job table is indexed by job id.
+`include "rhm_assert.svh"
+
+module rhm_vref
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Observed commands
+    input logic obs_valid_i,
+    input obs_t obs_i,
+
+    // Thresholds and static configuration
+    input thr_t        thr_i,
+    input static_cfg_t cfg_i,
+
+    // Jobs from the queue
+    input  logic     job_valid_i,
+    output logic     job_ready_o,
+    input  mit_job_t job_i,
+    output logic     done_valid_o,
+    output job_id_t  done_id_o,
+
+    // Injection port
+    output logic inj_valid_o,
+    input  logic inj_ready_i,
+    output inj_t inj_o,
+
+    // Injection ACTs still held by the tracker, per rank
+    input evt_cnt_t [NUM_RANKS-1:0] fifo_inj_i,
+
+    output stat_vec_t stat_o
+);
+
+  localparam int unsigned VICTIMS = 2 * BLAST_MAX;
+  localparam int unsigned VIC_W = $clog2(VICTIMS);
+  localparam int unsigned MATCHES = JOB_SLOTS * VICTIMS;
+  localparam int unsigned MATCH_W = $clog2(MATCHES);
+  localparam int unsigned CREDIT_W = $clog2(INJ_CREDITS + 1) + 1;
+  localparam int unsigned SUM_W = EVT_CNT_W + 2;
+
+  typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [SUM_W-1:0] credit_sum_t;
+  typedef logic [ROW_W:0] wide_row_t;
+
+  typedef struct packed {
+    logic valid;
+    logic ready;
+    bank_addr_t bank;
+    row_t [VICTIMS-1:0] row;
+    logic [VICTIMS-1:0] present;
+    logic [VICTIMS-1:0] issued;
+    logic [VICTIMS-1:0] seen;
+  } job_entry_t;
+
+  // Swizzle inverse per rank, rebuilt every cycle from the static registers
+  bit_idx_t [NUM_RANKS-1:0][ROW_W-1:0] inverse_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int bit_pos = 0; bit_pos < ROW_W; bit_pos++) begin
+        inverse_q[rank][cfg_i.swizzle[rank].perm[bit_pos]] <= bit_idx_t'(bit_pos);
+      end
+    end
+  end
+
+  function automatic row_t to_physical(input row_t logical, input swizzle_t swizzle);
+    row_t physical;
+    for (int bit_pos = 0; bit_pos < ROW_W; bit_pos++) begin
+      physical[bit_pos] = logical[swizzle.perm[bit_pos]];
+    end
+    return physical ^ swizzle.xor_mask;
+  endfunction
+
+  function automatic row_t to_logical(input row_t physical, input row_t xor_mask,
+                                      input bit_idx_t [ROW_W-1:0] inverse);
+    row_t unmasked;
+    row_t logical;
+    unmasked = physical ^ xor_mask;
+    for (int bit_pos = 0; bit_pos < ROW_W; bit_pos++) begin
+      logical[bit_pos] = unmasked[inverse[bit_pos]];
+    end
+    return logical;
+  endfunction
+
+  // Intake and physical neighbors
+  logic intake_valid_q;
+  mit_job_t intake_q;
+  logic neighbor_valid_q;
+  job_id_t neighbor_id_q;
+  bank_addr_t neighbor_bank_q;
+  row_t [VICTIMS-1:0] neighbor_row_q;
+  logic [VICTIMS-1:0] neighbor_present_q;
+  logic ready_q;
+  row_t aggressor;
+  wide_row_t [VICTIMS-1:0] candidate;
+  logic [VICTIMS-1:0] candidate_present;
+  bank_addr_t intake_bank;
+
+  assign job_ready_o = ready_q;
+  assign intake_bank = bank_addr_t'(intake_q.bank);
+  assign aggressor   = to_physical(intake_q.row, cfg_i.swizzle[intake_bank.rank]);
+
+  // Victim order: distance 1 below and above, then distance 2
+  always_comb begin
+    candidate[0] = {1'b0, aggressor} - wide_row_t'(1);
+    candidate[1] = {1'b0, aggressor} + wide_row_t'(1);
+    candidate[2] = {1'b0, aggressor} - wide_row_t'(2);
+    candidate[3] = {1'b0, aggressor} + wide_row_t'(2);
+    for (int victim = 0; victim < VICTIMS; victim++) begin
+      candidate_present[victim] = !candidate[victim][ROW_W];
+    end
+    if (!thr_i.blast2) begin
+      candidate_present[3:2] = 2'b00;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q          <= 1'b0;
+      intake_valid_q   <= 1'b0;
+      neighbor_valid_q <= 1'b0;
+    end else begin
+      ready_q          <= 1'b1;
+      intake_valid_q   <= job_valid_i && ready_q;
+      neighbor_valid_q <= intake_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i && ready_q) begin
+      intake_q <= job_i;
+    end
+    if (intake_valid_q) begin
+      neighbor_id_q   <= intake_q.id;
+      neighbor_bank_q <= intake_bank;
+      for (int victim = 0; victim < VICTIMS; victim++) begin
+        neighbor_row_q[victim] <= candidate[victim][ROW_W-1:0];
+      end
+      neighbor_present_q <= candidate_present;
+    end
+  end
+
+  // Job table
+  job_entry_t [JOB_SLOTS-1:0] table_d, table_q;
+
+  // Injection credits
+  credit_t [NUM_RANKS-1:0] inflight_d, inflight_q;
+  logic [NUM_RANKS-1:0] inject_seen_q;
+  logic [NUM_RANKS-1:0] credit_ok;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit
+    credit_sum_t used;
+    assign used = credit_sum_t'(inflight_q[rank]) + credit_sum_t'(fifo_inj_i[rank]);
+    assign credit_ok[rank] = used < credit_sum_t'(INJ_CREDITS);
+  end
+
+  // Issue choice: next victim of each job, round robin over jobs
+  logic inj_valid_q;
+  inj_t inj_q;
+  logic out_free;
+  logic [JOB_SLOTS-1:0] issue_ready;
+  logic [JOB_SLOTS-1:0][VIC_W-1:0] issue_victim;
+  logic issue_fire;
+  job_id_t issue_id;
+  job_id_t issue_pointer_q;
+
+  assign out_free = !inj_valid_q || inj_ready_i;
+  assign inj_valid_o = inj_valid_q;
+  assign inj_o = inj_q;
+
+  always_comb begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      issue_ready[slot]  = 1'b0;
+      issue_victim[slot] = '0;
+      for (int victim = VICTIMS - 1; victim >= 0; victim--) begin
+        if (table_q[slot].present[victim] && !table_q[slot].issued[victim]) begin
+          issue_ready[slot]  = 1'b1;
+          issue_victim[slot] = VIC_W'(victim);
+        end
+      end
+      issue_ready[slot] = issue_ready[slot] && table_q[slot].valid &&
+          credit_ok[table_q[slot].bank.rank];
+    end
+
+    issue_fire = 1'b0;
+    issue_id   = '0;
+    for (int step = JOB_SLOTS - 1; step >= 0; step--) begin
+      job_id_t slot;
+      slot = issue_pointer_q + job_id_t'(step);
+      if (issue_ready[slot]) begin
+        issue_fire = out_free;
+        issue_id   = slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_valid_q     <= 1'b0;
+      issue_pointer_q <= '0;
+    end else begin
+      if (out_free) begin
+        inj_valid_q <= issue_fire;
+      end
+      if (issue_fire) begin
+        issue_pointer_q <= issue_id + job_id_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_fire) begin
+      inj_q.kind <= INJ_REF_ROW;
+      inj_q.rank <= table_q[issue_id].bank.rank;
+      inj_q.bg   <= table_q[issue_id].bank.bg;
+      inj_q.ba   <= table_q[issue_id].bank.ba;
+      inj_q.row  <= table_q[issue_id].row[issue_victim[issue_id]];
+    end
+  end
+
+  // Refresh ACTs seen: match one issued, unseen victim per ACT
+  logic obs_inject_q;
+  obs_t obs_q;
+  logic [MATCHES-1:0] match;
+  logic match_fire;
+  logic [MATCH_W-1:0] match_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_inject_q <= 1'b0;
+    end else begin
+      obs_inject_q <= obs_valid_i && obs_i.cmd == CMD_ACT && obs_i.src == SRC_INJECT;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (obs_valid_i) begin
+      obs_q <= obs_i;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      for (int victim = 0; victim < VICTIMS; victim++) begin
+        match[slot*VICTIMS+victim] = obs_inject_q && table_q[slot].valid &&
+            table_q[slot].issued[victim] && !table_q[slot].seen[victim] &&
+            table_q[slot].bank.rank == obs_q.rank && table_q[slot].bank.bg == obs_q.bg &&
+            table_q[slot].bank.ba == obs_q.ba && table_q[slot].row[victim] == obs_q.row;
+      end
+    end
+    match_fire  = |match;
+    match_index = '0;
+    for (int index = MATCHES - 1; index >= 0; index--) begin
+      if (match[index]) begin
+        match_index = MATCH_W'(index);
+      end
+    end
+  end
+
+  // Retirement
+  logic [JOB_SLOTS-1:0] complete;
+  logic retire_fire;
+  job_id_t retire_id;
+  logic done_valid_q;
+  job_id_t done_id_q;
+
+  always_comb begin
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      complete[slot] = table_q[slot].valid && table_q[slot].ready &&
+          ((table_q[slot].present & ~table_q[slot].seen) == '0);
+    end
+    retire_fire = |complete;
+    retire_id   = '0;
+    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (complete[slot]) begin
+        retire_id = job_id_t'(slot);
+      end
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_id_o = done_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_id_q    <= '0;
+    end else begin
+      done_valid_q <= retire_fire;
+      done_id_q    <= retire_id;
+    end
+  end
+
+  // Table update
+  always_comb begin
+    table_d = table_q;
+
+    if (neighbor_valid_q) begin
+      table_d[neighbor_id_q].valid   = 1'b1;
+      table_d[neighbor_id_q].ready   = 1'b0;
+      table_d[neighbor_id_q].bank    = neighbor_bank_q;
+      table_d[neighbor_id_q].present = neighbor_present_q;
+      table_d[neighbor_id_q].issued  = '0;
+      table_d[neighbor_id_q].seen    = '0;
+      for (int victim = 0; victim < VICTIMS; victim++) begin
+        table_d[neighbor_id_q].row[victim] = to_logical(
+          neighbor_row_q[victim],
+          cfg_i.swizzle[neighbor_bank_q.rank].xor_mask,
+          inverse_q[neighbor_bank_q.rank]
+        );
+      end
+    end
+
+    // Ready one cycle after the write, so no victim is issued from a half-written entry
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (table_q[slot].valid && !(neighbor_valid_q && neighbor_id_q == job_id_t'(slot))) begin
+        table_d[slot].ready = 1'b1;
+      end
+    end
+
+    if (issue_fire) begin
+      table_d[issue_id].issued[issue_victim[issue_id]] = 1'b1;
+    end
+
+    if (match_fire) begin
+      table_d[match_index[MATCH_W-1:VIC_W]].seen[match_index[VIC_W-1:0]] = 1'b1;
+    end
+
+    if (retire_fire) begin
+      table_d[retire_id].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+    end else begin
+      table_q <= table_d;
+    end
+  end
+
+  // Credit counts; an ACT leaves our count a cycle after it reached the tracker's
+  always_comb begin
+    inflight_d = inflight_q;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      if (issue_fire && table_q[issue_id].bank.rank == rank_t'(rank)) begin
+        inflight_d[rank] = inflight_d[rank] + credit_t'(1);
+      end
+      if (inject_seen_q[rank] && inflight_d[rank] != '0) begin
+        inflight_d[rank] = inflight_d[rank] - credit_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q    <= '0;
+      inject_seen_q <= '0;
+    end else begin
+      inflight_q <= inflight_d;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        inject_seen_q[rank] <= obs_inject_q && obs_q.rank == rank_t'(rank);
+      end
+    end
+  end
+
+  assign stat_o = '0;
+
+  // Only the swizzles, the blast radius and the job's address are read
+  logic unused_fields;
+  assign unused_fields = ^{thr_i, cfg_i, intake_q, obs_q};
+
+  // Invariants
+  `RHM_ASSERT_HANDSHAKE(inj_hs, inj_valid_o, inj_ready_i, inj_o)
+  `RHM_ASSERT_KNOWN(inj_valid_known, inj_valid_o)
+  `RHM_ASSERT_KNOWN(done_valid_known, done_valid_o)
+  `RHM_ASSERT_KNOWN(job_ready_known, job_ready_o)
+  `RHM_ASSERT_IMPLY(
+      job_id_free, job_valid_i && job_ready_o,
+      !table_q[job_i.id].valid && !(intake_valid_q && intake_q.id == job_i.id) && !(neighbor_valid_q && neighbor_id_q == job_i.id))
+  `RHM_ASSERT_IMPLY(job_is_vref, job_valid_i && job_ready_o, job_i.kind == MIT_VREF)
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit_check
+    `RHM_ASSERT(credit_bound, inflight_q[rank] <= credit_t'(INJ_CREDITS))
+  end
+
+endmodule
