@@ -208,7 +208,7 @@ module rhm_tb
   longint unsigned watchdog_limit = 2_000_000;
   always @(posedge clk) begin
     if (cycle > watchdog_limit) $fatal(1, "%s: watchdog expired at cycle %0d", TEST, cycle);
-    if (errors > 20) $fatal(1, "%s: too many errors", TEST);
+    if (errors > 2000) $fatal(1, "%s: too many errors", TEST);
   end
 
   `include "rhm_tb_env.svh"
@@ -218,6 +218,7 @@ module rhm_tb
     cycle = 0;
     errors = 0;
     default_knobs();
+    identity_swizzle();
     run_test();
     finish_test();
   end

@@ -33,6 +33,9 @@ module rhm_tb_device
   // Refresh ACTs seen per bank, physical rows, not yet folded into a mitigation
   int unsigned inj_seen[NUM_BANKS][$];
   int unsigned inj_accepted[NUM_BANKS];
+  longint unsigned inj_last[NUM_BANKS];
+  longint unsigned stale_dropped;
+  localparam longint unsigned STALE_CYCLES = 4000;
   longint unsigned mit_matched;
   longint unsigned mit_other;
   longint unsigned flips;
@@ -123,6 +126,11 @@ module rhm_tb_device
       logical = rhm_model_logical_row(int'(rank), a);
       est = rhm_model_estimate(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), logical);
       if (list.size() < 2 * blast_now && est < rhm_model_t_h() / 2) continue;
+
+      // A row the model holds due is the likelier aggressor
+      if (rhm_model_is_due(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), logical) != 0) begin
+        est += 1000;
+      end
       if (est > best_est) begin
         best_est = est;
         best = a;
@@ -224,6 +232,14 @@ module rhm_tb_device
       if (obs_i.cmd == CMD_ACT && obs_i.src == SRC_INJECT) begin
         int unsigned phys;
         phys = rhm_model_phys_row(int'(obs_i.rank), int'(obs_i.row));
+
+        // Refresh ACTs of one job come close together, so rows left from an
+        // old incomplete set are dropped rather than joined to a new one
+        if (inj_seen[bank].size() != 0 && cycle > inj_last[bank] + STALE_CYCLES) begin
+          stale_dropped += inj_seen[bank].size();
+          inj_seen[bank].delete();
+        end
+        inj_last[bank] = cycle;
         inj_seen[bank].push_back(phys);
         fold(bank, phys);
       end
@@ -253,7 +269,7 @@ module rhm_tb_device
     int unsigned total;
     total = 0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) total += inj_seen[b].size();
-    return total;
+    return total + stale_dropped;
   endfunction
 
   function automatic void clear_leftover();

@@ -1,6 +1,17 @@
 // Environment tasks of rhm_tb: set-up, reset, programming, traffic and end of test
 
 int unsigned seed = 1;
+int unsigned swizzle_perm[NUM_RANKS][ROW_W];
+int unsigned swizzle_xor[NUM_RANKS];
+int unsigned slack_in_reg = SLACK_DEFAULT;
+
+// Identity swizzle unless a test sets one
+function automatic void identity_swizzle();
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    for (int unsigned i = 0; i < ROW_W; i++) swizzle_perm[r][i] = i;
+    swizzle_xor[r] = 0;
+  end
+endfunction
 int unsigned device_threshold = 0;
 bit models_up = 1'b0;
 longint unsigned meas_acts_start;
@@ -22,9 +33,16 @@ task automatic power_up_models();
   end
   models_up = 1'b1;
   rhm_model_set_verbose(20);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    for (int unsigned i = 0; i < ROW_W; i++) begin
+      rhm_model_set_swizzle_bit(int'(r), int'(i), int'(swizzle_perm[r][i]));
+    end
+    rhm_model_set_swizzle_xor(int'(r), int'(swizzle_xor[r]));
+  end
   rhm_model_set_table(int'(table_base), TABLE_ROWS);
   rhm_model_set_refs_per_epoch(int'(knobs.refs_per_epoch));
-  rhm_model_set_reset_thresholds(T_RH_DEFAULT, SLACK_DEFAULT, T_G_DEFAULT, 0, REG_BLAST_RESET);
+  rhm_model_set_reset_thresholds(REG_T_RH_RESET, REG_SLACK_RESET, REG_T_G_RESET, REG_N_PRO_RESET,
+                                 REG_BLAST_RESET);
   rhm_model_set_device_threshold(int'(device_threshold != 0 ? device_threshold : knobs.t_rh));
   for (int unsigned b = 0; b < NUM_BANKS; b++) begin
     rhm_model_set_refresh_offset(int'(rank_of_bank(b)), int'(bg_of_bank(b)), int'(ba_of_bank(b)),
@@ -55,8 +73,8 @@ task automatic reset_block(input int unsigned length, input bit cold = 1'b0);
     fork
       begin
         int unsigned data;
-        u_apb.read_at_once(REG_CTRL, data);
-        if (data != 0) fail($sformatf("control register reads %h after reset", data));
+        u_apb.read_at_once(REG_ID, data);
+        if (data != REG_ID_VALUE) fail($sformatf("ID register reads %h after reset", data));
       end
     join_none
   end
@@ -68,13 +86,24 @@ endtask
 // epoch boundary once the block is enabled
 task automatic write_thresholds(input int unsigned t_rh, input int unsigned slack,
                                 input int unsigned t_g, input int unsigned n_pro,
-                                input int unsigned blast);
-  u_apb.write(REG_T_RH, t_rh);
-  u_apb.write(REG_SLACK, slack);
+                                input int unsigned blast, input bit tell_model = 1'b1);
+  if (n_pro == 0) n_pro = (t_rh / 2 - slack) / 2;
+
+  // Keep T_RH/2 - SLACK legal between the two writes
+  if (slack > slack_in_reg) begin
+    u_apb.write(REG_SLACK, slack);
+    u_apb.write(REG_T_RH, t_rh);
+  end else begin
+    u_apb.write(REG_T_RH, t_rh);
+    u_apb.write(REG_SLACK, slack);
+  end
+  slack_in_reg = slack;
   u_apb.write(REG_T_G, t_g);
   u_apb.write(REG_N_PRO, n_pro);
   u_apb.write(REG_BLAST, blast);
-  rhm_model_set_thresholds(int'(t_rh), int'(slack), int'(t_g), int'(n_pro), int'(blast));
+  if (tell_model) begin
+    rhm_model_set_thresholds(int'(t_rh), int'(slack), int'(t_g), int'(n_pro), int'(blast));
+  end
   knobs.t_rh = t_rh;
   knobs.slack = slack;
   knobs.t_g = t_g;
@@ -90,7 +119,20 @@ task automatic program_block(input bit cold_boot);
   u_apb.write(REG_FGR, knobs.fgr);
   u_apb.write(REG_POSTPONE_MAX, knobs.postpone_max);
   u_apb.write(REG_META_TIMEOUT, knobs.meta_timeout);
-  write_thresholds(knobs.t_rh, knobs.slack, knobs.t_g, knobs.n_pro, knobs.blast);
+  u_apb.write(REG_TABLE_BASE, table_base);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    for (int unsigned w = 0; w < (ROW_W + 3) / 4; w++) begin
+      int unsigned word;
+      word = 0;
+      for (int unsigned b = 0; b < 4; b++) begin
+        if (4 * w + b < ROW_W) word |= swizzle_perm[r][4*w+b] << (8 * b);
+      end
+      u_apb.write(reg_swz_perm(r, w), word);
+    end
+    u_apb.write(reg_swz_xor(r), swizzle_xor[r]);
+  end
+  slack_in_reg = REG_SLACK_RESET;
+  write_thresholds(knobs.t_rh, knobs.slack, knobs.t_g, knobs.n_pro, knobs.blast, 1'b0);
   if (REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED) begin
     rhm_model_set_reset_thresholds(int'(knobs.t_rh), int'(knobs.slack), int'(knobs.t_g),
                                    int'(knobs.n_pro), int'(knobs.blast));
@@ -100,7 +142,12 @@ task automatic program_block(input bit cold_boot);
   end
   if (act_allow != '0) fail("act_allow high while the block is disabled");
   u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
+
+  // The model's release returns it to the reset thresholds, so the shadow
+  // values written above are handed to it afterwards
   rhm_model_reset(0);
+  rhm_model_set_thresholds(int'(knobs.t_rh), int'(knobs.slack), int'(knobs.t_g),
+                           int'(knobs.n_pro), int'(knobs.blast));
   if (cold_boot) begin
     u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
     rhm_model_end_failsafe();
@@ -215,19 +262,36 @@ task automatic finish_test();
   wait_host_empty(400000);
   wait_cycles(2000);
   while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
-  wait_cycles(20000);
+
+  // Every row due in the model must be mitigated before the final check
+  begin
+    longint unsigned end_cycle;
+    end_cycle = cycle + 400_000;
+    while (rhm_model_counter(CNT_OUTSTANDING) != 0 && cycle < end_cycle) wait_cycles(100);
+    if (rhm_model_counter(CNT_OUTSTANDING) != 0) begin
+      $display("%s: %0d rows still due 400000 cycles after traffic stopped", TEST,
+               rhm_model_counter(CNT_OUTSTANDING));
+    end
+  end
+  wait_cycles(2000);
   while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
   wait_cycles(200);
 
-  rhm_model_summary();
   model_errors = rhm_model_final_check();
   $display("%s: %0d cycles, %0d demand, %0d metadata and %0d injected ACTs, %0d REFs", TEST, cycle,
            stat_acts[SRC_DEMAND], stat_acts[SRC_META], stat_acts[SRC_INJECT], stat_refs);
   $display("%s: %0d requests in, %0d out, %0d lost in reset, %0d metadata requests, %0d mitigations folded, %0d boundaries",
            TEST, stat_req_in, stat_req_out, stat_lost_in_reset, stat_meta_req, stat_mitigations,
            u_device.boundaries);
+  $display("%s: model: %0d matched, %0d proactive, %0d unexpected, %0d missing, %0d late, highest disturbance %0d",
+           TEST, rhm_model_counter(CNT_MATCHED), rhm_model_counter(CNT_PROACTIVE),
+           rhm_model_counter(CNT_UNEXPECTED), rhm_model_counter(CNT_MISSING),
+           rhm_model_counter(CNT_LATE), rhm_model_counter(CNT_MAX_DISTURB));
   if (u_device.leftover() != 0) begin
     $display("%s: %0d refresh ACTs formed no whole victim set", TEST, u_device.leftover());
+  end
+  foreach (repeats[kind]) begin
+    if (repeats[kind] != 0) $display("%s: %0d more failures of kind '%s'", TEST, repeats[kind], kind);
   end
   if (model_errors != 0) fail($sformatf("reference model reports %0d errors", model_errors));
   if (u_device.flips != 0) fail($sformatf("%0d device flips", u_device.flips));

@@ -28,7 +28,7 @@ module rhm_tb_host
       hot_group_t hot;
       hot = hot_groups[$urandom % hot_groups.size()];
       bank = hot.bank;
-      row = hot.group * GROUP_ROWS + ($urandom % GROUP_ROWS);
+      row = hot.group * GROUP_ROWS + ($urandom % knobs.hot_rows_per_group);
     end else if (chance(knobs.reserved_percent)) begin
       row = table_base + ($urandom % TABLE_ROWS);
     end else begin

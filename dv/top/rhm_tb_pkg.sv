@@ -82,6 +82,7 @@ package rhm_tb_pkg;
     int unsigned traffic_percent;
     int unsigned write_percent;
     int unsigned reserved_percent;
+    int unsigned hot_rows_per_group;
     // front end
     int unsigned meta_bp_percent;
     int unsigned meta_lat_min;
@@ -98,7 +99,7 @@ package rhm_tb_pkg;
     knobs.slack = SLACK_DEFAULT;
     knobs.t_g = T_G_DEFAULT;
     knobs.n_pro = 0;
-    knobs.blast = 1;
+    knobs.blast = 2;
     knobs.refs_per_epoch = 64;
     knobs.fgr = 1'b0;
     knobs.postpone_max = 4;
@@ -117,11 +118,12 @@ package rhm_tb_pkg;
     knobs.traffic_percent = 100;
     knobs.write_percent = 30;
     knobs.reserved_percent = 0;
+    knobs.hot_rows_per_group = GROUP_ROWS;
     knobs.meta_bp_percent = 20;
     knobs.meta_lat_min = 8;
     knobs.meta_lat_max = 60;
     knobs.meta_rsp_bp_percent = 0;
-    knobs.device_radius = 1;
+    knobs.device_radius = 2;
   endfunction
 
   // Run state
@@ -133,6 +135,19 @@ package rhm_tb_pkg;
   function automatic void fail(input string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // The same kind of failure is reported once and counted after that
+  int unsigned repeats[string];
+
+  function automatic void fail_once(input string kind, input string msg);
+    if (repeats.exists(kind)) begin
+      repeats[kind]++;
+      errors++;
+    end else begin
+      repeats[kind] = 0;
+      fail(msg);
+    end
   endfunction
 
   function automatic bit chance(input int unsigned percent);

@@ -120,7 +120,7 @@ module rhm_tb_reqsb
               (QUAR_EN && e.req.row >= QUAR_BASE_DEFAULT);
           if (out_i.error) errors_flagged++;
           if (out_i.error != expect_error && !(QUAR_EN && out_i.error)) begin
-            fail($sformatf("request to row %0d left with error %0b, expected %0b", e.req.row,
+            fail_once("error flag", $sformatf("request to row %0d left with error %0b, expected %0b", e.req.row,
                            out_i.error, expect_error));
           end
           if (!out_i.error &&

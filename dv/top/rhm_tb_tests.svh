@@ -26,6 +26,7 @@ endtask
 // bank 1 and double-sided in bank 2, then hammering on into the new epoch
 task automatic test_epoch_edge();
   knobs.refs_per_epoch = 24;
+  knobs.n_pro = 255;
   knobs.traffic_percent = 10;
   watchdog_limit = 1_500_000;
   start_env(1'b1);
@@ -63,6 +64,16 @@ endtask
 task automatic test_half_double(input int unsigned blast);
   knobs.blast = blast;
   knobs.device_radius = blast;
+
+  // Rank 0 maps rows to physical rows through a swizzle at radius 2
+  if (blast == 2) begin
+    swizzle_perm[0][0] = 1;
+    swizzle_perm[0][1] = 0;
+    swizzle_perm[0][2] = 3;
+    swizzle_perm[0][3] = 2;
+    swizzle_xor[0] = 'h0a5;
+    swizzle_xor[1] = 'h3;
+  end
   knobs.refs_per_epoch = 64;
   knobs.traffic_percent = 10;
   watchdog_limit = 900_000;
@@ -121,6 +132,7 @@ endtask
 // activated once per round while the bank is throttled
 task automatic test_wave();
   knobs.refs_per_epoch = 64;
+  knobs.n_pro = 255;
   knobs.traffic_percent = 5;
   watchdog_limit = 1_200_000;
   start_env(1'b1);
@@ -209,6 +221,7 @@ task automatic test_thresholds();
     int unsigned victim;
     victim = 1500 + 300 * step;
     wait_epoch_progress(knobs.refs_per_epoch / 3);
+    $display("%s: step %0d written in model epoch %0d", TEST, step, rhm_model_epoch());
     case (step)
       0: write_thresholds(300, knobs.slack, knobs.t_g, 0, knobs.blast);
       1: write_thresholds(knobs.t_rh, 12, knobs.t_g, 0, knobs.blast);
@@ -299,7 +312,8 @@ task automatic test_reset(input bit cold);
   wait_cycles(30_000);
 endtask
 
-// DR-03: RCT traffic hammering the table rows while injections are held back
+// DR-03: RCT traffic from hot groups in every bank hammering the table rows,
+// while injections are held back
 // and then released in bursts; no tracker overflow, no flip next to a table row
 task automatic test_dr03();
   knobs.refs_per_epoch = 32;
@@ -308,12 +322,7 @@ task automatic test_dr03();
   knobs.meta_lat_max = 20;
   knobs.meta_bp_percent = 0;
   watchdog_limit = 1_200_000;
-  for (int unsigned g = 0; g < 40; g++) begin
-    hot_group_t hot;
-    hot.bank = g % 2;
-    hot.group = g;
-    hot_groups.push_back(hot);
-  end
+  add_hot_groups(2, 13);
   start_env(1'b1);
   for (int phase = 0; phase < 6; phase++) begin
     wait_cycles(15_000);
@@ -332,6 +341,7 @@ endtask
 // row-count cache misses at the same time
 task automatic test_dr05();
   knobs.refs_per_epoch = 64;
+  knobs.n_pro = 255;
   knobs.traffic = TRAFFIC_HOT;
   knobs.traffic_percent = 30;
   watchdog_limit = 1_200_000;
@@ -384,6 +394,7 @@ task automatic test_dr09();
   int unsigned t_h;
   bank = 6;
   aggressor = 3000;
+  knobs.n_pro = 255;
   knobs.refs_per_epoch = 32;
   knobs.traffic_percent = 10;
   watchdog_limit = 1_500_000;
@@ -415,6 +426,7 @@ endtask
 // coming, plus a chain where one mitigation makes two rows due
 task automatic test_dr10();
   knobs.refs_per_epoch = 64;
+  knobs.n_pro = 255;
   knobs.traffic = TRAFFIC_HOT;
   knobs.traffic_percent = 20;
   knobs.inj_bp_percent = 50;
@@ -448,25 +460,38 @@ task automatic test_dr10();
 endtask
 
 // DR-11: one ACT per cycle, alternating ranks, with auto-precharge so that no
-// PRE takes a slot
+// PRE takes a slot. Uniform traffic keeps the groups cold, then 32 rows of one
+// hot group per bank fit in the row-count cache and hit. T_G is set low so
+// that the hot rows start far below T_H and no row becomes due.
 task automatic test_dr11();
   knobs.refs_per_epoch = 32;
+  knobs.t_g = 16;
   knobs.act_gap = 1;
   knobs.auto_precharge = 1'b1;
   knobs.timing.rc = 8;
   knobs.timing.ras = 4;
   knobs.timing.rp = 4;
   knobs.req_bp_percent = 0;
-  knobs.traffic = TRAFFIC_HOT;
   watchdog_limit = 900_000;
-  add_hot_groups(8, 2);
   start_env(1'b1);
   wait_cycles(10_000);
   measure_begin();
-  wait_cycles(100_000);
+  wait_cycles(60_000);
+  measure_end(1.0);
+  if (real'(stat_acts[SRC_DEMAND] - meas_acts_start) / real'(cycle - meas_cycle_start) < 0.8) begin
+    fail("uniform traffic did not reach 0.8 demand ACTs per cycle");
+  end
+
+  wait_boundaries(1, 100_000);
+  knobs.traffic = TRAFFIC_HOT;
+  knobs.hot_rows_per_group = 32;
+  add_hot_groups(1, 21);
+  wait_cycles(4_000);
+  measure_begin();
+  wait_cycles(30_000);
   measure_end(100.0);
   if (real'(stat_acts[SRC_DEMAND] - meas_acts_start) / real'(cycle - meas_cycle_start) < 0.8) begin
-    fail("the observed stream did not reach 0.8 demand ACTs per cycle");
+    fail("row-count cache hits did not reach 0.8 demand ACTs per cycle");
   end
   expect_no_error(1 << ERR_EVT_OVERFLOW_BIT, "tracker event FIFO");
 endtask
