@@ -244,3 +244,80 @@ in flight finish, and running the model's final check. It prints
        cycles and hot traffic. No tracker overflow may be reported.
      - Demand ACT rate
      - DR-11
+
+Running
+-------
+
+Each test is a line of ``dv/top/tests.list`` and runs with
+``dv/scripts/run_test.sh NAME``, which builds it in Verilator and runs it on
+its seeds, and on the second simulator where the line says so. A test that
+fails stays in the list.
+
+Results on the design
+---------------------
+
+These results come from the second simulator, seed 1, on the design as
+first integrated (file list ``rtl/rhm_base.f``, without quarantine and
+PRAC). The Verilator runs of the same tests had not finished building when
+this was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Test
+     - Result
+     - Figures and failure
+   * - ``top_uniform``
+     - fails
+     - act_allow low on 0.000% of cycles on every bank, at 0.470 demand
+       ACTs per cycle over 279,448 cycles. Fails because requests to rows
+       8,064 to 8,191 (the table groups) leave with ``error`` 0.
+   * - ``top_epoch_edge``
+     - passes
+     -
+   * - ``top_half_double_r1``, ``top_half_double_r2``
+     - pass
+     -
+   * - ``top_many_sided``
+     - passes
+     -
+   * - ``top_wave``
+     - passes
+     -
+   * - ``top_meta_errors``
+     - fails
+     - The assertion ``ResponseHasOwner`` of the row-count cache's miss
+       table fails after uncorrectable RCT read responses, and the time-out
+       class then found no RCT read.
+   * - ``top_thresholds``
+     - fails
+     - 12 rows that the model holds due from the epoch in which the
+       thresholds return to their defaults are never mitigated.
+   * - ``top_refresh_modes``, ``top_fgr``
+     - pass
+     -
+   * - ``top_reset_warm``
+     - fails
+     - 23 rows due in the model after the fail-safe chains are never
+       mitigated.
+   * - ``top_reset_cold``
+     - passes
+     -
+   * - ``top_dr03``, ``top_dr05``, ``top_dr10``
+     - pass
+     -
+   * - ``top_dr08``
+     - fails
+     - 80 rows due in the model after the fail-safe chains are never
+       mitigated, and one mitigation of row 8,191 of bank 1 is not due.
+   * - ``top_dr09``
+     - fails
+     - 22 rows due in the model after the fail-safe chain are never
+       mitigated. No oracle violation or flip.
+   * - ``top_dr11``
+     - fails
+     - Uniform traffic runs at 0.848 demand ACTs per cycle with act_allow
+       never low. Traffic that hits in the row-count cache reaches only 0.579
+       ACTs per cycle, with act_allow low on 35.6% of cycles on the worst
+       bank and 91.4% on any bank.

@@ -184,8 +184,12 @@ task automatic test_meta_errors();
   start_env(1'b1);
   wait_cycles(60_000);
   for (int kind = FAULT_CORRECTED; kind <= FAULT_UNKNOWN_TAG; kind++) begin
+    longint unsigned start_count;
+    start_count = stat_meta_req;
     u_meta.inject(fault_e'(kind), 4);
     wait_cycles(12_000);
+    $display("%s: fault class %0d: %0d metadata requests in 12000 cycles", TEST, kind,
+             stat_meta_req - start_count);
   end
   u_meta.write_timeout_pending = 4;
   wait_cycles(20_000);
