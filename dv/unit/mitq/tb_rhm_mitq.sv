@@ -1,0 +1,1099 @@
+// rhm_mitq against models of the tracker, the victim refresh engine and the scheduler
+//
+// TB_TEST picks the case: queue (ordering, replacement, proactive dispatch at
+// REF), round_robin, epoch (pending mitigations across a boundary), chain (the
+// fail-safe refresh chain of four seeds), bound and bound_slow (hammering
+// with the act_allow bound measured per row), reset. TB_SLACK and TB_BLAST2
+// set the thresholds, and +seed=N picks the random stream.
+`define TB_STRING(text) `"text`"
+`ifndef TB_TEST
+`define TB_TEST bound
+`endif
+`ifndef TB_SLACK
+`define TB_SLACK 9
+`endif
+`ifndef TB_BLAST2
+`define TB_BLAST2 1
+`endif
+
+module tb_rhm_mitq;
+
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 300000;
+
+  logic clk = 1'b0;
+  logic rst_ni;
+  logic obs_valid;
+  obs_t obs;
+  epoch_info_t epoch_info;
+  thr_t thr;
+  logic [NUM_CNT_SRC-1:0] cnt_valid;
+  logic [NUM_CNT_SRC-1:0] cnt_ready;
+  cnt_evt_t [NUM_CNT_SRC-1:0] cnt;
+  logic dec_rcc_valid, dec_rcc_ready;
+  dec_t dec_rcc;
+  logic dec_gct_valid, dec_gct_ready;
+  dec_t dec_gct;
+  logic vref_job_valid, vref_job_ready;
+  mit_job_t vref_job;
+  logic vref_done_valid;
+  job_id_t vref_done_id;
+  logic quar_job_valid;
+  mit_job_t quar_job;
+  unres_t [NUM_BANKS-1:0] unres_gct;
+  unres_t [NUM_BANKS-1:0] unres_rcc;
+  logic [NUM_RANKS-1:0] fifo_hold;
+  logic [NUM_BANKS-1:0] prac_hold;
+  logic [NUM_BANKS-1:0] act_allow;
+  logic due_query_valid;
+  row_addr_t due_query;
+  logic due_hit;
+  logic log_valid;
+  log_evt_t log_evt;
+  loss_vec_t loss;
+  err_vec_t err;
+  stat_vec_t stat;
+
+  always #5 clk = ~clk;
+
+  rhm_mitq dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_ni),
+      .obs_valid_i      (obs_valid),
+      .obs_i            (obs),
+      .epoch_i          (epoch_info),
+      .thr_i            (thr),
+      .cnt_valid_i      (cnt_valid),
+      .cnt_ready_o      (cnt_ready),
+      .cnt_i            (cnt),
+      .dec_rcc_valid_o  (dec_rcc_valid),
+      .dec_rcc_ready_i  (dec_rcc_ready),
+      .dec_rcc_o        (dec_rcc),
+      .dec_gct_valid_o  (dec_gct_valid),
+      .dec_gct_ready_i  (dec_gct_ready),
+      .dec_gct_o        (dec_gct),
+      .vref_job_valid_o (vref_job_valid),
+      .vref_job_ready_i (vref_job_ready),
+      .vref_job_o       (vref_job),
+      .vref_done_valid_i(vref_done_valid),
+      .vref_done_id_i   (vref_done_id),
+      .quar_job_valid_o (quar_job_valid),
+      .quar_job_ready_i (1'b1),
+      .quar_job_take_i  (1'b0),
+      .quar_job_o       (quar_job),
+      .quar_done_valid_i(1'b0),
+      .quar_done_id_i   ('0),
+      .unres_gct_i      (unres_gct),
+      .unres_rcc_i      (unres_rcc),
+      .fifo_hold_i      (fifo_hold),
+      .prac_hold_i      (prac_hold),
+      .act_allow_o      (act_allow),
+      .due_query_valid_i(due_query_valid),
+      .due_query_i      (due_query),
+      .due_hit_o        (due_hit),
+      .log_valid_o      (log_valid),
+      .log_o            (log_evt),
+      .loss_o           (loss),
+      .err_o            (err),
+      .stat_o           (stat)
+  );
+
+  string test_name;
+  bit verbose;
+  int unsigned seed;
+  int unsigned errors;
+  longint unsigned cycle;
+  bit in_reset;
+
+  function automatic void fail(string text);
+    $error("cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  function automatic int key_of(int bank, int row);
+    return bank * ROWS_PER_BANK + row;
+  endfunction
+
+  // Thresholds, as the register block computes them
+  int t_h;
+  int n_pro;
+  int slack;
+  bit blast2;
+  int unsigned epoch_now;
+
+  // ---------------------------------------------------------------------
+  // Tracker model: exact counts per row and epoch, in-order per row, with a
+  // random resolution latency; decrements of an earlier epoch are dropped
+  // ---------------------------------------------------------------------
+  typedef struct {
+    bit is_dec;
+    int key;
+    int amount;
+    int unsigned epoch;
+    longint unsigned ready_at;
+    longint unsigned obs_cycle;
+  } op_t;
+
+  typedef struct {
+    cnt_evt_t evt;
+    int act_key;
+  } queued_evt_t;
+
+  op_t ops[$];
+  queued_evt_t src_q[NUM_CNT_SRC][$];
+  int count[int];
+  int unsigned count_epoch[int];
+  int base[int];
+  longint unsigned last_ready[int];
+  int unres[NUM_BANKS];
+  int lat_min, lat_max, long_miss_pct;
+  bit tracker_auto;
+
+  function automatic int count_of(int key);
+    if (count.exists(key) && count_epoch[key] == epoch_now) return count[key];
+    return base.exists(key) ? base[key] : 0;
+  endfunction
+
+  function automatic bit is_table(int key);
+    int row = key % ROWS_PER_BANK;
+    return row >= int'(TABLE_BASE_DEFAULT);
+  endfunction
+
+  function automatic void push_event(int key, int value, int act_key);
+    queued_evt_t item;
+    int bank = key / ROWS_PER_BANK;
+    bank_addr_t addr = bank_addr_t'(bank);
+    item.evt = '{
+        bank: bank_t'(bank),
+        row: row_t'(key % ROWS_PER_BANK),
+        count: count_t'(value),
+        epoch: epoch_t'(epoch_now),
+        table_row: is_table(key)
+    };
+    item.act_key = act_key;
+    src_q[2*addr.rank+(is_table(key)?CNT_SRC_TABLE : CNT_SRC_RCC)].push_back(item);
+  endfunction
+
+  function automatic longint unsigned next_ready(int key);
+    longint unsigned at = cycle + $urandom_range(lat_max, lat_min);
+    if ($urandom_range(99, 0) < long_miss_pct) at += $urandom_range(150, 40);
+    if (last_ready.exists(key) && last_ready[key] > at) at = last_ready[key];
+    last_ready[key] = at;
+    return at;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Oracle: ACTs of a row after the ACT that brought it to t_h, until a job
+  // of that row retires
+  // ---------------------------------------------------------------------
+  bit tracking[int];
+  int acts_after[int];
+  int worst_after;
+  int pending_acts[int];
+
+  function automatic void observe_act(int key, bit inject);
+    int  bank = key / ROWS_PER_BANK;
+    op_t op;
+    if (tracking.exists(key) && tracking[key]) begin
+      acts_after[key]++;
+      if (acts_after[key] > worst_after) worst_after = acts_after[key];
+      if (acts_after[key] > slack - 1) begin
+        fail($sformatf(
+             "bank %0d row %0d received %0d ACTs after reaching t_h",
+             bank,
+             key % ROWS_PER_BANK,
+             acts_after[key]
+             ));
+      end
+    end
+    if (!tracker_auto) return;
+    op.is_dec = 0;
+    op.key = key;
+    op.obs_cycle = cycle;
+    op.ready_at = next_ready(key);
+    ops.push_back(op);
+    unres_new[bank]++;
+    pending_acts[key] = pending_acts.exists(key) ? pending_acts[key] + 1 : 1;
+  endfunction
+
+  task automatic tracker_step();
+    for (int i = 0; i < ops.size(); i++) begin
+      if (ops[i].ready_at <= cycle) begin
+        op_t op = ops[i];
+        int  prior = count_of(op.key);
+        int  after;
+        ops.delete(i);
+        i--;
+        if (op.is_dec) begin
+          if (op.epoch != epoch_now) continue;
+          after = prior > op.amount ? prior - op.amount : 0;
+          count[op.key] = after;
+          count_epoch[op.key] = epoch_now;
+          if (after != prior) push_event(op.key, after, -1);
+        end else begin
+          after = prior < int'(COUNT_MAX) ? prior + 1 : prior;
+          count[op.key] = after;
+          count_epoch[op.key] = epoch_now;
+          pending_acts[op.key]--;
+          if (prior < t_h && after >= t_h) begin
+            tracking[op.key]   = 1;
+            acts_after[op.key] = pending_acts[op.key];
+          end
+          push_event(op.key, after, op.key);
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Victim refresh model: identity adjacency, inner victims first, retire
+  // when every refresh ACT of the job has been seen
+  // ---------------------------------------------------------------------
+  typedef struct {
+    bit active;
+    int key;
+    int owed;
+    int unsigned epoch;
+    bit proactive;
+    int count;
+  } job_model_t;
+
+  typedef struct {
+    int id;
+    int key;
+  } inj_model_t;
+
+  job_model_t jobs[JOB_SLOTS];
+  inj_model_t inj_q[$];
+  int done_q[$];
+  int jobs_in_bank[NUM_BANKS];
+  mit_job_t job_log[$];
+  mit_job_t dec_expect_rcc[$];
+  mit_job_t dec_expect_gct[$];
+  log_evt_t log_expect[$];
+  int dispatched;
+  int dispatched_pro;
+  int vref_ready_pct;
+  int dec_ready_pct;
+  int dispatch_banks[$];
+  mit_job_t dispatch_list[$];
+
+  function automatic void accept_job(mit_job_t job);
+    int bank = int'(job.bank);
+    int row = int'(job.row);
+    int radius = blast2 ? 2 : 1;
+    int offsets[4] = '{-1, 1, -2, 2};
+    if (jobs[job.id].active) fail($sformatf("job id %0d reused while in flight", job.id));
+    if (job.kind != MIT_VREF) fail("job is not a victim refresh");
+    if (job.count == 0) fail("job with count 0");
+    if (!job.proactive && int'(job.count) < t_h && job.epoch == epoch_t'(epoch_now)) begin
+      fail($sformatf("due job for row %0d with count %0d below t_h", row, job.count));
+    end
+    if (job.proactive && int'(job.count) < n_pro) fail("proactive job below n_pro");
+    if (job.table_row != is_table(key_of(bank, row))) fail("job table flag");
+    jobs_in_bank[bank]++;
+    if (jobs_in_bank[bank] > int'(JOBS_PER_BANK)) fail($sformatf("bank %0d: two jobs", bank));
+    jobs[job.id].active = 1;
+    jobs[job.id].key = key_of(bank, row);
+    jobs[job.id].owed = 0;
+    jobs[job.id].epoch = job.epoch;
+    jobs[job.id].proactive = job.proactive;
+    jobs[job.id].count = job.count;
+    for (int i = 0; i < 2 * radius; i++) begin
+      int victim = row + offsets[i];
+      if (victim >= 0 && victim < int'(ROWS_PER_BANK)) begin
+        inj_q.push_back('{id: job.id, key: key_of(bank, victim)});
+        jobs[job.id].owed++;
+      end
+    end
+    if (jobs[job.id].owed == 0) done_q.push_back(job.id);
+    if (job.table_row) dec_expect_gct.push_back(job);
+    else dec_expect_rcc.push_back(job);
+    dispatched++;
+    if (job.proactive) dispatched_pro++;
+    dispatch_banks.push_back(bank);
+    dispatch_list.push_back(job);
+    if (verbose) begin
+      $display("cycle %0d: job %0d bank %0d row %0d count %0d epoch %0d pro %0b", cycle, job.id,
+               bank, row, job.count, job.epoch, job.proactive);
+    end
+  endfunction
+
+  function automatic void retire(int id);
+    int key = jobs[id].key;
+    jobs[id].active = 0;
+    jobs_in_bank[key/ROWS_PER_BANK]--;
+    if (tracking.exists(key)) tracking[key] = 0;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Scheduler: worst-case act_allow reaction (L_ALLOW), two cycles between
+  // ACTs to one rank, injections never held
+  // ---------------------------------------------------------------------
+  logic [NUM_BANKS-1:0] allow_hist[4];
+  longint unsigned rank_last_act[NUM_RANKS];
+  int aggressor[NUM_BANKS][$];
+  int demand_pct;
+  int aggressor_pct;
+  obs_t ref_q[$];
+  int allow_low_cycles;
+  int hold_pct;
+  int ref_interval;
+  int inj_pct;
+  int focus_pct;
+
+  function automatic bit rank_free(int rank);
+    return cycle >= rank_last_act[rank] + 2;
+  endfunction
+
+  // Next cycle's observed command
+  task automatic drive_obs();
+    obs_valid <= 1'b0;
+    if (ref_q.size() > 0) begin
+      obs_valid <= 1'b1;
+      obs <= ref_q.pop_front();
+      return;
+    end
+    for (int i = 0; i < inj_q.size(); i++) begin
+      int bank = inj_q[i].key / ROWS_PER_BANK;
+      bank_addr_t addr = bank_addr_t'(bank);
+      if (rank_free(addr.rank) && $urandom_range(99, 0) < inj_pct) begin
+        inj_model_t item = inj_q[i];
+        inj_q.delete(i);
+        obs_valid <= 1'b1;
+        obs <= '{
+            cmd: CMD_ACT,
+            src: SRC_INJECT,
+            rank: addr.rank,
+            bg: addr.bg,
+            ba: addr.ba,
+            row: row_t'(item.key % ROWS_PER_BANK)
+        };
+        rank_last_act[addr.rank] = cycle + 1;
+        observe_act(item.key, 1);
+        jobs[item.id].owed--;
+        if (jobs[item.id].owed == 0) done_q.push_back(item.id);
+        return;
+      end
+    end
+    if ($urandom_range(99, 0) < demand_pct) begin
+      int bank = ($urandom_range(
+          99, 0
+      ) < focus_pct) ? $urandom_range(
+          1, 0
+      ) : $urandom_range(
+          NUM_BANKS - 1, 0
+      );
+      bank_addr_t addr = bank_addr_t'(bank);
+      int row;
+      if (aggressor[bank].size() > 0 && $urandom_range(99, 0) < aggressor_pct) begin
+        row = aggressor[bank][$urandom_range(aggressor[bank].size()-1, 0)];
+      end else begin
+        row = $urandom_range(int'(TABLE_BASE_DEFAULT) - 1, 0);
+      end
+      if (rank_free(addr.rank) && allow_hist[3][bank]) begin
+        obs_valid <= 1'b1;
+        obs <= '{
+            cmd: CMD_ACT,
+            src: ($urandom_range(9, 0) == 0 ? SRC_META : SRC_DEMAND),
+            rank: addr.rank,
+            bg: addr.bg,
+            ba: addr.ba,
+            row: row_t'(row)
+        };
+        rank_last_act[addr.rank] = cycle + 1;
+        observe_act(key_of(bank, row), 0);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // One clock: sample handshakes, then drive the next cycle
+  // ---------------------------------------------------------------------
+  bit accepted[NUM_CNT_SRC];
+  int unres_new[NUM_BANKS];
+  bit done_hold;
+  int max_due_rows;
+  bit drive_queries;
+  int query_checked;
+
+  task automatic step();
+    @(posedge clk);
+    cycle++;
+    if (in_reset) return;
+
+    for (int i = 3; i > 0; i--) allow_hist[i] = allow_hist[i-1];
+    allow_hist[0] = act_allow;
+    if (act_allow != '1) allow_low_cycles++;
+
+    // Count events accepted
+    for (int src = 0; src < NUM_CNT_SRC; src++) begin
+      accepted[src] = cnt_valid[src] && cnt_ready[src];
+      if (accepted[src]) begin
+        queued_evt_t item = src_q[src].pop_front();
+        if (item.act_key >= 0) unres[item.act_key/ROWS_PER_BANK]--;
+      end
+    end
+
+    // Decrements, in dispatch order per channel
+    if (dec_rcc_valid && dec_rcc_ready) check_dec(dec_rcc, dec_expect_rcc, "rcc");
+    if (dec_gct_valid && dec_gct_ready) check_dec(dec_gct, dec_expect_gct, "gct");
+
+    // Jobs and log
+    if (vref_job_valid && vref_job_ready) accept_job(vref_job);
+    if (quar_job_valid) fail("quarantine job with the hook taking none");
+    if (log_valid) log_expect.push_back(log_evt);
+    while (log_expect.size() > 0 && job_log.size() > 0) begin
+      log_evt_t entry = log_expect.pop_front();
+      mit_job_t job = job_log.pop_front();
+      if (entry.bank != job.bank || entry.row != job.row || entry.count != job.count ||
+          entry.kind != (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF)) begin
+        fail("log entry does not match its job");
+      end
+    end
+    if (vref_job_valid && vref_job_ready) job_log.push_back(vref_job);
+    if (vref_done_valid) retire(vref_done_id);
+
+    // Due query answers, one cycle after the query
+    if (check_valid) begin
+      if (due_hit !== check_expect && check_known) begin
+        fail($sformatf(
+             "due query for bank %0d row %0d answered %0b",
+             check_key / ROWS_PER_BANK,
+             check_key % ROWS_PER_BANK,
+             due_hit
+             ));
+      end
+      query_checked += check_known;
+    end
+    check_valid = due_query_valid;
+    check_expect = query_expect;
+    check_known = query_expect_known;
+    check_key = query_key;
+
+    if (tracker_auto) tracker_step();
+
+    #1;
+    drive_obs();
+    drive_inputs();
+  endtask
+
+  task automatic check_dec(dec_t dec, ref mit_job_t expect_q[$], input string channel);
+    mit_job_t job;
+    if (expect_q.size() == 0) begin
+      // The job may still wait at the job port; decrements can lead
+      pending_decs.push_back(dec);
+      return;
+    end
+    job = expect_q.pop_front();
+    compare_dec(dec, job, channel);
+  endtask
+
+  dec_t pending_decs[$];
+
+  function automatic void compare_dec(dec_t dec, mit_job_t job, string channel);
+    op_t op;
+    if (dec.bank != job.bank || dec.row != job.row || dec.amount != job.count ||
+        dec.epoch != job.epoch) begin
+      fail($sformatf(
+           "%s decrement row %0d amount %0d, job row %0d count %0d",
+           channel,
+           dec.row,
+           dec.amount,
+           job.row,
+           job.count
+           ));
+    end
+    op.is_dec = 1;
+    op.key = key_of(int'(dec.bank), int'(dec.row));
+    op.amount = dec.amount;
+    op.epoch = dec.epoch;
+    op.ready_at = next_ready(op.key);
+    ops.push_back(op);
+  endfunction
+
+  // Decrements that arrived prior their job are matched when the job does
+  task automatic match_pending_decs();
+    for (int i = 0; i < pending_decs.size(); i++) begin
+      mit_job_t job;
+      bit found = 0;
+      if (pending_decs[i].bank >= 0) begin
+        for (int j = 0; j < dec_expect_rcc.size(); j++) begin
+          if (!found && dec_expect_rcc[j].row == pending_decs[i].row &&
+              dec_expect_rcc[j].bank == pending_decs[i].bank) begin
+            job = dec_expect_rcc[j];
+            dec_expect_rcc.delete(j);
+            found = 1;
+          end
+        end
+        for (int j = 0; j < dec_expect_gct.size(); j++) begin
+          if (!found && dec_expect_gct[j].row == pending_decs[i].row &&
+              dec_expect_gct[j].bank == pending_decs[i].bank) begin
+            job = dec_expect_gct[j];
+            dec_expect_gct.delete(j);
+            found = 1;
+          end
+        end
+      end
+      if (found) begin
+        compare_dec(pending_decs[i], job, "early");
+        pending_decs.delete(i);
+        i--;
+      end
+    end
+  endtask
+
+  bit check_valid;
+  bit check_expect;
+  bit check_known;
+  int check_key;
+  bit query_expect;
+  bit query_expect_known;
+  int query_key;
+
+  task automatic drive_inputs();
+    // Count event sources hold valid until accepted
+    for (int src = 0; src < NUM_CNT_SRC; src++) begin
+      if (cnt_valid[src] && !accepted[src]) continue;
+      if (src_q[src].size() > 0 && $urandom_range(3, 0) != 0) begin
+        cnt_valid[src] <= 1'b1;
+        cnt[src] <= src_q[src][0].evt;
+      end else begin
+        cnt_valid[src] <= 1'b0;
+      end
+    end
+
+    // An ACT counts as unresolved from the cycle after it is observed
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      int gct_part = unres[bank] / 2;
+      unres_gct[bank] <= unres_t'(gct_part);
+      unres_rcc[bank] <= unres_t'(unres[bank] - gct_part);
+      unres[bank] += unres_new[bank];
+      unres_new[bank] = 0;
+    end
+
+    vref_job_ready  <= $urandom_range(99, 0) < vref_ready_pct;
+    dec_rcc_ready   <= $urandom_range(99, 0) < dec_ready_pct;
+    dec_gct_ready   <= $urandom_range(99, 0) < dec_ready_pct;
+
+    vref_done_valid <= 1'b0;
+    if (done_q.size() > 0 && !done_hold && $urandom_range(1, 0) == 0) begin
+      vref_done_valid <= 1'b1;
+      vref_done_id <= job_id_t'(done_q.pop_front());
+    end
+
+    fifo_hold <= '0;
+    prac_hold <= '0;
+    if ($urandom_range(999, 0) < hold_pct) fifo_hold <= NUM_RANKS'($urandom);
+    if ($urandom_range(999, 0) < hold_pct) prac_hold <= NUM_BANKS'($urandom);
+
+    // Queries: rows with a job in flight must hit, untouched rows must miss
+    due_query_valid <= 1'b0;
+    if (drive_queries && $urandom_range(1, 0) == 0) begin
+      int id = $urandom_range(JOB_SLOTS - 1, 0);
+      query_expect_known = 0;
+      if (jobs[id].active && done_q.size() == 0 && !vref_done_valid) begin
+        query_key = jobs[id].key;
+        query_expect = 1;
+        query_expect_known = 1;
+      end else begin
+        int bank = $urandom_range(NUM_BANKS - 1, 0);
+        query_key = key_of(bank, int'(TABLE_BASE_DEFAULT) + $urandom_range(TABLE_ROWS - 1, 0));
+        query_expect = 0;
+        query_expect_known = !count.exists(query_key) && !pending_acts.exists(query_key);
+      end
+      due_query_valid <= 1'b1;
+      due_query <= row_addr_t'({
+        bank_t'(query_key / ROWS_PER_BANK), row_t'(query_key % ROWS_PER_BANK)
+      });
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Helpers for the directed cases
+  // ---------------------------------------------------------------------
+  task automatic send_count(int bank, int row, int value);
+    push_event(key_of(bank, row), value, -1);
+    count[key_of(bank, row)] = value;
+    count_epoch[key_of(bank, row)] = epoch_now;
+  endtask
+
+  task automatic send_ref(int rank);
+    ref_q.push_back('{cmd: CMD_REFAB, src: SRC_DEMAND, rank: rank_t'(rank), bg: '0, ba: '0,
+                    row: '0});
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) begin
+      step();
+      match_pending_decs();
+    end
+  endtask
+
+  task automatic drain(int limit);
+    int waited = 0;
+    while ((inj_q.size() > 0 || ops.size() > 0 || any_job() || src_busy() ||
+            dec_expect_rcc.size() > 0 || dec_expect_gct.size() > 0 || due_rows_left()) &&
+           waited < limit) begin
+      step();
+      match_pending_decs();
+      waited++;
+    end
+    if (waited >= limit) fail("traffic did not drain");
+  endtask
+
+  function automatic bit any_job();
+    foreach (jobs[i]) if (jobs[i].active) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit src_busy();
+    foreach (src_q[i]) if (src_q[i].size() > 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit due_rows_left();
+    foreach (count[key]) if (count_epoch[key] == epoch_now && count[key] >= t_h) return 1;
+    return 0;
+  endfunction
+
+  function automatic void expect_dispatch(int index, int bank, int row, bit proactive);
+    if (index >= dispatch_list.size()) begin
+      fail($sformatf("dispatch %0d (bank %0d row %0d) missing", index, bank, row));
+    end else if (int'(dispatch_list[index].bank) != bank ||
+                 int'(dispatch_list[index].row) != row ||
+                 dispatch_list[index].proactive != proactive) begin
+      fail($sformatf(
+           "dispatch %0d: bank %0d row %0d pro %0b, expected bank %0d row %0d pro %0b",
+           index,
+           dispatch_list[index].bank,
+           dispatch_list[index].row,
+           dispatch_list[index].proactive,
+           bank,
+           row,
+           proactive
+           ));
+    end
+  endfunction
+
+  // Retire jobs and apply decrements by hand in the directed cases
+  task automatic settle(int cycles);
+    run(cycles);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------
+  task automatic case_queue();
+    // Five rows fill bank 0; a lower one is dropped, a higher one replaces the lowest
+    send_count(0, 100, 30);
+    send_count(0, 110, 40);
+    send_count(0, 120, 50);
+    send_count(0, 130, 35);
+    send_count(0, 140, 45);
+    settle(20);
+    send_count(0, 150, 20);
+    send_count(0, 160, 33);
+    settle(20);
+    // An update of a row's own entry moves it
+    send_count(0, 130, 38);
+    settle(20);
+    for (int i = 0; i < 6; i++) begin
+      send_ref(0);
+      settle(80);
+    end
+    expect_dispatch(0, 0, 120, 1);
+    expect_dispatch(1, 0, 140, 1);
+    expect_dispatch(2, 0, 110, 1);
+    expect_dispatch(3, 0, 130, 1);
+    expect_dispatch(4, 0, 160, 1);
+    if (dispatch_list.size() != 5)
+      fail($sformatf("%0d dispatches, expected 5", dispatch_list.size()));
+
+    // Below N_PRO nothing is dispatched at REF
+    send_count(1, 200, n_pro - 1);
+    settle(20);
+    send_ref(0);
+    settle(60);
+    if (dispatch_list.size() != 5) fail("proactive dispatch below n_pro");
+
+    // Due rows leave highest count first, ties in arrival order, with the
+    // job port stalled so they gather
+    vref_ready_pct = 0;
+    send_count(2, 290, t_h + 9);
+    settle(20);
+    send_count(2, 300, t_h);
+    send_count(2, 310, t_h + 3);
+    send_count(2, 320, t_h);
+    send_count(2, 330, t_h + 1);
+    send_count(2, 340, t_h);
+    send_count(2, 350, t_h + 2);
+    send_count(2, 360, t_h);
+    settle(40);
+    vref_ready_pct = 100;
+    settle(600);
+    expect_dispatch(5, 2, 290, 0);
+    expect_dispatch(6, 2, 310, 0);
+    expect_dispatch(7, 2, 350, 0);
+    expect_dispatch(8, 2, 330, 0);
+    expect_dispatch(9, 2, 300, 0);
+    expect_dispatch(10, 2, 320, 0);
+    expect_dispatch(11, 2, 340, 0);
+    expect_dispatch(12, 2, 360, 0);
+    // A due row replaces the lowest unpinned entry when the queue is full
+    send_count(3, 400, n_pro + 3);
+    send_count(3, 410, n_pro + 4);
+    send_count(3, 420, n_pro + 5);
+    send_count(3, 430, n_pro + 6);
+    send_count(3, 440, n_pro + 7);
+    settle(20);
+    send_count(3, 450, t_h);
+    settle(200);
+    expect_dispatch(13, 3, 450, 0);
+    for (int i = 0; i < 5; i++) begin
+      send_ref(0);
+      settle(100);
+    end
+    expect_dispatch(14, 3, 440, 1);
+    expect_dispatch(15, 3, 430, 1);
+    expect_dispatch(16, 3, 420, 1);
+    expect_dispatch(17, 3, 410, 1);
+    if (dispatch_list.size() != 18) fail("the replaced entry was dispatched");
+  endtask
+
+  task automatic case_round_robin();
+    // Two due rows in every bank, the job port closed until all are queued
+    vref_ready_pct = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      send_count(bank, 100, t_h + 5);
+      send_count(bank, 200, t_h + 1);
+    end
+    settle(60);
+    vref_ready_pct = 100;
+    done_hold = 1;
+    while (dispatch_list.size() < NUM_BANKS && cycle < 5000) settle(1);
+    done_hold = 0;
+    settle(1500);
+    if (dispatch_list.size() != 2 * NUM_BANKS) begin
+      fail($sformatf("%0d dispatches, expected %0d", dispatch_list.size(), 2 * NUM_BANKS));
+    end else begin
+      int seen[int];
+      for (int i = 0; i < NUM_BANKS; i++) begin
+        if (seen.exists(int'(dispatch_list[i].bank))) fail("a bank served twice in one round");
+        seen[int'(dispatch_list[i].bank)] = 1;
+        if (dispatch_list[i].row != 100) fail("highest row of a bank not first");
+      end
+    end
+  endtask
+
+  task automatic case_epoch();
+    int prior;
+    // A due row of epoch 0 waits behind a closed job port across a boundary;
+    // a non-due row of epoch 0 is dropped at the boundary
+    vref_ready_pct = 0;
+    send_count(0, 69, t_h + 5);
+    settle(20);
+    send_count(0, 70, t_h + 2);
+    send_count(1, 71, n_pro + 10);
+    settle(30);
+    epoch_boundary();
+    settle(30);
+    send_ref(0);
+    settle(40);
+    vref_ready_pct = 100;
+    settle(300);
+    prior = dispatch_list.size();
+    if (prior < 2) fail("pending mitigation lost at the boundary");
+    else begin
+      expect_dispatch(0, 0, 69, 0);
+      expect_dispatch(1, 0, 70, 0);
+      if (dispatch_list[1].epoch != epoch_t'(0)) fail("pending job lost its epoch");
+    end
+    for (int i = 0; i < dispatch_list.size(); i++) begin
+      if (dispatch_list[i].row == 71)
+        fail("entry of the earlier epoch dispatched after the boundary");
+    end
+    // A due event of the earlier epoch that arrives after the boundary is kept
+    push_event_epoch(2, 72, t_h + 1, 0);
+    settle(200);
+    if (dispatch_list.size() != prior + 1) fail("late due event of the earlier epoch dropped");
+    else expect_dispatch(prior, 2, 72, 0);
+    // A non-due event of the earlier epoch is not
+    push_event_epoch(3, 73, n_pro + 20, 0);
+    settle(30);
+    send_ref(0);
+    settle(200);
+    if (dispatch_list.size() != prior + 1) fail("non-due event of the earlier epoch kept");
+  endtask
+
+  task automatic push_event_epoch(int bank, int row, int value, int unsigned epoch);
+    int unsigned saved = epoch_now;
+    epoch_now = epoch;
+    push_event(key_of(bank, row), value, -1);
+    epoch_now = saved;
+  endtask
+
+  task automatic epoch_boundary();
+    @(negedge clk);
+    epoch_now++;
+    epoch_info.epoch = epoch_t'(epoch_now);
+    epoch_info.boundary = 1'b1;
+    @(negedge clk);
+    epoch_info.boundary = 1'b0;
+  endtask
+
+  // Four seeds in one bank at once in fail-safe mode, every row of the bank
+  // window at t_h - 1, so each refresh ACT makes its victim due
+  task automatic case_chain();
+    int seeds[4] = '{1000, 2000, 3000, 4000};
+    epoch_info.failsafe = 1'b1;
+    tracker_auto = 1;
+    for (int s = 0; s < 4; s++) begin
+      for (int row = seeds[s] - 40; row <= seeds[s] + 40; row++) base[key_of(0, row)] = t_h - 1;
+    end
+    vref_ready_pct = 0;
+    for (int s = 0; s < 4; s++) begin
+      send_count(0, seeds[s], t_h);
+      tracking[key_of(0, seeds[s])]   = 1;
+      acts_after[key_of(0, seeds[s])] = 0;
+    end
+    settle(40);
+    vref_ready_pct = 100;
+    while (cycle < 150000 && (any_job() || inj_q.size() > 0 || ops.size() > 0 || src_busy() ||
+                              due_rows_left())) begin
+      step();
+      match_pending_decs();
+      if (dut.g_bank[0].u_bank.pending_o) sample_due_rows();
+    end
+    if (due_rows_left() || any_job()) fail("chain did not finish");
+    $display("chain: %0d mitigations, at most %0d due rows in the bank", dispatched, max_due_rows);
+    if (dispatched != 4 * 81) fail($sformatf("%0d mitigations, expected one per row", dispatched));
+    if (max_due_rows > 4 * (2 * BLAST_MAX + 1) + JOBS_PER_BANK)
+      fail("bank held more due rows than sized");
+  endtask
+
+  function automatic void sample_due_rows();
+    int rows = 0;
+    for (int slot = 0; slot < $bits(dut.g_bank[0].u_bank.slot_due_o); slot++) begin
+      rows += dut.g_bank[0].u_bank.slot_due_o[slot];
+    end
+    if (rows > max_due_rows) max_due_rows = rows;
+  endfunction
+
+  // Hammering with aggressors in every bank; every row is checked against the slack bound
+  task automatic case_bound(int cycles);
+    tracker_auto = 1;
+    demand_pct = 90;
+    aggressor_pct = 85;
+    drive_queries = 1;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      int centre = $urandom_range(int'(TABLE_BASE_DEFAULT) - 20, 10);
+      aggressor[bank] = '{centre, centre + 2, centre + 4, centre - 1};
+    end
+    traffic(cycles);
+    demand_pct = 0;
+    drain(20000);
+  endtask
+
+  task automatic traffic(int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      step();
+      match_pending_decs();
+      if (i % ref_interval == ref_interval / 2) begin
+        for (int rank = 0; rank < NUM_RANKS; rank++) send_ref(rank);
+      end
+      if (i % 20011 == 10000) epoch_boundary_traffic();
+    end
+  endtask
+
+  task automatic epoch_boundary_traffic();
+    epoch_now++;
+    epoch_info.epoch <= epoch_t'(epoch_now);
+    epoch_info.boundary <= 1'b1;
+    base.delete();
+    step();
+    epoch_info.boundary <= 1'b0;
+  endtask
+
+  task automatic do_reset(bit first_transfer);
+    in_reset = 1;
+    @(negedge clk);
+    rst_ni = 1'b0;
+    @(posedge clk);
+    #1;
+    if (cnt_ready !== '0) fail("count input ready in reset");
+    if (act_allow !== '0) fail("act_allow high in reset");
+    @(negedge clk);
+    // Everything the block held is gone; the models start again
+    ops.delete();
+    foreach (src_q[i]) src_q[i].delete();
+    inj_q.delete();
+    done_q.delete();
+    ref_q.delete();
+    job_log.delete();
+    log_expect.delete();
+    dec_expect_rcc.delete();
+    dec_expect_gct.delete();
+    pending_decs.delete();
+    tracking.delete();
+    pending_acts.delete();
+    last_ready.delete();
+    count.delete();
+    foreach (jobs[i]) jobs[i].active = 0;
+    foreach (jobs_in_bank[i]) jobs_in_bank[i] = 0;
+    foreach (unres[i]) unres[i] = 0;
+    cnt_valid = '0;
+    obs_valid = 1'b0;
+    vref_done_valid = 1'b0;
+    unres_gct = '0;
+    unres_rcc = '0;
+    for (int i = 0; i < 4; i++) allow_hist[i] = '0;
+    repeat (2) @(negedge clk);
+    // A due event waits at the input as reset ends
+    if (first_transfer) begin
+      push_event(key_of(1, 77), t_h, -1);
+      cnt_valid[2*0+CNT_SRC_RCC] = 1'b1;
+      cnt[2*0+CNT_SRC_RCC] = src_q[2*0+CNT_SRC_RCC][0].evt;
+    end
+    rst_ni   = 1'b1;
+    in_reset = 0;
+  endtask
+
+  task automatic case_reset();
+    bank_addr_t addr1 = bank_addr_t'(1);
+    int prior;
+    case_bound(100);
+    traffic(4000);
+    demand_pct = 0;
+    prior = dispatch_list.size();
+    do_reset(1);
+    if (addr1.rank != 0) fail("bank 1 expected on rank 0");
+    settle(200);
+    if (dispatch_list.size() != prior + 1) fail("event of the first cycle after reset lost");
+    else expect_dispatch(prior, 1, 77, 0);
+    count.delete();
+    case_bound(6000);
+  endtask
+
+  initial begin
+    test_name = `TB_STRING(`TB_TEST);
+    slack = `TB_SLACK;
+    blast2 = `TB_BLAST2;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+
+    // T_RH 128, the smallest, so rows reach t_h quickly
+    t_h   = 64 - slack;
+    n_pro = t_h / 2;
+    if (n_pro < slack) n_pro = slack;
+    thr = '0;
+    thr.t_rh = 9'd128;
+    thr.slack = SLACK_W'(slack);
+    thr.t_h = count_t'(t_h);
+    thr.t_g = count_t'(t_h - 1);
+    thr.n_pro = count_t'(t_h / 2);
+    thr.blast2 = blast2;
+
+    errors = 0;
+    cycle = 0;
+    epoch_now = 0;
+    epoch_info = '0;
+    lat_min = 2;
+    lat_max = 8;
+    long_miss_pct = 3;
+    vref_ready_pct = 70;
+    dec_ready_pct = 70;
+    hold_pct = 0;
+    ref_interval = 7919;
+    inj_pct = 75;
+    focus_pct = 0;
+    demand_pct = 0;
+    tracker_auto = 0;
+    drive_queries = 0;
+    worst_after = 0;
+    max_due_rows = 0;
+    query_checked = 0;
+    foreach (rank_last_act[i]) rank_last_act[i] = 0;
+    for (int i = 0; i < 4; i++) allow_hist[i] = '0;
+
+    rst_ni = 1'b0;
+    in_reset = 1;
+    obs_valid = 1'b0;
+    obs = '0;
+    cnt_valid = '0;
+    cnt = '0;
+    dec_rcc_ready = 1'b0;
+    dec_gct_ready = 1'b0;
+    vref_job_ready = 1'b0;
+    vref_done_valid = 1'b0;
+    vref_done_id = '0;
+    unres_gct = '0;
+    unres_rcc = '0;
+    fifo_hold = '0;
+    prac_hold = '0;
+    due_query_valid = 1'b0;
+    due_query = '0;
+    repeat (4) @(negedge clk);
+    rst_ni   = 1'b1;
+    in_reset = 0;
+
+    case (test_name)
+      "queue": begin
+        tracker_auto = 0;
+        lat_max = 4;
+        dec_ready_pct = 100;
+        vref_ready_pct = 100;
+        // Decrements are applied by the tracker model
+        tracker_auto = 1;
+        demand_pct = 0;
+        case_queue();
+      end
+      "round_robin": begin
+        tracker_auto = 1;
+        case_round_robin();
+      end
+      "epoch": begin
+        tracker_auto = 1;
+        case_epoch();
+      end
+      "chain": case_chain();
+      "bound": begin
+        hold_pct = 5;
+        case_bound(60000);
+      end
+      "bound_slow": begin
+        // Slow mitigation: the job port, injections and decrements lag, and
+        // most ACTs go to two banks
+        vref_ready_pct = 10;
+        dec_ready_pct = 30;
+        inj_pct = 20;
+        focus_pct = 80;
+        long_miss_pct = 10;
+        case_bound(60000);
+      end
+      "bound_misses": begin
+        long_miss_pct = 20;
+        case_bound(60000);
+      end
+      "reset": case_reset();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    if (pending_decs.size() != 0) fail("decrement without a job");
+    $display(
+        "%s seed %0d: %0d dispatches (%0d proactive), worst %0d ACTs after t_h, act_allow low %0d cycles, %0d queries checked",
+        test_name, seed, dispatched, dispatched_pro, worst_after, allow_low_cycles, query_checked);
+    if (errors == 0) $display("PASS tb_rhm_mitq");
+    else $fatal(1, "FAIL tb_rhm_mitq: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10 * 10);
+    $fatal(1, "FAIL tb_rhm_mitq: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,742 @@
+// Mitigation queue, dispatch and ACT throttle
+//
+// Count events from the tracker enter one per cycle, are reduced when they
+// were counted before a decrement still in flight, and update their bank's
+// queue (rhm_mitq_bank). Each bank offers its highest slot every cycle, and a
+// registered two-level round-robin tree dispatches due rows first and then
+// proactive ones after a REF, one job in flight per bank. Each dispatch sends
+// the job, a decrement to the tracker and a log entry.
+`include "rhm_assert.svh"
+
+module rhm_mitq
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Observed commands
+    input logic obs_valid_i,
+    input obs_t obs_i,
+
+    // Epoch and thresholds
+    input epoch_info_t epoch_i,
+    input thr_t        thr_i,
+
+    // Count events
+    input  logic     [NUM_CNT_SRC-1:0] cnt_valid_i,
+    output logic     [NUM_CNT_SRC-1:0] cnt_ready_o,
+    input  cnt_evt_t [NUM_CNT_SRC-1:0] cnt_i,
+
+    // Decrements
+    output logic dec_rcc_valid_o,
+    input  logic dec_rcc_ready_i,
+    output dec_t dec_rcc_o,
+    output logic dec_gct_valid_o,
+    input  logic dec_gct_ready_i,
+    output dec_t dec_gct_o,
+
+    // Victim refresh jobs
+    output logic     vref_job_valid_o,
+    input  logic     vref_job_ready_i,
+    output mit_job_t vref_job_o,
+    input  logic     vref_done_valid_i,
+    input  job_id_t  vref_done_id_i,
+
+    // Quarantine jobs
+    output logic     quar_job_valid_o,
+    input  logic     quar_job_ready_i,
+    input  logic     quar_job_take_i,
+    output mit_job_t quar_job_o,
+    input  logic     quar_done_valid_i,
+    input  job_id_t  quar_done_id_i,
+
+    // Throttle inputs and output
+    input  unres_t [NUM_BANKS-1:0] unres_gct_i,
+    input  unres_t [NUM_BANKS-1:0] unres_rcc_i,
+    input  logic   [NUM_RANKS-1:0] fifo_hold_i,
+    input  logic   [NUM_BANKS-1:0] prac_hold_i,
+    output logic   [NUM_BANKS-1:0] act_allow_o,
+
+    // Due table-row query
+    input  logic      due_query_valid_i,
+    input  row_addr_t due_query_i,
+    output logic      due_hit_o,
+
+    // Event log and reports
+    output logic      log_valid_o,
+    output log_evt_t  log_o,
+    output loss_vec_t loss_o,
+    output err_vec_t  err_o,
+    output stat_vec_t stat_o
+);
+
+  // Throttle and capacity constants (derived in the mitigation specification)
+  localparam int unsigned WINDOW_ACTS = 3;
+  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? 1 : 0;
+  localparam int unsigned SEED_MAX = WINDOW_ACTS + 1;
+  localparam int unsigned CHAIN_ROWS = 2 * BLAST_MAX + 1;
+  localparam int unsigned CAPACITY = SEED_MAX * CHAIN_ROWS + JOBS_PER_BANK;
+  localparam int unsigned OVERFLOW_ENTRIES = CAPACITY - QUEUE_ENTRIES;
+  localparam int unsigned SEED_LIMIT = SEED_MAX - WINDOW_ACTS + 1;
+  localparam int unsigned INDEX_W = $clog2(CAPACITY);
+  localparam int unsigned ACC_W = 8;
+  localparam int unsigned LIMIT_W = 11;
+  localparam int unsigned GROUP_BANKS = NUM_BANKS < 8 ? NUM_BANKS : 8;
+  localparam int unsigned GROUPS = NUM_BANKS / GROUP_BANKS;
+  localparam int unsigned MEMBER_W = clog2_min1(GROUP_BANKS);
+  localparam int unsigned GROUP_SEL_W = clog2_min1(GROUPS);
+  localparam int unsigned SRC_W = clog2_min1(NUM_CNT_SRC);
+  localparam int unsigned JOBS_W = $clog2(JOBS_PER_BANK + 1);
+
+  localparam int unsigned BANK_INDEX_W = clog2_min1(NUM_BANKS);
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [BANK_INDEX_W-1:0] bank_index_t;
+  typedef logic [ACC_W-1:0] acc_t;
+  typedef logic [JOBS_W-1:0] jobs_t;
+  typedef logic [GROUP_SEL_W-1:0] group_t;
+  typedef logic [SRC_W-1:0] src_t;
+
+  typedef struct packed {
+    logic   due;
+    bank_t  bank;
+    index_t slot;
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+  } candidate_t;
+
+  typedef struct packed {
+    bank_t  bank;
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+    count_t threshold;
+    acc_t   floor;
+  } stage_evt_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   proactive;
+    bank_t  bank;
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+  } job_entry_t;
+
+  // Thresholds
+  count_t threshold_prev_q;
+  count_t n_pro;
+  logic signed [LIMIT_W-1:0] limit;
+  logic [3:0] blast_acts;
+
+  assign n_pro = (thr_i.n_pro > count_t'(thr_i.slack)) ? thr_i.n_pro : count_t'(thr_i.slack);
+  assign blast_acts = thr_i.blast2 ? 4'd4 : 4'd2;
+  assign limit = $signed(
+      {3'b000, thr_i.slack}
+  ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
+      {7'b0, blast_acts}
+  ) - LIMIT_W'(MIGRATION_ACTS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      threshold_prev_q <= '0;
+    end else if (epoch_i.boundary) begin
+      threshold_prev_q <= thr_i.t_h;
+    end
+  end
+
+  // No input is taken while in reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Intake: round robin over the count sources
+  logic [NUM_CNT_SRC-1:0] grant;
+  logic intake_any;
+  src_t intake_src;
+  src_t src_pointer_q;
+  logic stage0_valid_q;
+  stage_evt_t stage0_q;
+  logic stage1_valid_q;
+  stage_evt_t stage1_q;
+  logic stage0_free;
+  logic stage1_free;
+  logic stage1_stall;
+  stage_evt_t intake;
+  cnt_evt_t picked;
+
+  always_comb begin
+    intake_any = 1'b0;
+    intake_src = '0;
+    for (int step = NUM_CNT_SRC - 1; step >= 0; step--) begin
+      if (cnt_valid_i[(32'(src_pointer_q)+step)%NUM_CNT_SRC]) begin
+        intake_any = 1'b1;
+        intake_src = src_t'((32'(src_pointer_q) + step) % NUM_CNT_SRC);
+      end
+    end
+    grant = '0;
+    grant[intake_src] = intake_any && stage0_free && out_of_reset_q;
+  end
+
+  assign cnt_ready_o = grant;
+  assign picked = cnt_i[intake_src];
+
+  always_comb begin
+    intake.bank = picked.bank;
+    intake.row = picked.row;
+    intake.count = picked.count;
+    intake.epoch = picked.epoch;
+    intake.table_row = picked.table_row;
+    intake.threshold = (picked.epoch == epoch_i.epoch) ? thr_i.t_h : threshold_prev_q;
+    intake.floor = '0;
+    if (picked.count >= intake.threshold) begin
+      intake.floor = acc_t'(picked.count - intake.threshold) + acc_t'(1);
+    end
+  end
+
+  // Reduction against jobs in flight, between the two stages
+  job_entry_t [JOB_SLOTS-1:0] job_q;
+  stage_evt_t reduced;
+  logic reduced_drop;
+
+  always_comb begin
+    reduced = stage0_q;
+    reduced_drop = 1'b0;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (job_q[slot].valid && job_q[slot].bank == stage0_q.bank &&
+          job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch) begin
+        if (stage0_q.count >= job_q[slot].count) begin
+          reduced.count = stage0_q.count - job_q[slot].count;
+        end else begin
+          reduced_drop = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign stage1_free = !stage1_valid_q || !stage1_stall;
+  assign stage0_free = !stage0_valid_q || stage1_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_pointer_q  <= '0;
+      stage0_valid_q <= 1'b0;
+      stage1_valid_q <= 1'b0;
+      stage0_q       <= '0;
+      stage1_q       <= '0;
+    end else begin
+      if (|grant) begin
+        src_pointer_q <= src_t'((32'(intake_src) + 1) % NUM_CNT_SRC);
+      end
+      if (stage0_free) begin
+        stage0_valid_q <= |grant;
+        stage0_q       <= intake;
+      end
+      if (stage1_free) begin
+        stage1_valid_q <= stage0_valid_q && !reduced_drop;
+        stage1_q       <= reduced;
+      end
+    end
+  end
+
+  // Per-bank throttle inputs
+  logic [NUM_BANKS-1:0] obs_act;
+  logic [NUM_BANKS-1:0] obs_seed;
+  logic [NUM_BANKS-1:0] refresh_hit;
+  logic [NUM_BANKS-1:0] pipe_busy;
+  acc_t [NUM_BANKS-1:0] pipe_floor;
+  bank_t obs_bank;
+
+  assign obs_bank = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ||
+          (stage1_valid_q && stage1_q.bank == bank_t'(bank));
+      for (int src = 0; src < NUM_CNT_SRC; src++) begin
+        pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
+      end
+
+      pipe_floor[bank] = '0;
+      if (stage0_valid_q && stage0_q.bank == bank_t'(bank)) begin
+        pipe_floor[bank] = stage0_q.floor;
+      end
+      if (stage1_valid_q && stage1_q.bank == bank_t'(bank) && stage1_q.floor > pipe_floor[bank]) begin
+        pipe_floor[bank] = stage1_q.floor;
+      end
+    end
+  end
+
+  // Removal of the slot dispatched in the previous cycle
+  logic remove_valid_q;
+  candidate_t remove_q;
+
+  // Banks
+  logic [NUM_BANKS-1:0] bank_stall;
+  logic [NUM_BANKS-1:0] offer_valid;
+  candidate_t [NUM_BANKS-1:0] offer;
+  row_t [NUM_BANKS-1:0][CAPACITY-1:0] slot_row;
+  logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
+  jobs_t [NUM_BANKS-1:0] jobs_q;
+  logic [NUM_BANKS-1:0] job_start;
+  logic [NUM_BANKS-1:0] pending;
+  logic [NUM_BANKS-1:0] allow;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    localparam bank_addr_t ADDR = bank_addr_t'(bank);
+    logic [UNRES_W:0] unres;
+
+    assign obs_act[bank] = obs_valid_i && obs_i.cmd == CMD_ACT && obs_bank == bank_t'(bank);
+    assign obs_seed[bank] = obs_act[bank] && obs_i.src != SRC_INJECT;
+    assign refresh_hit[bank] = obs_valid_i && obs_i.rank == ADDR.rank &&
+        (obs_i.cmd == CMD_REFAB || (obs_i.cmd == CMD_REFSB && obs_i.ba == ADDR.ba));
+    assign unres = {1'b0, unres_gct_i[bank]} + {1'b0, unres_rcc_i[bank]};
+    assign offer[bank].bank = bank_t'(bank);
+
+    rhm_mitq_bank #(
+        .CAPACITY(CAPACITY),
+        .INDEX_W (INDEX_W),
+        .ACC_W   (ACC_W),
+        .LIMIT_W (LIMIT_W)
+    ) u_bank (
+        .clk_i,
+        .rst_ni,
+        .evt_valid_i    (stage1_valid_q && stage1_q.bank == bank_t'(bank)),
+        .evt_row_i      (stage1_q.row),
+        .evt_count_i    (stage1_q.count),
+        .evt_epoch_i    (stage1_q.epoch),
+        .evt_table_i    (stage1_q.table_row),
+        .evt_threshold_i(stage1_q.threshold),
+        .evt_stall_o    (bank_stall[bank]),
+        .remove_valid_i (remove_valid_q && remove_q.bank == bank_t'(bank)),
+        .remove_slot_i  (remove_q.slot),
+        .remove_row_i   (remove_q.row),
+        .remove_count_i (remove_q.count),
+        .remove_epoch_i (remove_q.epoch),
+        .boundary_i     (epoch_i.boundary),
+        .epoch_i        (epoch_i.epoch),
+        .offer_valid_o  (offer_valid[bank]),
+        .offer_due_o    (offer[bank].due),
+        .offer_slot_o   (offer[bank].slot),
+        .offer_row_o    (offer[bank].row),
+        .offer_count_o  (offer[bank].count),
+        .offer_epoch_o  (offer[bank].epoch),
+        .offer_table_o  (offer[bank].table_row),
+        .slot_row_o     (slot_row[bank]),
+        .slot_due_o     (slot_due[bank]),
+        .obs_act_i      (obs_act[bank]),
+        .obs_seed_i     (obs_seed[bank]),
+        .unres_i        (unres),
+        .pipe_floor_i   (pipe_floor[bank]),
+        .pipe_busy_i    (pipe_busy[bank]),
+        .jobs_busy_i    (jobs_q[bank] != '0),
+        .job_start_i    (job_start[bank]),
+        .limit_i        (limit),
+        .seed_limit_i   (4'(SEED_LIMIT)),
+        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank]),
+        .failsafe_i     (epoch_i.failsafe),
+        .act_allow_o    (allow[bank]),
+        .pending_o      (pending[bank])
+    );
+  end
+
+  assign stage1_stall = |bank_stall;
+  assign act_allow_o  = allow;
+
+  // Eligibility: a due slot, or the top slot after a REF
+  logic [NUM_BANKS-1:0] pro_request_q;
+  logic [NUM_BANKS-1:0][1:0] pro_age_q;
+  logic [NUM_BANKS-1:0] eligible_due;
+  logic [NUM_BANKS-1:0] eligible_pro;
+  logic [NUM_BANKS-1:0] bank_free;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_free[bank] = jobs_q[bank] < jobs_t'(JOBS_PER_BANK);
+      eligible_due[bank] = offer_valid[bank] && offer[bank].due && bank_free[bank];
+      eligible_pro[bank] = offer_valid[bank] && !offer[bank].due && pro_request_q[bank] &&
+          offer[bank].count >= n_pro && bank_free[bank];
+    end
+  end
+
+  // First tree level: one candidate per group of banks
+  logic [GROUPS-1:0] group_valid_q;
+  candidate_t [GROUPS-1:0] group_q;
+  logic [GROUPS-1:0][MEMBER_W-1:0] group_pointer_q;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    logic pick_due;
+    logic pick_pro;
+    logic [MEMBER_W-1:0] due_index;
+    logic [MEMBER_W-1:0] pro_index;
+
+    always_comb begin
+      pick_due  = 1'b0;
+      pick_pro  = 1'b0;
+      due_index = '0;
+      pro_index = '0;
+      for (int step = GROUP_BANKS - 1; step >= 0; step--) begin
+        logic [MEMBER_W-1:0] member;
+        member = MEMBER_W'((32'(group_pointer_q[group]) + step) % GROUP_BANKS);
+        if (eligible_due[group*GROUP_BANKS+32'(member)]) begin
+          pick_due  = 1'b1;
+          due_index = member;
+        end
+        if (eligible_pro[group*GROUP_BANKS+32'(member)]) begin
+          pick_pro  = 1'b1;
+          pro_index = member;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        group_valid_q[group] <= 1'b0;
+        group_q[group]       <= '0;
+      end else begin
+        group_valid_q[group] <= pick_due || pick_pro;
+        group_q[group]       <= pick_due ? offer[group*GROUP_BANKS+32'(due_index)] :
+                                           offer[group*GROUP_BANKS+32'(pro_index)];
+      end
+    end
+  end
+
+  // Second tree level and the dispatch checks
+  group_t global_pointer_q;
+  logic pick_any;
+  logic pick_is_due;
+  group_t pick_group;
+  candidate_t pick;
+  candidate_t current_offer;
+  logic pick_still_offered;
+  logic id_free_any;
+  job_id_t id_free;
+  logic vref_free;
+  logic quar_free;
+  logic dec_free;
+  logic to_quar;
+  logic dispatch;
+
+  logic vref_valid_q;
+  mit_job_t vref_q;
+  logic quar_valid_q;
+  mit_job_t quar_q;
+  logic dec_rcc_valid_q;
+  dec_t dec_rcc_q;
+  logic dec_gct_valid_q;
+  dec_t dec_gct_q;
+
+  always_comb begin
+    pick_any    = 1'b0;
+    pick_is_due = 1'b0;
+    pick_group  = '0;
+    for (int step = GROUPS - 1; step >= 0; step--) begin
+      group_t member;
+      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
+      if (group_valid_q[member]) begin
+        pick_any   = 1'b1;
+        pick_group = member;
+      end
+    end
+    // A due candidate anywhere wins over a proactive one
+    for (int step = GROUPS - 1; step >= 0; step--) begin
+      group_t member;
+      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
+      if (group_valid_q[member] && group_q[member].due) begin
+        pick_group  = member;
+        pick_is_due = 1'b1;
+      end
+    end
+    pick = group_q[pick_group];
+
+    current_offer = offer[bank_index_t'(pick.bank)];
+    pick_still_offered = offer_valid[bank_index_t'(pick.bank)] && current_offer.slot == pick.slot &&
+        current_offer.row == pick.row && current_offer.due == pick.due &&
+        bank_free[bank_index_t'(pick.bank)] && (pick.due || pro_request_q[bank_index_t'(pick.bank)]);
+
+    id_free_any = 1'b0;
+    id_free = '0;
+    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (!job_q[slot].valid) begin
+        id_free_any = 1'b1;
+        id_free = job_id_t'(slot);
+      end
+    end
+
+    vref_free = !vref_valid_q || vref_job_ready_i;
+    quar_free = !quar_valid_q || quar_job_ready_i;
+    dec_free = current_offer.table_row ? (!dec_gct_valid_q || dec_gct_ready_i) :
+                                         (!dec_rcc_valid_q || dec_rcc_ready_i);
+    to_quar = quar_job_ready_i && quar_job_take_i && pick.due && !current_offer.table_row &&
+        !epoch_i.failsafe;
+
+    dispatch = pick_any && pick_still_offered && id_free_any && dec_free &&
+        (to_quar ? quar_free : vref_free);
+
+    job_start = '0;
+    job_start[bank_index_t'(pick.bank)] = dispatch;
+  end
+
+  // Dispatch registers
+  mit_job_t job;
+
+  always_comb begin
+    job.id = id_free;
+    job.bank = pick.bank;
+    job.row = current_offer.row;
+    job.count = current_offer.count;
+    job.epoch = current_offer.epoch;
+    job.kind = to_quar ? MIT_QUAR : MIT_VREF;
+    job.proactive = !pick.due;
+    job.table_row = current_offer.table_row;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_pointer_q <= '0;
+      group_pointer_q  <= '0;
+      vref_valid_q     <= 1'b0;
+      vref_q           <= '0;
+      quar_valid_q     <= 1'b0;
+      quar_q           <= '0;
+      dec_rcc_valid_q  <= 1'b0;
+      dec_rcc_q        <= '0;
+      dec_gct_valid_q  <= 1'b0;
+      dec_gct_q        <= '0;
+      remove_valid_q   <= 1'b0;
+      remove_q         <= '0;
+    end else begin
+      if (vref_job_ready_i) begin
+        vref_valid_q <= 1'b0;
+      end
+      if (quar_job_ready_i) begin
+        quar_valid_q <= 1'b0;
+      end
+      if (dec_rcc_ready_i) begin
+        dec_rcc_valid_q <= 1'b0;
+      end
+      if (dec_gct_ready_i) begin
+        dec_gct_valid_q <= 1'b0;
+      end
+      remove_valid_q <= dispatch;
+
+      if (dispatch) begin
+        global_pointer_q <= group_t'((32'(pick_group) + 1) % GROUPS);
+        group_pointer_q[pick_group] <= MEMBER_W'((32'(pick.bank) % GROUP_BANKS + 1) % GROUP_BANKS);
+        if (to_quar) begin
+          quar_valid_q <= 1'b1;
+          quar_q       <= job;
+        end else begin
+          vref_valid_q <= 1'b1;
+          vref_q       <= job;
+        end
+        if (job.table_row) begin
+          dec_gct_valid_q <= 1'b1;
+          dec_gct_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
+        end else begin
+          dec_rcc_valid_q <= 1'b1;
+          dec_rcc_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
+        end
+        remove_q <= '{
+            due: pick.due,
+            bank: job.bank,
+            slot: pick.slot,
+            row: job.row,
+            count: job.count,
+            epoch: job.epoch,
+            table_row: job.table_row
+        };
+      end
+    end
+  end
+
+  assign vref_job_valid_o = vref_valid_q;
+  assign vref_job_o = vref_q;
+  assign quar_job_valid_o = quar_valid_q;
+  assign quar_job_o = quar_q;
+  assign dec_rcc_valid_o = dec_rcc_valid_q;
+  assign dec_rcc_o = dec_rcc_q;
+  assign dec_gct_valid_o = dec_gct_valid_q;
+  assign dec_gct_o = dec_gct_q;
+
+  // Jobs in flight and retirement
+  job_entry_t [JOB_SLOTS-1:0] job_d;
+  jobs_t [NUM_BANKS-1:0] jobs_d;
+
+  always_comb begin
+    job_d  = job_q;
+    jobs_d = jobs_q;
+
+    if (vref_done_valid_i && job_q[vref_done_id_i].valid) begin
+      job_d[vref_done_id_i].valid = 1'b0;
+      jobs_d[bank_index_t'(job_q[vref_done_id_i].bank)] = jobs_d[bank_index_t'(job_q[vref_done_id_i].bank)] - jobs_t'(1);
+    end
+    if (quar_done_valid_i && job_q[quar_done_id_i].valid) begin
+      job_d[quar_done_id_i].valid = 1'b0;
+      jobs_d[bank_index_t'(job_q[quar_done_id_i].bank)] = jobs_d[bank_index_t'(job_q[quar_done_id_i].bank)] - jobs_t'(1);
+    end
+
+    if (dispatch) begin
+      job_d[id_free] = '{
+          valid: 1'b1,
+          proactive: job.proactive,
+          bank: job.bank,
+          row: job.row,
+          count: job.count,
+          epoch: job.epoch,
+          table_row: job.table_row
+      };
+      jobs_d[bank_index_t'(job.bank)] = jobs_d[bank_index_t'(job.bank)] + jobs_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_q  <= '0;
+      jobs_q <= '0;
+    end else begin
+      job_q  <= job_d;
+      jobs_q <= jobs_d;
+    end
+  end
+
+  // Proactive requests: set by a REF, cleared by a dispatch or when the top
+  // slot is below N_PRO once the offer reflects the state after the REF
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pro_request_q <= '0;
+      pro_age_q     <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (refresh_hit[bank]) begin
+          pro_request_q[bank] <= 1'b1;
+          pro_age_q[bank]     <= '0;
+        end else if (job_start[bank]) begin
+          pro_request_q[bank] <= 1'b0;
+        end else if (pro_request_q[bank]) begin
+          if (pro_age_q[bank] != 2'd3) begin
+            pro_age_q[bank] <= pro_age_q[bank] + 2'd1;
+          end
+          if (pro_age_q[bank] >= 2'd2 && bank_free[bank] && !eligible_pro[bank] &&
+              !(offer_valid[bank] && offer[bank].due)) begin
+            pro_request_q[bank] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Due query: queue and overflow of the bank, jobs in flight, events in the pipe
+  logic due_hit_d, due_hit_q;
+  bank_t query_bank;
+
+  assign query_bank = bank_of(due_query_i.rank, due_query_i.bg, due_query_i.ba);
+
+  always_comb begin
+    due_hit_d = 1'b0;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      due_hit_d = due_hit_d ||
+          (slot_due[bank_index_t'(query_bank)][slot] && slot_row[bank_index_t'(query_bank)][slot] == due_query_i.row);
+    end
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      due_hit_d = due_hit_d || (job_q[slot].valid && job_q[slot].bank == query_bank &&
+          job_q[slot].row == due_query_i.row);
+    end
+    due_hit_d = due_hit_d || (stage0_valid_q && stage0_q.floor != '0 &&
+        stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
+    due_hit_d = due_hit_d || (stage1_valid_q && stage1_q.floor != '0 &&
+        stage1_q.bank == query_bank && stage1_q.row == due_query_i.row);
+    due_hit_d = due_hit_d && due_query_valid_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_hit_q <= 1'b0;
+    end else begin
+      due_hit_q <= due_hit_d;
+    end
+  end
+
+  assign due_hit_o = due_hit_q;
+
+  // Log and statistics
+  logic log_valid_q;
+  log_evt_t log_q;
+  stat_vec_t stat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_valid_q <= 1'b0;
+      log_q       <= '0;
+      stat_q      <= '0;
+    end else begin
+      log_valid_q <= dispatch;
+      if (dispatch) begin
+        log_q.kind  <= to_quar ? LOG_MIT_QUAR : (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF);
+        log_q.bank  <= job.bank;
+        log_q.row   <= job.row;
+        log_q.count <= job.count;
+      end
+      stat_q                <= '0;
+      stat_q[STAT_MIT_VREF] <= dispatch && !to_quar && !job.proactive;
+      stat_q[STAT_MIT_PRO]  <= dispatch && job.proactive;
+      stat_q[STAT_MIT_QUAR] <= dispatch && to_quar;
+      stat_q[STAT_THROTTLE] <= !(&allow);
+    end
+  end
+
+  assign log_valid_o = log_valid_q;
+  assign log_o = log_q;
+  assign stat_o = stat_q;
+  assign err_o = '0;
+  assign loss_o = '0;
+
+  // Fields carried for the checks, or read only in part
+  logic unused_fields;
+  assign unused_fields = ^{obs_i, epoch_i, thr_i, remove_q, pick, current_offer, pending};
+
+  // Invariants
+  `RHM_ASSERT_HANDSHAKE(vref_job_hs, vref_job_valid_o, vref_job_ready_i, vref_job_o)
+  `RHM_ASSERT_HANDSHAKE(quar_job_hs, quar_job_valid_o, quar_job_ready_i, quar_job_o)
+  `RHM_ASSERT_HANDSHAKE(dec_rcc_hs, dec_rcc_valid_o, dec_rcc_ready_i, dec_rcc_o)
+  `RHM_ASSERT_HANDSHAKE(dec_gct_hs, dec_gct_valid_o, dec_gct_ready_i, dec_gct_o)
+  `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
+  `RHM_ASSERT_KNOWN(vref_valid_known, vref_job_valid_o)
+  `RHM_ASSERT_KNOWN(cnt_ready_known, cnt_ready_o)
+  `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, job_q[vref_done_id_i].valid)
+  `RHM_ASSERT_IMPLY(quar_done_known_id, quar_done_valid_i, job_q[quar_done_id_i].valid)
+  `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, !job_q[id_free].valid)
+  `RHM_ASSERT_IMPLY(dispatch_bank_free, dispatch,
+                    jobs_q[bank_index_t'(job.bank)] < jobs_t'(JOBS_PER_BANK))
+  `RHM_ASSERT_IMPLY(dispatch_due_first, dispatch && job.proactive, !pick_is_due)
+  `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
+  `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
+
+  for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check
+    `RHM_ASSERT_HANDSHAKE(cnt_hs, cnt_valid_i[src], cnt_ready_o[src], cnt_i[src])
+  end
+
+
+  // Job ids stay unique: no two slots describe the same dispatched row
+  for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_unique
+    for (genvar other = slot + 1; other < JOB_SLOTS; other++) begin : g_pair
+      `RHM_ASSERT(distinct_jobs,
+                  !(job_q[slot].valid && job_q[other].valid &&
+                                   job_q[slot].bank == job_q[other].bank &&
+                                   job_q[slot].row == job_q[other].row &&
+                                   job_q[slot].epoch == job_q[other].epoch))
+    end
+  end
+
+endmodule

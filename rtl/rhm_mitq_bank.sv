@@ -1,0 +1,470 @@
+// One bank of the mitigation queue
+//
+// The first QUEUE_ENTRIES slots form the QPRAC queue: a count event updates its
+// row's own slot or replaces the lowest unpinned slot when it is higher. A due
+// slot is pinned, and a due row that finds the queue pinned takes one of the
+// overflow slots behind it. The bank offers its highest slot to dispatch every
+// cycle and drives its own registered act_allow.
+`include "rhm_assert.svh"
+
+module rhm_mitq_bank
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+#(
+    parameter int unsigned CAPACITY = QUEUE_ENTRIES,
+    parameter int unsigned INDEX_W = $clog2(CAPACITY),
+    parameter int unsigned ACC_W = 8,
+    parameter int unsigned LIMIT_W = 11
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Count event, already adjusted for a dispatch in flight
+    input  logic   evt_valid_i,
+    input  row_t   evt_row_i,
+    input  count_t evt_count_i,
+    input  epoch_t evt_epoch_i,
+    input  logic   evt_table_i,
+    input  count_t evt_threshold_i,
+    output logic   evt_stall_o,
+
+    // Dispatched slot, removed one cycle after the dispatch
+    input logic                 remove_valid_i,
+    input logic   [INDEX_W-1:0] remove_slot_i,
+    input row_t                 remove_row_i,
+    input count_t               remove_count_i,
+    input epoch_t               remove_epoch_i,
+
+    // Epoch
+    input logic   boundary_i,
+    input epoch_t epoch_i,
+
+    // Highest slot
+    output logic                 offer_valid_o,
+    output logic                 offer_due_o,
+    output logic   [INDEX_W-1:0] offer_slot_o,
+    output row_t                 offer_row_o,
+    output count_t               offer_count_o,
+    output epoch_t               offer_epoch_o,
+    output logic                 offer_table_o,
+
+    // Slots for the due query and the checks
+    output row_t [CAPACITY-1:0] slot_row_o,
+    output logic [CAPACITY-1:0] slot_due_o,
+
+    // Throttle inputs
+    input  logic                      obs_act_i,
+    input  logic                      obs_seed_i,
+    input  logic        [  UNRES_W:0] unres_i,
+    input  logic        [  ACC_W-1:0] pipe_floor_i,
+    input  logic                      pipe_busy_i,
+    input  logic                      jobs_busy_i,
+    input  logic                      job_start_i,
+    input  logic signed [LIMIT_W-1:0] limit_i,
+    input  logic        [        3:0] seed_limit_i,
+    input  logic                      hold_i,
+    input  logic                      failsafe_i,
+    output logic                      act_allow_o,
+    output logic                      pending_o
+);
+
+  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned LEAVES = 1 << $clog2(CAPACITY);
+  localparam int unsigned KEY_W = 1 + COUNT_W + STAMP_W;
+  localparam logic [ACC_W-1:0] ACC_MAX = '1;
+
+  typedef logic [INDEX_W-1:0] slot_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic [ACC_W-1:0] acc_t;
+
+  typedef struct packed {
+    logic   valid;
+    logic   due;
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+    stamp_t stamp;
+  } slot_entry_t;
+
+  slot_entry_t [CAPACITY-1:0] slot_d, slot_q;
+  stamp_t stamp_d, stamp_q;
+
+  // Removal of the dispatched slot
+  slot_entry_t [CAPACITY-1:0] kept;
+  logic remove_hit;
+
+  always_comb begin
+    kept = slot_q;
+    remove_hit = remove_valid_i && slot_q[remove_slot_i].valid &&
+        slot_q[remove_slot_i].row == remove_row_i;
+    if (remove_hit) begin
+      kept[remove_slot_i].valid = 1'b0;
+    end
+  end
+
+  // An event of the dispatched row that was counted before the decrement is
+  // reduced by the dispatched count, which is what the tracker will hold.
+  logic   same_as_removed;
+  logic   stale_drop;
+  count_t count;
+  logic   due;
+
+  always_comb begin
+    same_as_removed = remove_valid_i && remove_row_i == evt_row_i && remove_epoch_i == evt_epoch_i;
+    count = evt_count_i;
+    stale_drop = 1'b0;
+    if (same_as_removed) begin
+      if (evt_count_i >= remove_count_i) begin
+        count = evt_count_i - remove_count_i;
+      end else begin
+        stale_drop = 1'b1;
+      end
+    end
+    due = count >= evt_threshold_i && count != '0;
+  end
+
+  // Match, free and lowest slots
+  logic [CAPACITY-1:0] match;
+  logic match_any;
+  slot_t match_slot;
+  logic queue_free_any;
+  slot_t queue_free_slot;
+  logic overflow_free_any;
+  slot_t overflow_free_slot;
+  logic lowest_any;
+  slot_t lowest_slot;
+  count_t lowest_count;
+  logic [QUEUE_ENTRIES-1:0] unpinned;
+  logic [QUEUE_ENTRIES-1:0] lowest;
+
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      match[slot] = kept[slot].valid && kept[slot].row == evt_row_i;
+    end
+    match_any  = |match;
+    match_slot = '0;
+    for (int slot = CAPACITY - 1; slot >= 0; slot--) begin
+      if (match[slot]) begin
+        match_slot = slot_t'(slot);
+      end
+    end
+
+    queue_free_any  = 1'b0;
+    queue_free_slot = '0;
+    for (int slot = QUEUE_ENTRIES - 1; slot >= 0; slot--) begin
+      if (!kept[slot].valid) begin
+        queue_free_any  = 1'b1;
+        queue_free_slot = slot_t'(slot);
+      end
+    end
+    overflow_free_any  = 1'b0;
+    overflow_free_slot = '0;
+    for (int slot = CAPACITY - 1; slot >= QUEUE_ENTRIES; slot--) begin
+      if (!kept[slot].valid) begin
+        overflow_free_any  = 1'b1;
+        overflow_free_slot = slot_t'(slot);
+      end
+    end
+
+    // Lowest unpinned queue slot, from all pairwise compares
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      unpinned[slot] = kept[slot].valid && !kept[slot].due;
+    end
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      lowest[slot] = unpinned[slot];
+      for (int other = 0; other < QUEUE_ENTRIES; other++) begin
+        if (other != slot && unpinned[other]) begin
+          if (other < slot) begin
+            lowest[slot] = lowest[slot] && kept[slot].count < kept[other].count;
+          end else begin
+            lowest[slot] = lowest[slot] && kept[slot].count <= kept[other].count;
+          end
+        end
+      end
+    end
+    lowest_any   = |lowest;
+    lowest_slot  = '0;
+    lowest_count = '0;
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      if (lowest[slot]) begin
+        lowest_slot  = slot_t'(slot);
+        lowest_count = kept[slot].count;
+      end
+    end
+  end
+
+  // Event placement
+  logic  current;
+  logic  write;
+  slot_t write_slot;
+  logic  clear_match;
+  logic  stall;
+
+  always_comb begin
+    current     = evt_epoch_i == epoch_i;
+    write       = 1'b0;
+    write_slot  = match_slot;
+    clear_match = 1'b0;
+    stall       = 1'b0;
+
+    if (!evt_valid_i || stale_drop) begin
+      write = 1'b0;
+    end else if (match_any) begin
+      if (kept[match_slot].epoch == evt_epoch_i) begin
+        if (count == '0 || (!due && (!current || match_slot >= slot_t'(QUEUE_ENTRIES)))) begin
+          clear_match = 1'b1;
+        end else begin
+          write = 1'b1;
+        end
+      end else if (kept[match_slot].epoch == epoch_i) begin
+        // An event older than its slot is late and carries nothing new
+        write = 1'b0;
+      end else if (!kept[match_slot].due || due) begin
+        write = 1'b1;
+      end
+    end else if (count == '0 || (!due && !current)) begin
+      write = 1'b0;
+    end else if (due) begin
+      if (queue_free_any) begin
+        write      = 1'b1;
+        write_slot = queue_free_slot;
+      end else if (lowest_any) begin
+        write      = 1'b1;
+        write_slot = lowest_slot;
+      end else if (overflow_free_any) begin
+        write      = 1'b1;
+        write_slot = overflow_free_slot;
+      end else begin
+        stall = 1'b1;
+      end
+    end else if (queue_free_any) begin
+      write      = 1'b1;
+      write_slot = queue_free_slot;
+    end else if (lowest_any && count > lowest_count) begin
+      write      = 1'b1;
+      write_slot = lowest_slot;
+    end
+  end
+
+  assign evt_stall_o = stall;
+
+  // Next slot state
+  logic due_arrival;
+
+  always_comb begin
+    slot_d      = kept;
+    stamp_d     = stamp_q;
+    due_arrival = write && due && !(match_any && kept[match_slot].due);
+
+    if (clear_match) begin
+      slot_d[match_slot].valid = 1'b0;
+    end
+
+    // Only due arrivals advance the stamp, so ages stay short
+    if (write) begin
+      slot_d[write_slot].valid     = 1'b1;
+      slot_d[write_slot].due       = due;
+      slot_d[write_slot].row       = evt_row_i;
+      slot_d[write_slot].count     = count;
+      slot_d[write_slot].epoch     = evt_epoch_i;
+      slot_d[write_slot].table_row = evt_table_i;
+      if (!match_any || due_arrival) begin
+        slot_d[write_slot].stamp = stamp_q;
+      end
+      if (due_arrival) begin
+        stamp_d = stamp_q + stamp_t'(1);
+      end
+    end
+
+    // Counts of an earlier epoch were reset by the tracker; pending rows stay
+    if (boundary_i) begin
+      for (int slot = 0; slot < CAPACITY; slot++) begin
+        if (!slot_d[slot].due && slot_d[slot].epoch != epoch_i) begin
+          slot_d[slot].valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q  <= '0;
+      stamp_q <= '0;
+    end else begin
+      slot_q  <= slot_d;
+      stamp_q <= stamp_d;
+    end
+  end
+
+  for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_slot_out
+    assign slot_row_o[slot] = slot_q[slot].row;
+    assign slot_due_o[slot] = slot_q[slot].valid && slot_q[slot].due;
+  end
+
+  // Offer: due first, then highest count, then oldest
+  logic [2*LEAVES-1:1] node_valid;
+  key_t [2*LEAVES-1:1] node_key;
+  slot_t [2*LEAVES-1:1] node_slot;
+  logic offer_any;
+  slot_t offer_slot;
+
+  // Tournament tree, ties to the lower slot
+  always_comb begin
+    for (int leaf = 0; leaf < LEAVES; leaf++) begin
+      node_valid[LEAVES+leaf] = 1'b0;
+      node_key[LEAVES+leaf]   = '0;
+      node_slot[LEAVES+leaf]  = slot_t'(leaf);
+      if (leaf < CAPACITY) begin
+        node_valid[LEAVES+leaf] = slot_q[leaf].valid;
+        node_key[LEAVES+leaf] = {
+          slot_q[leaf].due, slot_q[leaf].count, stamp_q - slot_q[leaf].stamp
+        };
+      end
+    end
+    for (int node = LEAVES - 1; node >= 1; node--) begin
+      if (node_valid[2*node+1] && (!node_valid[2*node] || node_key[2*node+1] > node_key[2*node]))
+      begin
+        node_valid[node] = 1'b1;
+        node_key[node]   = node_key[2*node+1];
+        node_slot[node]  = node_slot[2*node+1];
+      end else begin
+        node_valid[node] = node_valid[2*node];
+        node_key[node]   = node_key[2*node];
+        node_slot[node]  = node_slot[2*node];
+      end
+    end
+    offer_any  = node_valid[1];
+    offer_slot = node_slot[1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_o <= 1'b0;
+      offer_due_o   <= 1'b0;
+      offer_slot_o  <= '0;
+      offer_row_o   <= '0;
+      offer_count_o <= '0;
+      offer_epoch_o <= '0;
+      offer_table_o <= 1'b0;
+    end else begin
+      offer_valid_o <= offer_any;
+      offer_due_o   <= slot_q[offer_slot].due;
+      offer_slot_o  <= offer_slot;
+      offer_row_o   <= slot_q[offer_slot].row;
+      offer_count_o <= slot_q[offer_slot].count;
+      offer_epoch_o <= slot_q[offer_slot].epoch;
+      offer_table_o <= slot_q[offer_slot].table_row;
+    end
+  end
+
+  // Throttle: ACTs since the oldest pending mitigation, and possible seeds
+  acc_t since_d, since_q;
+  logic pending_d, pending_q;
+  logic [3:0] seeds_d, seeds_q;
+  acc_t floor;
+  acc_t base;
+  acc_t bound_floor;
+  logic idle;
+  logic [ACC_W+1:0] exposure;
+  logic hold_bound;
+  logic hold_seed;
+  logic allow_d, allow_q;
+
+  always_comb begin
+    pending_d = jobs_busy_i || job_start_i;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      pending_d = pending_d || (slot_d[slot].valid && slot_d[slot].due);
+    end
+
+    floor = '0;
+    if (write && due) begin
+      floor = acc_t'(count - evt_threshold_i) + acc_t'(1);
+    end else if (job_start_i) begin
+      floor = acc_t'(1);
+    end
+
+    base = pending_q ? since_q : '0;
+    if (floor > base) begin
+      base = floor;
+    end
+    if (!pending_d) begin
+      since_d = '0;
+    end else if (obs_act_i && base != ACC_MAX) begin
+      since_d = base + acc_t'(1);
+    end else begin
+      since_d = base;
+    end
+
+    bound_floor = pending_q ? since_q : '0;
+    if (pipe_floor_i > bound_floor) begin
+      bound_floor = pipe_floor_i;
+    end
+    exposure = (ACC_W + 2)'(bound_floor) + (ACC_W + 2)'(unres_i);
+    hold_bound = $signed({1'b0, exposure}) >= limit_i;
+
+    idle = !pending_q && unres_i == '0 && !pipe_busy_i;
+    if (idle) begin
+      seeds_d = {3'b000, obs_seed_i};
+    end else if (obs_seed_i && seeds_q != 4'hf) begin
+      seeds_d = seeds_q + 4'd1;
+    end else begin
+      seeds_d = seeds_q;
+    end
+    hold_seed = seeds_q >= seed_limit_i;
+
+    allow_d   = !(hold_bound || hold_seed || hold_i || (failsafe_i && !idle));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q   <= '0;
+      pending_q <= 1'b0;
+      seeds_q   <= '0;
+      allow_q   <= 1'b0;
+    end else begin
+      since_q   <= since_d;
+      pending_q <= pending_d;
+      seeds_q   <= seeds_d;
+      allow_q   <= allow_d;
+    end
+  end
+
+  assign act_allow_o = allow_q;
+  assign pending_o   = pending_q;
+
+  // Invariants
+  logic [CAPACITY-1:0] duplicate;
+
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      duplicate[slot] = 1'b0;
+      for (int other = slot + 1; other < CAPACITY; other++) begin
+        duplicate[slot] = duplicate[slot] ||
+            (slot_q[slot].valid && slot_q[other].valid && slot_q[slot].row == slot_q[other].row);
+      end
+    end
+  end
+
+  `RHM_ASSERT(no_duplicate_row, duplicate == '0)
+  `RHM_ASSERT(overflow_never_full, !stall)
+  `RHM_ASSERT_ONEHOT0(one_match, match)
+  `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
+
+  `RHM_ASSERT_IMPLY(throttle_follows_bound, $past(hold_bound || hold_seed) && $past(rst_ni),
+                    !act_allow_o)
+
+  // A due slot leaves only by dispatch or by an event of its own row
+  for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_due_check
+    `RHM_ASSERT_IMPLY(due_slot_kept, slot_q[slot].valid && slot_q[slot].due,
+                      (slot_d[slot].valid && slot_d[slot].row == slot_q[slot].row) ||
+                      (remove_hit && remove_slot_i == INDEX_W'(slot)) ||
+                      (evt_valid_i && match[slot]))
+  end
+
+  for (genvar slot = QUEUE_ENTRIES; slot < CAPACITY; slot++) begin : g_overflow_check
+    `RHM_ASSERT_IMPLY(overflow_holds_due, slot_q[slot].valid, slot_q[slot].due)
+  end
+
+endmodule
