@@ -14,36 +14,36 @@ module rhm_meta
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input static_cfg_t cfg_i,
+    input static_cfg_t cfg_i,
 
-  // Clients
-  input  logic       [NUM_META_CLIENTS-1:0] creq_valid_i,
-  output logic       [NUM_META_CLIENTS-1:0] creq_ready_o,
-  input  meta_creq_t [NUM_META_CLIENTS-1:0] creq_i,
-  output logic       [NUM_META_CLIENTS-1:0] crsp_valid_o,
-  input  logic       [NUM_META_CLIENTS-1:0] crsp_ready_i,
-  output meta_crsp_t [NUM_META_CLIENTS-1:0] crsp_o,
+    // Clients
+    input  logic       [NUM_META_CLIENTS-1:0] creq_valid_i,
+    output logic       [NUM_META_CLIENTS-1:0] creq_ready_o,
+    input  meta_creq_t [NUM_META_CLIENTS-1:0] creq_i,
+    output logic       [NUM_META_CLIENTS-1:0] crsp_valid_o,
+    input  logic       [NUM_META_CLIENTS-1:0] crsp_ready_i,
+    output meta_crsp_t [NUM_META_CLIENTS-1:0] crsp_o,
 
-  // Front end
-  output logic      meta_req_valid_o,
-  input  logic      meta_req_ready_i,
-  output meta_req_t meta_req_o,
-  input  logic      meta_rsp_valid_i,
-  output logic      meta_rsp_ready_o,
-  input  meta_rsp_t meta_rsp_i,
-  input  logic      meta_idle_i,
+    // Front end
+    output logic      meta_req_valid_o,
+    input  logic      meta_req_ready_i,
+    output meta_req_t meta_req_o,
+    input  logic      meta_rsp_valid_i,
+    output logic      meta_rsp_ready_o,
+    input  meta_rsp_t meta_rsp_i,
+    input  logic      meta_idle_i,
 
-  // Credits and due table rows
-  input  evt_cnt_t  [NUM_RANKS-1:0] fifo_meta_i,
-  output logic                      due_query_valid_o,
-  output row_addr_t                 due_query_o,
-  input  logic                      due_hit_i,
+    // Credits and due table rows
+    input  evt_cnt_t  [NUM_RANKS-1:0] fifo_meta_i,
+    output logic                      due_query_valid_o,
+    output row_addr_t                 due_query_o,
+    input  logic                      due_hit_i,
 
-  output err_vec_t  err_o,
-  output stat_vec_t stat_o
+    output err_vec_t  err_o,
+    output stat_vec_t stat_o
 );
 
   localparam int unsigned NC = NUM_META_CLIENTS;
@@ -131,13 +131,16 @@ module rhm_meta
       table_hi_q <= offset_row(cfg_i.table_base, bound_t'(TABLE_ROWS));
 
       region_lo_q[CLIENT_RCC][0] <= offset_row(cfg_i.table_base, bound_t'(RCT_ROW_OFFSET));
-      region_hi_q[CLIENT_RCC][0] <= offset_row(cfg_i.table_base, bound_t'(RCT_ROW_OFFSET + RCT_DRAM_ROWS));
+      region_hi_q[CLIENT_RCC][0] <= offset_row(
+          cfg_i.table_base, bound_t'(RCT_ROW_OFFSET + RCT_DRAM_ROWS)
+      );
       region_lo_q[CLIENT_RCC][1] <= '0;
       region_hi_q[CLIENT_RCC][1] <= '0;
 
       region_lo_q[CLIENT_WALK][0] <= offset_row(cfg_i.table_base, bound_t'(FPT_ROW_OFFSET));
-      region_hi_q[CLIENT_WALK][0] <=
-          offset_row(cfg_i.table_base, bound_t'(FPT_ROW_OFFSET + 2 * FPT_DRAM_ROWS));
+      region_hi_q[CLIENT_WALK][0] <= offset_row(
+          cfg_i.table_base, bound_t'(FPT_ROW_OFFSET + 2 * FPT_DRAM_ROWS)
+      );
       region_lo_q[CLIENT_WALK][1] <= '0;
       region_hi_q[CLIENT_WALK][1] <= '0;
 
@@ -287,17 +290,18 @@ module rhm_meta
     for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_match
       assign line_match[tag] = ent_valid_q[tag] && (ent_q[tag].line == line);
     end
-    assign conflict_d[client] = |line_match;
+    assign conflict_d[client]   = |line_match;
 
     // The registered compare misses the tag allocated in the previous cycle
-    assign conflict_now[client] = conflict_q[client] ||
-        (alloc_valid_q && (alloc_line_q == line));
+    assign conflict_now[client] = conflict_q[client] || (alloc_valid_q && (alloc_line_q == line));
 
     for (genvar other = 0; other < NC; other++) begin : g_lock
       if (other == client) begin : g_own
         assign lock_hit[other] = 1'b0;
       end else begin : g_other
-        assign lock_hit[other] = lock_valid_q[other] && (lock_bank_q[other] == bank_of_line(line.rank, line.bg, line.ba));
+        assign lock_hit[other] = lock_valid_q[other] && (lock_bank_q[other] == bank_of_line(
+            line.rank, line.bg, line.ba
+        ));
       end
     end
     assign lock_blocked[client] = |lock_hit;
@@ -367,7 +371,12 @@ module rhm_meta
   line_addr_t due_line;
 
   assign due_line = head_q[client_index(due_pick)].addr;
-  assign due_query_o = '{rank: due_line.rank, bg: due_line.bg, ba: due_line.ba, row: due_line.row};
+  assign due_query_o = '{
+          rank: due_line.rank,
+          bg: due_line.bg,
+          ba: due_line.ba,
+          row: due_line.row
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,8 +406,9 @@ module rhm_meta
   assign refuse = round_robin(refuse_ready, grant_ptr_q);
 
   for (genvar client = 0; client < NC; client++) begin : g_refuse
-    assign refuse_ready[client] = head_valid_q[client] && checked_q[client] && !region_ok_q[client] &&
-        out_free[client] && !(rsp_deliver && (rsp_entry.client == client_t'(client))) &&
+    assign refuse_ready[client] = head_valid_q[client] && checked_q[client] &&
+        !region_ok_q[client] && out_free[client] &&
+        !(rsp_deliver && (rsp_entry.client == client_t'(client))) &&
         !(timeout_fire && (scan2_entry.client == client_t'(client)));
   end
 
@@ -417,16 +427,16 @@ module rhm_meta
   end
 
   rhm_reg_slice #(
-    .WIDTH($bits(meta_req_t))
+      .WIDTH($bits(meta_req_t))
   ) u_issue (
-    .clk_i,
-    .rst_ni,
-    .in_valid_i (granted),
-    .in_ready_o (issue_ready),
-    .in_data_i  (issue_req),
-    .out_valid_o(meta_req_valid_o),
-    .out_ready_i(meta_req_ready_i),
-    .out_data_o (meta_req_o)
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (granted),
+      .in_ready_o (issue_ready),
+      .in_data_i  (issue_req),
+      .out_valid_o(meta_req_valid_o),
+      .out_ready_i(meta_req_ready_i),
+      .out_data_o (meta_req_o)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -445,16 +455,16 @@ module rhm_meta
 
   // Response input
   rhm_reg_slice #(
-    .WIDTH($bits(meta_rsp_t))
+      .WIDTH($bits(meta_rsp_t))
   ) u_rsp (
-    .clk_i,
-    .rst_ni,
-    .in_valid_i (meta_rsp_valid_i),
-    .in_ready_o (meta_rsp_ready_o),
-    .in_data_i  (meta_rsp_i),
-    .out_valid_o(rsp_valid),
-    .out_ready_i(rsp_ready),
-    .out_data_o (rsp)
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (meta_rsp_valid_i),
+      .in_ready_o (meta_rsp_ready_o),
+      .in_data_i  (meta_rsp_i),
+      .out_valid_o(rsp_valid),
+      .out_ready_i(rsp_ready),
+      .out_data_o (rsp)
   );
 
   for (genvar client = 0; client < NC; client++) begin : g_out_free
@@ -681,23 +691,21 @@ module rhm_meta
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit_check
     `RHM_ASSERT(OpenCountMatches, open_cnt_q[rank] == open_cnt_t'($countones(open_match[rank])))
-    `RHM_ASSERT_IMPLY(CreditOnOpen, granted && !continues[grant_client] &&
-                      (grant_req.addr.rank == rank_t'(rank)),
+    `RHM_ASSERT_IMPLY(CreditOnOpen,
+                      granted && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank)),
                       g_credit[rank].credit_sum < credit_sum_t'(META_CREDITS))
   end
 
   for (genvar client = 0; client < NC; client++) begin : g_client_check
-    `RHM_ASSERT_HANDSHAKE(CreqHandshake, creq_valid_i[client], creq_ready_o[client],
-                          creq_i[client])
-    `RHM_ASSERT_HANDSHAKE(CrspHandshake, crsp_valid_o[client], crsp_ready_i[client],
-                          crsp_o[client])
+    `RHM_ASSERT_HANDSHAKE(CreqHandshake, creq_valid_i[client], creq_ready_o[client], creq_i[client])
+    `RHM_ASSERT_HANDSHAKE(CrspHandshake, crsp_valid_o[client], crsp_ready_i[client], crsp_o[client])
     `RHM_ASSERT_KNOWN(CreqValidKnown, creq_valid_i[client])
     `RHM_ASSERT_KNOWN(CrspReadyKnown, crsp_ready_i[client])
-    `RHM_ASSERT_IMPLY(BurstHoldsLock, head_valid_q[client] && checked_q[client] &&
-                      region_ok_q[client] && continues[client],
-                      lock_valid_q[client] &&
-                      (lock_bank_q[client] == bank_of_line(head_q[client].addr.rank, head_q[client].addr.bg,
-                                                     head_q[client].addr.ba)))
+    `RHM_ASSERT_IMPLY(
+        BurstHoldsLock,
+        head_valid_q[client] && checked_q[client] && region_ok_q[client] && continues[client],
+        lock_valid_q[client] && (lock_bank_q[client] == bank_of_line(
+        head_q[client].addr.rank, head_q[client].addr.bg, head_q[client].addr.ba)))
   end
 
   `RHM_ASSERT_HANDSHAKE(RspHandshake, meta_rsp_valid_i, meta_rsp_ready_o, meta_rsp_i)

@@ -1,4 +1,12 @@
 // rhm_meta against a front-end model and per-request scoreboard
+//
+// TB_TEST (or +test=NAME) picks the test, +seed=N the random stream, and TB_LOW_BASE moves
+// the reserved region to the middle of the bank.
+
+`define TB_STRING(text) `"text`"
+`ifndef TB_TEST
+`define TB_TEST random
+`endif
 
 module tb_rhm_meta;
   import rhm_cfg_pkg::*;
@@ -69,28 +77,28 @@ module tb_rhm_meta;
   always #5 clk = ~clk;
 
   rhm_meta dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg),
-    .creq_valid_i     (creq_valid),
-    .creq_ready_o     (creq_ready),
-    .creq_i           (creq),
-    .crsp_valid_o     (crsp_valid),
-    .crsp_ready_i     (crsp_ready),
-    .crsp_o           (crsp),
-    .meta_req_valid_o (meta_req_valid),
-    .meta_req_ready_i (meta_req_ready),
-    .meta_req_o       (meta_req),
-    .meta_rsp_valid_i (meta_rsp_valid),
-    .meta_rsp_ready_o (meta_rsp_ready),
-    .meta_rsp_i       (meta_rsp),
-    .meta_idle_i      (meta_idle),
-    .fifo_meta_i      (fifo_meta),
-    .due_query_valid_o(due_query_valid),
-    .due_query_o      (due_query),
-    .due_hit_i        (due_hit),
-    .err_o            (err),
-    .stat_o           (stat)
+      .clk_i            (clk),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg),
+      .creq_valid_i     (creq_valid),
+      .creq_ready_o     (creq_ready),
+      .creq_i           (creq),
+      .crsp_valid_o     (crsp_valid),
+      .crsp_ready_i     (crsp_ready),
+      .crsp_o           (crsp),
+      .meta_req_valid_o (meta_req_valid),
+      .meta_req_ready_i (meta_req_ready),
+      .meta_req_o       (meta_req),
+      .meta_rsp_valid_i (meta_rsp_valid),
+      .meta_rsp_ready_o (meta_rsp_ready),
+      .meta_rsp_i       (meta_rsp),
+      .meta_idle_i      (meta_idle),
+      .fifo_meta_i      (fifo_meta),
+      .due_query_valid_o(due_query_valid),
+      .due_query_o      (due_query),
+      .due_hit_i        (due_hit),
+      .err_o            (err),
+      .stat_o           (stat)
   );
 
   // Knobs
@@ -173,11 +181,19 @@ module tb_rhm_meta;
     qb = cfg.quar_base;
     case (client)
       CLIENT_RCC: return in_range(row, tb + RCT_ROW_OFFSET, RCT_DRAM_ROWS);
-      CLIENT_WALK: return in_range(row, tb + FPT_ROW_OFFSET, FPT_DRAM_ROWS) ||
-                          in_range(row, tb + FPT_MIRROR_ROW_OFFSET, FPT_DRAM_ROWS);
+      CLIENT_WALK:
+      return in_range(
+          row, tb + FPT_ROW_OFFSET, FPT_DRAM_ROWS
+      ) || in_range(
+          row, tb + FPT_MIRROR_ROW_OFFSET, FPT_DRAM_ROWS
+      );
       CLIENT_INIT: return in_range(row, tb, TABLE_ROWS);
-      default: return (row < qb) || in_range(row, qb, 2 * QUAR_ROWS_PER_HALF) ||
-                      in_range(row, tb + FPT_ROW_OFFSET, TABLE_ROWS_USED - FPT_ROW_OFFSET);
+      default:
+      return (row < qb) || in_range(
+          row, qb, 2 * QUAR_ROWS_PER_HALF
+      ) || in_range(
+          row, tb + FPT_ROW_OFFSET, TABLE_ROWS_USED - FPT_ROW_OFFSET
+      );
     endcase
   endfunction
 
@@ -203,7 +219,9 @@ module tb_rhm_meta;
     tb = cfg.table_base;
     qb = cfg.quar_base;
     if (!in_bounds) begin
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: row = tb + TABLE_ROWS - 1;
         1: row = tb + FPT_ROW_OFFSET;
         2: row = qb;
@@ -212,11 +230,13 @@ module tb_rhm_meta;
       return row_t'(row);
     end
     case (client)
-      CLIENT_RCC: row = tb + RCT_ROW_OFFSET + $urandom_range(RCT_DRAM_ROWS - 1) % 3;
+      CLIENT_RCC:  row = tb + RCT_ROW_OFFSET + $urandom_range(RCT_DRAM_ROWS - 1) % 3;
       CLIENT_WALK: row = tb + FPT_ROW_OFFSET + $urandom_range(3) * FPT_DRAM_ROWS / 2;
       CLIENT_INIT: row = tb + $urandom_range(5);
       default: begin
-        case ($urandom_range(3))
+        case ($urandom_range(
+            3
+        ))
           0: row = $urandom_range(3);
           1: row = qb + $urandom_range(2);
           2: row = tb + FPT_ROW_OFFSET + $urandom_range(2);
@@ -238,10 +258,10 @@ module tb_rhm_meta;
     for (int unsigned word = 0; word < LINE_BITS / 32; word++) begin
       req.data[32*word+:32] = $urandom;
     end
-    req.mask = {$urandom, $urandom};
+    req.mask   = {$urandom, $urandom};
     req.poison = chance(5);
-    req.burst = BURST_NONE;
-    req.ctag = '0;
+    req.burst  = BURST_NONE;
+    req.ctag   = '0;
     return req;
   endfunction
 
@@ -309,10 +329,10 @@ module tb_rhm_meta;
         bit found;
         meta_creq_t req;
         found = 1'b0;
-        ctag = $urandom_range(MAX_CTAGS - 1);
+        ctag  = $urandom_range(MAX_CTAGS - 1);
         for (int unsigned step = 0; step < MAX_CTAGS; step++) begin
           if (!found && !ctag_busy[client][(ctag+step)%MAX_CTAGS]) begin
-            ctag = (ctag + step) % MAX_CTAGS;
+            ctag  = (ctag + step) % MAX_CTAGS;
             found = 1'b1;
           end
         end
@@ -342,29 +362,39 @@ module tb_rhm_meta;
           rec = recs[serial];
           if (!rec.in_region) begin
             if (crsp[client].status != CRSP_REFUSED || rec.state != REC_SENT) begin
-              fail($sformatf("serial %0d outside region: status %0d state %0d", serial,
-                             crsp[client].status, rec.state));
+              fail($sformatf(
+                   "serial %0d outside region: status %0d state %0d",
+                   serial,
+                   crsp[client].status,
+                   rec.state
+                   ));
             end
             refused_count++;
             exp_err[ERR_META_REGION]++;
           end else if (rec.expect_timeout) begin
             if (crsp[client].status != CRSP_TIMEOUT) begin
-              fail($sformatf("serial %0d expected time-out, got %0d", serial,
-                             crsp[client].status));
+              fail($sformatf("serial %0d expected time-out, got %0d", serial, crsp[client].status));
             end else if (cycle < rec.sent + TIMEOUT ||
                          cycle > rec.received + TIMEOUT + 8 * META_TAGS + 64) begin
-              fail($sformatf("serial %0d time-out at %0d, sent %0d received %0d", serial, cycle,
-                             rec.sent, rec.received));
+              fail($sformatf(
+                   "serial %0d time-out at %0d, sent %0d received %0d",
+                   serial,
+                   cycle,
+                   rec.sent,
+                   rec.received
+                   ));
             end
             timeout_count++;
             exp_err[ERR_META_TIMEOUT]++;
           end else if (rec.state != REC_ANSWERED) begin
-            fail($sformatf("serial %0d response %0d before the front end answered", serial,
-                           crsp[client].status));
+            fail(
+                $sformatf(
+                "serial %0d response %0d before the front end answered", serial, crsp[client].status
+                ));
           end else begin
             if (crsp[client].status != crsp_status_e'({1'b0, rec.status})) begin
-              fail($sformatf("serial %0d status %0d, expected %0d", serial,
-                             crsp[client].status, rec.status));
+              fail($sformatf(
+                   "serial %0d status %0d, expected %0d", serial, crsp[client].status, rec.status));
             end
             if (crsp[client].data != rec.data) begin
               fail($sformatf("serial %0d data mismatch", serial));
@@ -412,8 +442,8 @@ module tb_rhm_meta;
     rec_t rec;
     bit opens;
     serial = meta_req.data[31:0];
-    bank = line_bank(meta_req.addr);
-    opens = (meta_req.burst != BURST_NEXT) && (meta_req.burst != BURST_LAST);
+    bank   = line_bank(meta_req.addr);
+    opens  = (meta_req.burst != BURST_NEXT) && (meta_req.burst != BURST_LAST);
     issued_count++;
 
     if (fe_startup) fail("request issued before the front end reported idle");
@@ -436,15 +466,19 @@ module tb_rhm_meta;
       fail($sformatf("serial %0d fields changed", serial));
     end
     if (serial < last_issued[rec.client]) begin
-      fail($sformatf("client %0d serial %0d after %0d", rec.client, serial,
-                     last_issued[rec.client]));
+      fail($sformatf("client %0d serial %0d after %0d", rec.client, serial, last_issued[rec.client]
+           ));
     end
     last_issued[rec.client] = serial;
 
     // Burst lock
     if (bank_lock[bank] >= 0 && bank_lock[bank] != int'(rec.client)) begin
-      fail($sformatf("bank %0d burst of client %0d interleaved by client %0d", bank,
-                     bank_lock[bank], rec.client));
+      fail($sformatf(
+           "bank %0d burst of client %0d interleaved by client %0d",
+           bank,
+           bank_lock[bank],
+           rec.client
+           ));
     end
     if (meta_req.burst == BURST_FIRST) bank_lock[bank] = rec.client;
     if (meta_req.burst == BURST_LAST) bank_lock[bank] = -1;
@@ -469,8 +503,14 @@ module tb_rhm_meta;
         end
       end
       if (open + fifo_min(meta_req.addr.rank) > META_CREDITS) begin
-        fail($sformatf("rank %0d: %0d open requests with %0d in the tracker FIFO",
-                       meta_req.addr.rank, open, fifo_min(meta_req.addr.rank)));
+        fail($sformatf(
+             "rank %0d: %0d open requests with %0d in the tracker FIFO",
+             meta_req.addr.rank,
+             open,
+             fifo_min(
+                 meta_req.addr.rank
+             )
+             ));
       end
       if (open > max_open[meta_req.addr.rank]) max_open[meta_req.addr.rank] = open;
     end
@@ -488,8 +528,8 @@ module tb_rhm_meta;
     end
     case (entry.kind)
       FE_NORMAL: entry.due = cycle + 1 + $urandom_range(max_latency);
-      FE_LATE: entry.due = cycle + TIMEOUT + force_latency + $urandom_range(200);
-      default: entry.due = cycle + TIMEOUT / 2 + $urandom_range(200);
+      FE_LATE:   entry.due = cycle + TIMEOUT + force_latency + $urandom_range(200);
+      default:   entry.due = cycle + TIMEOUT / 2 + $urandom_range(200);
     endcase
     held.push_back(entry);
     recs[serial].state = REC_ISSUED;
@@ -515,9 +555,9 @@ module tb_rhm_meta;
         if (entry.kind == FE_LATE) begin
           if (!fe_startup) exp_err[ERR_META_TAG]++;
         end else if (!fe_startup && recs.exists(entry.serial)) begin
-          recs[entry.serial].state = REC_ANSWERED;
+          recs[entry.serial].state  = REC_ANSWERED;
           recs[entry.serial].status = meta_rsp.status;
-          recs[entry.serial].data = meta_rsp.data;
+          recs[entry.serial].data   = meta_rsp.data;
         end
       end
       fe_rsp_valid = 1'b0;
@@ -557,7 +597,7 @@ module tb_rhm_meta;
           rsp.data = read_line(entry.req.addr);
         end
         rsp_serial = entry.serial;
-        rsp_bogus = 1'b0;
+        rsp_bogus  = 1'b0;
         meta_rsp <= rsp;
         fe_rsp_valid = 1'b1;
       end
@@ -638,7 +678,7 @@ module tb_rhm_meta;
     for (int unsigned client = 0; client < NC; client++) begin
       queue[client].delete();
       queue_serial[client].delete();
-      burst_left[client] = 0;
+      burst_left[client]  = 0;
       last_issued[client] = 0;
       for (int unsigned ctag = 0; ctag < MAX_CTAGS; ctag++) ctag_busy[client][ctag] = 1'b0;
     end
@@ -670,24 +710,25 @@ module tb_rhm_meta;
                recs[serial].client, recs[serial].ctag, recs[serial].state,
                recs[serial].req.addr.row, recs[serial].req.burst, recs[serial].sent);
     end
-    $display("dut head %b in %b checked %b region %b conflict %b due_clear %b lock %b startup %b zombie %b drain %b valid %h zombies %h free %b open %p fifo %p idle %b", dut.head_valid_q, dut.in_valid_q, dut.checked_q,
-             dut.region_ok_q, dut.conflict_q, dut.due_clear_q, dut.lock_valid_q, dut.startup_q,
-             dut.zombie_any_q, dut.drain_q, dut.ent_valid_q, dut.ent_zombie_q, dut.free_avail_q,
-             dut.open_cnt_q, fifo_meta, meta_idle);
+    $display(
+        "dut head %b in %b checked %b region %b conflict %b due_clear %b lock %b startup %b zombie %b drain %b valid %h zombies %h free %b open %p fifo %p idle %b",
+        dut.head_valid_q, dut.in_valid_q, dut.checked_q, dut.region_ok_q, dut.conflict_q,
+        dut.due_clear_q, dut.lock_valid_q, dut.startup_q, dut.zombie_any_q, dut.drain_q,
+        dut.ent_valid_q, dut.ent_zombie_q, dut.free_avail_q, dut.open_cnt_q, fifo_meta, meta_idle);
     fail($sformatf("no progress: %0d requests open, %0d held", recs.size(), held.size()));
   endtask
 
   task automatic check_reports();
     for (int unsigned index = 0; index < NUM_ERR; index++) begin
       if (exp_err[index] != got_err[index]) begin
-        fail($sformatf("err bit %0d: %0d pulses, expected %0d", index, got_err[index],
-                       exp_err[index]));
+        fail($sformatf(
+             "err bit %0d: %0d pulses, expected %0d", index, got_err[index], exp_err[index]));
       end
     end
     for (int unsigned index = 0; index < NUM_STAT; index++) begin
       if (exp_stat[index] != got_stat[index]) begin
-        fail($sformatf("stat bit %0d: %0d pulses, expected %0d", index, got_stat[index],
-                       exp_stat[index]));
+        fail($sformatf(
+             "stat bit %0d: %0d pulses, expected %0d", index, got_stat[index], exp_stat[index]));
       end
     end
   endtask
@@ -745,9 +786,10 @@ module tb_rhm_meta;
 
     expected = {LINE_BITS / 8{8'd20}};
     // The low word carries the serial number
-    if (read_line(line)[LINE_BITS-1:32] != expected[LINE_BITS-1:32]) begin
-      fail($sformatf("line holds %h after the late write, expected 20 in every byte",
-                     read_line(line)[39:32]));
+    if (read_line(line) [LINE_BITS-1:32] != expected[LINE_BITS-1:32]) begin
+      fail($sformatf(
+           "line holds %h after the late write, expected 20 in every byte", read_line(line) [39:32]
+           ));
     end
     if (exp_err[ERR_META_TIMEOUT] != timeouts_before + 1) fail("expected exactly one time-out");
   endtask
@@ -766,12 +808,12 @@ module tb_rhm_meta;
   // Directed: responses from before a block-only reset carry tags that are
   // reused after it
   task automatic reset_tag_reuse();
-    meta_creq_t req;
+    meta_creq_t  req;
     int unsigned first_serial;
     gen_enable = 1'b0;
     p_due = 0;
     wait_quiet(4000);
-    max_latency = 0;
+    max_latency  = 0;
     first_serial = next_serial;
     for (int unsigned index = 0; index < 4; index++) begin
       req = make_req(CLIENT_RCC, 1'b1);
@@ -779,7 +821,9 @@ module tb_rhm_meta;
       req.addr.col = col_t'(index);
       enqueue(CLIENT_RCC, req);
     end
-    while (!(recs.exists(first_serial + 3) && recs[first_serial+3].state == REC_ISSUED)) begin
+    while (!(recs.exists(
+        first_serial + 3
+    ) && recs[first_serial+3].state == REC_ISSUED)) begin
       @(negedge clk);
     end
     // Hold the old responses back until after the reset
@@ -847,11 +891,15 @@ module tb_rhm_meta;
     end
     wait_quiet(20000);
     if (max_open[0] != META_CREDITS - level) begin
-      fail($sformatf("FIFO level %0d: at most %0d open requests, expected %0d", level,
-                     max_open[0], META_CREDITS - level));
+      fail($sformatf(
+           "FIFO level %0d: at most %0d open requests, expected %0d",
+           level,
+           max_open[0],
+           META_CREDITS - level
+           ));
     end
     max_latency = 60;
-    p_fe_ready = 70;
+    p_fe_ready  = 70;
   endtask
 
   // Directed: two requests to one line go out one at a time, in order
@@ -879,7 +927,8 @@ module tb_rhm_meta;
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    test_name = `TB_STRING(`TB_TEST);
+    void'($value$plusargs("test=%s", test_name));
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
 
@@ -909,16 +958,16 @@ module tb_rhm_meta;
     cfg.meta_timeout = 16'(TIMEOUT);
     cfg.table_base = row_t'(TABLE_BASE_DEFAULT);
     cfg.quar_base = row_t'(QUAR_BASE_DEFAULT);
-    if ($test$plusargs("low_base")) begin
-      cfg.table_base = row_t'(TABLE_BASE_DEFAULT / 2);
-      cfg.quar_base = row_t'(TABLE_BASE_DEFAULT / 2 - 2 * QUAR_ROWS_PER_HALF);
-    end
+`ifdef TB_LOW_BASE
+    cfg.table_base = row_t'(TABLE_BASE_DEFAULT / 2);
+    cfg.quar_base  = row_t'(TABLE_BASE_DEFAULT / 2 - 2 * QUAR_ROWS_PER_HALF);
+`endif
     for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
       for (int unsigned index = 0; index < 6; index++) begin
         due_rows.push_back('{rank: rank_t'(rank), bg: bg_t'(index % 2), ba: ba_t'(index / 2 % 2),
-                             row: row_t'(cfg.table_base + RCT_ROW_OFFSET + index % 3)});
+                           row: row_t'(cfg.table_base + RCT_ROW_OFFSET + index % 3)});
         due_rows.push_back('{rank: rank_t'(rank), bg: bg_t'(index % 2), ba: ba_t'(index / 2 % 2),
-                             row: row_t'(cfg.table_base + index % 5)});
+                           row: row_t'(cfg.table_base + index % 5)});
       end
     end
     repeat (4) @(negedge clk);
@@ -970,7 +1019,8 @@ module tb_rhm_meta;
       fail("no traffic");
     end
     if (errors != 0) $fatal(1, "tb_rhm_meta %s: %0d errors", test_name, errors);
-    $display("tb_rhm_meta %s seed %0d: PASS", test_name, seed);
+    $display("tb_rhm_meta %s seed %0d", test_name, seed);
+    $display("PASS tb_rhm_meta");
     $finish;
   end
 

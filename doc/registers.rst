@@ -1,0 +1,295 @@
+rhm_regs: registers
+===================
+
+rhm_regs is an APB4 slave on the block clock. Software sets the static
+configuration while the block is disabled, then sets ``CTRL.ENABLE``.
+Thresholds can be changed at any time. They are written to shadow registers
+and take effect together at the next epoch boundary. The block also keeps an
+interrupt status, a saturating counter per statistic and a log of hot-row
+events. ``sw/rhm_regs.h`` gives the offsets, fields and reset values of the
+full configuration.
+
+Bus behaviour
+-------------
+
+The setup phase of every transfer decodes the address, checks a write and
+registers the read data and the error, so ``PREADY`` is high in the first
+access cycle and ``PRDATA`` comes from a flop. The only wait state occurs when
+reset ends between the setup and access phases of a transfer. The access
+phase then decodes in its first cycle and completes in the next. ``PREADY`` is
+low while ``rst_ni`` is low. Reads of write-only fields return 0, and
+``PRDATA`` is 0 after a write or an error.
+
+``PSTRB`` selects the bytes that a write changes. A register's checks apply to
+its value after the merge, so a partial write is refused if the merged value
+is illegal. ``PPROT`` is accepted and ignored, so every register can be
+reached with any protection attributes.
+
+A transfer fails with ``PSLVERR`` and changes nothing when:
+
+- the address is not in the map, or ``PADDR[1:0]`` is not 0 (read or write);
+- it writes a read-only register;
+- it writes a static register while ``CTRL.ENABLE`` is 1, whatever the data;
+- the merged value breaks the rule given for the register below.
+
+Register map
+------------
+
+Offsets are in bytes. "RW" registers read back what was written, masked to
+their fields. Reset values are those of the full configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 16 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content and rules
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x52480100
+     - identifier 0x5248 in [31:16], version 1.0 in [15:0]
+   * - 0x004
+     - ``HWCFG``
+     - RO
+     - 0x00030611
+     - [7:0] ``ROW_W``, [15:8] ``BANK_W``, [16] quarantine built,
+       [17] PRAC built
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``
+   * - 0x00C
+     - ``COLD_BOOT``
+     - W once
+     - 0
+     - writing 1 to [0] pulses ``cold_boot_exit_o`` for one cycle and sets
+       [0]; a later write of 1 to [0] fails; writing 0 does nothing
+   * - 0x010
+     - ``T_RH``
+     - shadow
+     - 500
+     - [8:0], 128 to 510, and ``T_RH / 2 - SLACK`` must stay at least 2
+   * - 0x014
+     - ``SLACK``
+     - shadow
+     - 8
+     - [7:0], at least ``SLACK_MIN`` (7), and ``T_RH / 2 - SLACK`` must
+       stay at least 2
+   * - 0x018
+     - ``T_G``
+     - shadow
+     - 200
+     - [7:0], 1 to 255
+   * - 0x01C
+     - ``N_PRO``
+     - shadow
+     - 121
+     - [7:0], any value
+   * - 0x020
+     - ``BLAST``
+     - shadow
+     - 2
+     - blast radius, 1 or 2
+   * - 0x024
+     - ``THR_ACTIVE``
+     - RO
+     - 0x0179C8F2
+     - active ``t_h`` [7:0], ``t_g`` [15:8], ``n_pro`` [23:16],
+       ``blast2`` [24]
+   * - 0x028
+     - ``THR_RH_ACTIVE``
+     - RO
+     - 0x000801F4
+     - active ``t_rh`` [8:0], ``slack`` [23:16]
+   * - 0x02C
+     - ``RAM_INJECT``
+     - W pulse
+     - 0
+     - [5:0], one bit per ``ram_class_e``; a write drives the written bits
+       on ``ram_inject_o`` for exactly one cycle
+   * - 0x040
+     - ``REFS_PER_EPOCH``
+     - static
+     - 8192
+     - [14:0], not 0
+   * - 0x044
+     - ``FGR``
+     - static
+     - 0
+     - [0] fine-granularity refresh
+   * - 0x048
+     - ``TREFI``
+     - static
+     - 2340
+     - [15:0] cycles, not 0
+   * - 0x04C
+     - ``POSTPONE_MAX``
+     - static
+     - 4
+     - [3:0]
+   * - 0x050
+     - ``META_TIMEOUT``
+     - static
+     - 4096
+     - [15:0] cycles, 0 disables metadata time-outs
+   * - 0x054
+     - ``TABLE_BASE``
+     - static
+     - 0x1FF00
+     - [16:0] first table row
+   * - 0x058
+     - ``QUAR_BASE``
+     - static
+     - 0x1FA00
+     - [16:0] first quarantine row
+   * - 0x080 + 0x20 r + 4 w
+     - ``SWZ_PERM``
+     - static
+     - identity
+     - rank ``r``, word ``w`` (0 to 4): permutation index ``i = 4 w + b``
+       in byte ``b`` bits [4:0], each below ``ROW_W``
+   * - 0x098 + 0x20 r
+     - ``SWZ_XOR``
+     - static
+     - 0
+     - [16:0] XOR mask of rank ``r``
+   * - 0x100
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [11:0], one bit per ``err_e``
+   * - 0x104
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [11:0]
+   * - 0x200 + 4 s
+     - ``STAT``
+     - RC
+     - 0
+     - counter of ``stat_e`` value ``s`` (0 to 23); a write clears it
+   * - 0x300
+     - ``LOG_POP``
+     - RO pop
+     - 0
+     - oldest event: [31] valid, [26:24] kind, [21:16] bank, [7:0] count;
+       a read removes it
+   * - 0x304
+     - ``LOG_ROW``
+     - RO
+     - 0
+     - [31] valid, [16:0] row of the event that the last ``LOG_POP`` read
+       removed
+   * - 0x308
+     - ``LOG_DROPPED``
+     - RC
+     - 0
+     - events dropped because the log was full, saturating; a write clears it
+   * - 0x30C
+     - ``LOG_LEVEL``
+     - RO
+     - 0
+     - [4:0] events in the log
+
+The permutation field ``SWZ_PERM`` index ``i`` is ``perm[i]`` of
+``swizzle_t``, the logical row bit that goes to physical bit ``i``. A write
+refuses an index at or above ``ROW_W``, but does not check that the indices
+form a permutation. Software must write one.
+
+Thresholds
+----------
+
+``thr_o`` changes only on the clock edge where ``epoch_i.boundary`` is high.
+It then loads, from the shadow values of that cycle:
+
+- ``t_rh = T_RH`` and ``slack = SLACK``;
+- ``t_h = T_RH / 2 - SLACK`` (``T_RH / 2`` rounds down);
+- ``t_g = min(T_G, t_h - 1)``;
+- ``n_pro = N_PRO`` and ``blast2 = (BLAST == 2)``.
+
+A shadow write whose access phase is in the boundary cycle itself is applied
+at the following boundary. Note that ``N_PRO`` does not follow ``T_RH``. Its
+reset value is half the reset ``t_h`` and software sets it again after
+changing the thresholds. For example, with ``T_RH = 200``, ``SLACK = 10`` and
+``T_G = 200``, the boundary loads ``t_h = 90`` and ``t_g = 89``. The checks
+keep ``t_h >= 2`` and ``t_g < t_h`` at all times.
+
+Interrupt
+---------
+
+An ``err_i`` pulse sets its ``IRQ_STATUS`` bit on the next clock edge. Writing
+1 clears a bit, and a pulse in the same cycle as its clear leaves the bit set.
+``irq_o`` is a register: it is high in the cycle after ``IRQ_STATUS &
+IRQ_ENABLE`` is non-zero.
+
+Statistics
+----------
+
+``stat_i`` passes one register stage, and the counter then adds 1, so a pulse
+shows in ``STAT`` two cycles after it. Counters are 32 bits and stop at
+0xFFFFFFFF. A write with at least one byte strobe clears the counter, and a
+pulse that would count on the same edge is lost. A write with no strobe
+changes nothing.
+
+Event log
+---------
+
+The log holds 16 ``log_evt_t`` entries, oldest first. An event that arrives
+while the log holds 16 entries, or in the first cycle after reset, is dropped
+and counted in ``LOG_DROPPED``, even if a read removes an entry in the same
+cycle. Reading ``LOG_POP`` returns the oldest entry and removes it, and
+``LOG_ROW`` then holds that entry's row. A read of an empty log returns 0
+(valid clear) and also clears ``LOG_ROW``. Software reads ``LOG_POP`` and then
+``LOG_ROW`` for each event.
+
+Outputs
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Timing
+   * - ``thr_o``
+     - register, loaded at the epoch boundary edge
+   * - ``cfg_o``
+     - registers, from the edge that completes the write
+   * - ``cold_boot_exit_o``, ``ram_inject_o``
+     - one-cycle pulse in the cycle after the completing edge
+   * - ``irq_o``
+     - register, see above
+
+Verification
+------------
+
+The testbench (dv/unit/regs) runs a cycle model of this document beside the
+register file. It compares ``PRDATA``, ``PSLVERR`` and ``PREADY`` on every
+transfer and every other output on every cycle, with random ``err_i``,
+``stat_i``, log events and epoch boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``regs_reset_values``
+     - every register after reset, static writes while disabled
+   * - ``regs_random``, ``regs_reduced``
+     - random reads and writes with random strobes and values at the edges
+       of each rule, unmapped and unaligned addresses, ``CTRL.ENABLE``
+       toggling
+   * - ``regs_boundary``
+     - shadow writes in the setup and access cycles around a boundary
+   * - ``regs_cold_boot``
+     - write-once exit, again after reset
+   * - ``regs_irq_stats``, ``regs_saturate``
+     - interrupt set, clear and enable, statistics clear and saturation
+   * - ``regs_log``
+     - reads, empty reads, overflow and its count
+   * - ``regs_reset``
+     - resets in mid-transfer and accesses right after reset

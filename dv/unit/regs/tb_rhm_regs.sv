@@ -1,0 +1,753 @@
+// rhm_regs against a cycle model of the register map
+//
+// TB_TEST (or +test=NAME) picks the test, +seed=N the random stream.
+
+`define TB_STRING(text) `"text`"
+`ifndef TB_TEST
+`define TB_TEST random
+`endif
+
+module tb_rhm_regs;
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+
+  localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned IDX_W = $bits(bit_idx_t);
+  localparam int unsigned PERM_WORDS = (ROW_W + 3) / 4;
+
+  typedef enum int {
+    K_RO,
+    K_RW,
+    K_STATIC,
+    K_W1C,
+    K_PULSE,
+    K_ONCE,
+    K_CLEAR,
+    K_POP
+  } kind_e;
+
+  typedef struct {
+    int unsigned addr;
+    kind_e kind;
+    logic [31:0] mask;
+    string name;
+  } reg_t;
+
+  logic clk = 1'b0;
+  logic rst_ni;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pslverr;
+  epoch_info_t epoch;
+  thr_t thr;
+  static_cfg_t cfg;
+  logic cold_boot_exit;
+  ram_inject_t ram_inject;
+  err_vec_t err;
+  stat_vec_t stat;
+  logic log_valid;
+  log_evt_t log_evt;
+  logic irq;
+
+  always #5 clk = ~clk;
+
+  rhm_regs dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_ni),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pprot_i         (pprot),
+      .pready_o        (pready),
+      .prdata_o        (prdata),
+      .pslverr_o       (pslverr),
+      .epoch_i         (epoch),
+      .thr_o           (thr),
+      .cfg_o           (cfg),
+      .cold_boot_exit_o(cold_boot_exit),
+      .ram_inject_o    (ram_inject),
+      .err_i           (err),
+      .stat_i          (stat),
+      .log_valid_i     (log_valid),
+      .log_i           (log_evt),
+      .irq_o           (irq)
+  );
+
+  // Register map as the specification gives it
+  reg_t regs[$];
+  logic [31:0] reset_value[int unsigned];
+
+  // Model state
+  logic [31:0] value[int unsigned];
+  thr_t m_thr;
+  logic m_cold_done;
+  logic m_cold_pulse;
+  logic [31:0] m_inject;
+  logic [NUM_ERR-1:0] m_status;
+  logic m_irq;
+  logic [31:0] m_stat[NUM_STAT];
+  stat_vec_t m_stat_in;
+  log_evt_t m_log[$];
+  logic [31:0] m_dropped;
+  logic [31:0] m_log_row;
+  logic m_pending;
+  logic [31:0] m_rdata;
+  logic m_err;
+  logic m_pop;
+  logic m_first;
+
+  // Test control
+  int unsigned seed;
+  string test_name;
+  int unsigned errors;
+  int unsigned transfers;
+  int unsigned slverrs;
+  int unsigned p_err;
+  int unsigned p_stat;
+  int unsigned p_log;
+  int unsigned p_boundary;
+  int unsigned boundaries;
+  int unsigned pops;
+  int unsigned drops;
+  int unsigned cold_pulses;
+  bit boundary_request;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic fail(string message);
+    $error("%s", message);
+    errors++;
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  task automatic add_reg(int unsigned addr, kind_e kind, logic [31:0] mask, logic [31:0] reset,
+                         string name);
+    regs.push_back('{addr: addr, kind: kind, mask: mask, name: name});
+    reset_value[addr] = reset;
+  endtask
+
+  function automatic logic [31:0] field_mask(int unsigned width);
+    return (width >= 32) ? '1 : (32'd1 << width) - 1;
+  endfunction
+
+  task automatic build_map();
+    add_reg('h000, K_RO, '1, 32'h5248_0100, "ID");
+    add_reg('h004, K_RO, '1,
+            32'(ROW_W) | (32'(BANK_W) << 8) | (32'(HAS_QUAR) << 16) | (32'(HAS_PRAC) << 17),
+            "HWCFG");
+    add_reg('h008, K_RW, 32'h1, 0, "CTRL");
+    add_reg('h00C, K_ONCE, 32'h1, 0, "COLD_BOOT");
+    add_reg('h010, K_RW, field_mask(T_RH_W), T_RH_DEFAULT, "T_RH");
+    add_reg('h014, K_RW, field_mask(SLACK_W), SLACK_DEFAULT, "SLACK");
+    add_reg('h018, K_RW, field_mask(COUNT_W), T_G_DEFAULT, "T_G");
+    add_reg('h01C, K_RW, field_mask(COUNT_W), (T_RH_DEFAULT / 2 - SLACK_DEFAULT) / 2, "N_PRO");
+    add_reg('h020, K_RW, 32'h3, 2, "BLAST");
+    add_reg('h024, K_RO, '1, 0, "THR_ACTIVE");
+    add_reg('h028, K_RO, '1, 0, "THR_RH_ACTIVE");
+    add_reg('h02C, K_PULSE, field_mask(NUM_RAM_CLASS), 0, "RAM_INJECT");
+    add_reg('h040, K_STATIC, field_mask(REF_CNT_W), 8192, "REFS_PER_EPOCH");
+    add_reg('h044, K_STATIC, 32'h1, 0, "FGR");
+    add_reg('h048, K_STATIC, field_mask(TREFI_W), 2340, "TREFI");
+    add_reg('h04C, K_STATIC, 32'hF, 4, "POSTPONE_MAX");
+    add_reg('h050, K_STATIC, 32'hFFFF, 4096, "META_TIMEOUT");
+    add_reg('h054, K_STATIC, field_mask(ROW_W), TABLE_BASE_DEFAULT, "TABLE_BASE");
+    add_reg('h058, K_STATIC, field_mask(ROW_W), QUAR_BASE_DEFAULT, "QUAR_BASE");
+    for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int unsigned word = 0; word < PERM_WORDS; word++) begin
+        logic [31:0] mask;
+        logic [31:0] reset;
+        mask  = '0;
+        reset = '0;
+        for (int unsigned lane = 0; lane < 4; lane++) begin
+          if (word * 4 + lane < ROW_W) begin
+            mask |= field_mask(IDX_W) << (8 * lane);
+            reset |= (word * 4 + lane) << (8 * lane);
+          end
+        end
+        add_reg('h080 + 'h20 * rank + 4 * word, K_STATIC, mask, reset, $sformatf(
+                "SWZ%0d_PERM%0d", rank, word));
+      end
+      add_reg('h098 + 'h20 * rank, K_STATIC, field_mask(ROW_W), 0, $sformatf("SWZ%0d_XOR", rank));
+    end
+    add_reg('h100, K_W1C, field_mask(NUM_ERR), 0, "IRQ_STATUS");
+    add_reg('h104, K_RW, field_mask(NUM_ERR), 0, "IRQ_ENABLE");
+    for (int unsigned index = 0; index < NUM_STAT; index++) begin
+      add_reg('h200 + 4 * index, K_CLEAR, '1, 0, $sformatf("STAT%0d", index));
+    end
+    add_reg('h300, K_POP, '1, 0, "LOG_POP");
+    add_reg('h304, K_RO, '1, 0, "LOG_ROW");
+    add_reg('h308, K_CLEAR, '1, 0, "LOG_DROPPED");
+    add_reg('h30C, K_RO, '1, 0, "LOG_LEVEL");
+  endtask
+
+  function automatic int find_reg(int unsigned addr);
+    foreach (regs[index]) if (regs[index].addr == addr) return index;
+    return -1;
+  endfunction
+
+  function automatic thr_t compute_thr();
+    thr_t next;
+    int   t_h;
+    t_h = value['h010] / 2 - value['h014];
+    next.t_rh = value['h010][T_RH_W-1:0];
+    next.slack = value['h014][SLACK_W-1:0];
+    next.t_h = count_t'(t_h);
+    next.t_g = count_t'((value['h018] < t_h) ? value['h018] : t_h - 1);
+    next.n_pro = value['h01C][COUNT_W-1:0];
+    next.blast2 = value['h020] == 2;
+    return next;
+  endfunction
+
+  task automatic model_reset();
+    foreach (regs[index]) value[regs[index].addr] = reset_value[regs[index].addr];
+    m_thr = compute_thr();
+    m_cold_done = 0;
+    m_cold_pulse = 0;
+    m_inject = 0;
+    m_status = 0;
+    m_irq = 0;
+    m_stat = '{default: 0};
+    m_stat_in = 0;
+    m_log.delete();
+    m_dropped = 0;
+    m_log_row = 0;
+    m_pending = 0;
+    m_pop = 0;
+    m_first = 1;
+  endtask
+
+  // Read data and error of a transfer, from the model state of its setup cycle
+  function automatic logic [32:0] decode(int unsigned addr, bit write, logic [31:0] wdata,
+                                         logic [3:0] strobe);
+    int index;
+    logic [31:0] data;
+    logic [31:0] merged;
+    bit error;
+    reg_t entry;
+    index = find_reg(addr & ~32'h3);
+    if (index < 0 || (addr % 4) != 0) return {1'b1, 32'h0};
+    entry = regs[index];
+    case (entry.addr)
+      'h00C: data = 32'(m_cold_done);
+      'h024:
+      data = 32'(m_thr.t_h) | (32'(m_thr.t_g) << 8) | (32'(m_thr.n_pro) << 16) |
+          (32'(m_thr.blast2) << 24);
+      'h028: data = 32'(m_thr.t_rh) | (32'(m_thr.slack) << 16);
+      'h02C: data = 0;
+      'h100: data = 32'(m_status);
+      'h300: begin
+        if (m_log.size() == 0) begin
+          data = 0;
+        end else begin
+          data = (32'd1 << 31) | (32'(m_log[0].kind) << 24) | (32'(m_log[0].bank) << 16) |
+              32'(m_log[0].count);
+        end
+      end
+      'h304: data = m_log_row;
+      'h308: data = m_dropped;
+      'h30C: data = m_log.size();
+      default: begin
+        if (entry.addr >= 'h200 && entry.addr < 'h200 + 4 * NUM_STAT) begin
+          data = m_stat[(entry.addr-'h200)/4];
+        end else begin
+          data = value[entry.addr];
+        end
+      end
+    endcase
+    if (!write) return {1'b0, data};
+
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      merged[8*lane+:8] = strobe[lane] ? wdata[8*lane+:8] : data[8*lane+:8];
+    end
+    error = 0;
+    case (entry.kind)
+      K_RO, K_POP: error = 1;
+      K_STATIC: error = value['h008][0];
+      K_ONCE: error = m_cold_done && strobe[0] && wdata[0];
+      default: error = 0;
+    endcase
+    case (entry.addr)
+      'h010: error = merged < T_RH_MIN || merged > T_RH_MAX || merged / 2 < value['h014] + 2;
+      'h014: error = merged > 255 || merged < SLACK_MIN || value['h010] / 2 < merged + 2;
+      'h018: error = merged == 0 || merged > 255;
+      'h01C: error = merged > 255;
+      'h020: error = merged != 1 && merged != 2;
+      'h040, 'h048: error = error || merged == 0 || (merged & ~entry.mask) != 0;
+      default: ;
+    endcase
+    if (entry.addr >= 'h080 && entry.addr < 'h080 + 'h20 * NUM_RANKS &&
+        (entry.addr % 'h20) < 4 * PERM_WORDS) begin
+      for (int unsigned lane = 0; lane < 4; lane++) begin
+        if (entry.mask[8*lane] && ((merged >> (8 * lane)) & field_mask(IDX_W)) >= ROW_W) begin
+          error = 1;
+        end
+      end
+    end
+    return {error, 32'h0};
+  endfunction
+
+  // Apply a write that completed without error
+  task automatic apply_write(int unsigned addr, logic [31:0] wdata, logic [3:0] strobe);
+    int index;
+    reg_t entry;
+    logic [31:0] bytes;
+    bytes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+    index = find_reg(addr);
+    entry = regs[index];
+    case (entry.kind)
+      K_RW, K_STATIC: begin
+        value[addr] = ((value[addr] & ~bytes) | (wdata & bytes)) & entry.mask;
+      end
+      K_W1C:   m_status &= ~(wdata & bytes);
+      K_PULSE: m_inject = wdata & bytes & entry.mask;
+      K_ONCE: begin
+        if (strobe[0] && wdata[0]) begin
+          m_cold_pulse = !m_cold_done;
+          m_cold_done  = 1;
+        end
+      end
+      K_CLEAR: begin
+        if (strobe != 0) begin
+          if (addr == 'h308) m_dropped = 0;
+          else m_stat[(addr-'h200)/4] = 0;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  function automatic static_cfg_t expected_cfg();
+    static_cfg_t expected;
+    expected.enable = value['h008][0];
+    expected.fgr = value['h044][0];
+    expected.refs_per_epoch = value['h040][REF_CNT_W-1:0];
+    expected.trefi = value['h048][TREFI_W-1:0];
+    expected.postpone_max = value['h04C][3:0];
+    expected.meta_timeout = value['h050][15:0];
+    expected.table_base = value['h054][ROW_W-1:0];
+    expected.quar_base = value['h058][ROW_W-1:0];
+    for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int unsigned bit_index = 0; bit_index < ROW_W; bit_index++) begin
+        expected.swizzle[rank].perm[bit_index] =
+            value['h080+'h20*rank+4*(bit_index/4)][8*(bit_index%4)+:IDX_W];
+      end
+      expected.swizzle[rank].xor_mask = value['h098+'h20*rank][ROW_W-1:0];
+    end
+    return expected;
+  endfunction
+
+  // Cycle model: compare this cycle's outputs, then advance the model
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      if (pready) fail("PREADY high in reset");
+    end else begin
+      logic [NUM_ERR-1:0] status_before;
+      logic [NUM_ERR-1:0] enable_before;
+      thr_t thr_next;
+      logic [31:0] stat_before[NUM_STAT];
+      bit log_pop;
+      bit log_full;
+      bit completed;
+      bit clear_status;
+
+      // Outputs of this cycle
+      if (thr != m_thr) fail($sformatf("thr_o %p, expected %p", thr, m_thr));
+      if (cfg != expected_cfg()) fail("cfg_o differs from the registers");
+      if (cold_boot_exit != m_cold_pulse) fail("cold_boot_exit_o");
+      if (ram_inject != ram_inject_t'(m_inject)) begin
+        fail($sformatf("ram_inject_o %b, expected %b", ram_inject, m_inject));
+      end
+      if (irq != m_irq) fail($sformatf("irq_o %b, expected %b", irq, m_irq));
+      if (pready !== (psel && penable && m_pending)) begin
+        fail($sformatf("PREADY %b, expected %b", pready, psel && penable && m_pending));
+      end
+      cold_pulses += cold_boot_exit;
+
+      status_before = m_status;
+      enable_before = value['h104][NUM_ERR-1:0];
+      thr_next = compute_thr();
+      stat_before = m_stat;
+      m_cold_pulse = 0;
+      m_inject = 0;
+      log_pop = 0;
+      completed = 0;
+      clear_status = 0;
+
+      // Transfer
+      if (psel && (!penable || !m_pending)) begin
+        logic [32:0] result;
+        result = decode(paddr, pwrite, pwdata, pstrb);
+        m_err = result[32];
+        m_rdata = pwrite ? 0 : result[31:0];
+        m_pop = !pwrite && !m_err && paddr == 'h300 && m_log.size() != 0;
+        m_pending = 1;
+      end else if (psel && penable && m_pending) begin
+        completed = 1;
+        m_pending = 0;
+        transfers++;
+        if (pslverr !== m_err) begin
+          fail($sformatf("PSLVERR %b at %h, expected %b", pslverr, paddr, m_err));
+        end
+        if (!pwrite && prdata !== m_rdata) begin
+          fail($sformatf("PRDATA %h at %h, expected %h", prdata, paddr, m_rdata));
+        end
+        slverrs += m_err;
+        if (pwrite && !m_err) begin
+          apply_write(paddr, pwdata, pstrb);
+          clear_status = paddr == 'h100;
+        end
+        if (!pwrite && !m_err && paddr == 'h300) begin
+          if (m_pop) begin
+            m_log_row = (32'd1 << 31) | 32'(m_log[0].row);
+            log_pop   = 1;
+          end else begin
+            m_log_row = 0;
+          end
+        end
+      end
+
+      // Interrupt status: a report wins over its clear
+      m_irq = |(status_before & enable_before);
+      m_status |= err;
+
+      // Statistics: one register stage, then the count; a clear wins
+      for (int unsigned index = 0; index < NUM_STAT; index++) begin
+        bit cleared;
+        cleared = completed && pwrite && !m_err && pstrb != 0 && paddr == 'h200 + 4 * index;
+        if (!cleared && m_stat_in[index] && stat_before[index] != '1) begin
+          m_stat[index] = stat_before[index] + 1;
+        end
+      end
+      m_stat_in = stat;
+
+      // Event log: an event that finds the log full, or comes in the first
+      // cycle after reset, is dropped
+      log_full  = m_log.size() == LOG_DEPTH || m_first;
+      m_first   = 0;
+      if (log_pop) begin
+        void'(m_log.pop_front());
+        pops++;
+      end
+      if (log_valid) begin
+        if (log_full) begin
+          drops++;
+          if (!(completed && pwrite && !m_err && pstrb != 0 && paddr == 'h308) &&
+              m_dropped != '1) begin
+            m_dropped++;
+          end
+        end else begin
+          m_log.push_back(log_evt);
+        end
+      end
+
+      // Thresholds from the shadows of this cycle
+      if (epoch.boundary) begin
+        m_thr = thr_next;
+        boundaries++;
+      end
+    end
+  end
+
+  // Block inputs
+  always @(posedge clk) begin
+    err <= chance(p_err) ? err_vec_t'($urandom) & err_vec_t'($urandom) : '0;
+    stat <= chance(p_stat) ? stat_vec_t'($urandom) : '0;
+    log_valid <= chance(p_log);
+    log_evt <= '{
+        kind: log_kind_e'($urandom_range(4)),
+        bank: bank_t'($urandom),
+        row: row_t'($urandom),
+        count: count_t'($urandom)
+    };
+    epoch.boundary <= chance(p_boundary) || boundary_request;
+    epoch.epoch <= epoch.epoch + epoch_t'(epoch.boundary);
+  end
+
+  // APB master
+  // Called just after a clock edge; returns just after the edge that completes
+  // the transfer, so calls in a row run back to back. Signals change 1 time
+  // unit after the edge.
+  task automatic apb(bit write, int unsigned addr, logic [31:0] wdata, logic [3:0] strobe);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = APB_ADDR_W'(addr);
+    pwdata = wdata;
+    pstrb = write ? strobe : 4'h0;
+    pprot = 3'($urandom);
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    do @(posedge clk); while (!pready);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'($urandom);
+    paddr = APB_ADDR_W'($urandom);
+    pwdata = $urandom;
+    #0;
+  endtask
+
+  task automatic write(int unsigned addr, logic [31:0] wdata, logic [3:0] strobe = 4'hF);
+    apb(1'b1, addr, wdata, strobe);
+  endtask
+
+  task automatic read(int unsigned addr);
+    apb(1'b0, addr, 0, 0);
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // A value near the interesting edges of a register
+  function automatic logic [31:0] pick_value(reg_t entry);
+    case ($urandom_range(
+        5
+    ))
+      0: return $urandom;
+      1: return $urandom & entry.mask;
+      2: return reset_value[entry.addr] + $urandom_range(3) - 1;
+      3:
+      return entry.addr == 'h010 ? T_RH_MIN + $urandom_range(
+          1
+      ) - 1 : entry.addr == 'h014 ? SLACK_MIN + $urandom_range(
+          1
+      ) - 1 : $urandom_range(
+          3
+      );
+      4:
+      return entry.addr == 'h010 ? T_RH_MAX + $urandom_range(
+          2
+      ) - 1 : entry.addr == 'h014 ? value['h010] / 2 - 2 + $urandom_range(
+          1
+      ) : $urandom & entry.mask & 32'h1F1F1F1F;
+      default: return $urandom_range(ROW_W + 1) * 32'h01010101;
+    endcase
+  endfunction
+
+  task automatic every_register_reset();
+    foreach (regs[index]) read(regs[index].addr);
+  endtask
+
+  task automatic random_access(int unsigned count);
+    for (int unsigned step = 0; step < count; step++) begin
+      reg_t entry;
+      int unsigned roll;
+      entry = regs[$urandom_range(regs.size()-1)];
+      roll  = $urandom_range(99);
+      if (roll < 5) begin
+        // Unmapped or unaligned
+        if (chance(50)) write($urandom_range(4095) & ~32'h3, $urandom, 4'($urandom));
+        else read(entry.addr | $urandom_range(1, 3));
+      end else if (roll < 10) begin
+        write('h008, 32'($urandom_range(1)), 4'($urandom));
+      end else if (roll < 55) begin
+        write(entry.addr, pick_value(entry), chance(70) ? 4'hF : 4'($urandom));
+      end else begin
+        read(entry.addr);
+      end
+      if (chance(20)) idle($urandom_range(3));
+    end
+  endtask
+
+  task automatic do_reset(int unsigned cycles);
+    #2;
+    rst_ni = 1'b0;
+    model_reset();
+    repeat (cycles) @(negedge clk);
+    rst_ni = 1'b1;
+  endtask
+
+  initial begin
+    test_name = `TB_STRING(`TB_TEST);
+    void'($value$plusargs("test=%s", test_name));
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    errors = 0;
+    build_map();
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    epoch = '0;
+    err = '0;
+    stat = '0;
+    log_valid = 0;
+    log_evt = '0;
+    p_err = 0;
+    p_stat = 0;
+    p_log = 0;
+    p_boundary = 0;
+    boundary_request = 0;
+    rst_ni = 1'b1;
+    #1;
+    rst_ni = 1'b0;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+    @(posedge clk);
+
+    case (test_name)
+      "reset_values": begin
+        every_register_reset();
+        // Static registers take writes while disabled
+        foreach (regs[index]) begin
+          if (regs[index].kind == K_STATIC) write(regs[index].addr, pick_value(regs[index]));
+        end
+        every_register_reset();
+      end
+      "random": begin
+        p_err = 3;
+        p_stat = 30;
+        p_log = 10;
+        p_boundary = 2;
+        random_access(4000);
+      end
+      "boundary": begin
+        p_boundary = 0;
+        for (int unsigned round = 0; round < 200; round++) begin
+          int unsigned shadow;
+          shadow = $urandom_range(4);
+          write('h010 + 4 * shadow, pick_value(regs[4+shadow]));
+          // A boundary in the setup or access cycle of a write, or just after it
+          shadow = $urandom_range(4);
+          fork
+            write('h010 + 4 * shadow, pick_value(regs[4+shadow]));
+            begin
+              repeat ($urandom_range(0, 3)) @(negedge clk);
+              boundary_request = 1'b1;
+              @(negedge clk);
+              boundary_request = 1'b0;
+            end
+          join
+          read('h024);
+          read('h028);
+        end
+      end
+      "cold_boot": begin
+        read('h00C);
+        write('h00C, 0);
+        write('h00C, 1, 4'h2);
+        read('h00C);
+        write('h00C, 1);
+        read('h00C);
+        write('h00C, 1);
+        write('h00C, 3);
+        idle(3);
+        if (cold_pulses != 1) fail($sformatf("%0d cold-boot exit pulses", cold_pulses));
+        do_reset(2);
+        cold_pulses = 0;
+        write('h00C, 1);
+        idle(3);
+        if (cold_pulses != 1) fail("cold-boot exit after reset");
+      end
+      "irq_stats": begin
+        p_err  = 20;
+        p_stat = 50;
+        for (int unsigned step = 0; step < 600; step++) begin
+          case ($urandom_range(
+              4
+          ))
+            0: write('h104, $urandom, 4'($urandom));
+            1: write('h100, $urandom, 4'($urandom));
+            2: read('h100);
+            3: write('h200 + 4 * $urandom_range(NUM_STAT - 1), $urandom, 4'($urandom));
+            default: read('h200 + 4 * $urandom_range(NUM_STAT - 1));
+          endcase
+        end
+        p_err  = 0;
+        p_stat = 0;
+        idle(4);
+        for (int unsigned index = 0; index < NUM_STAT; index++) read('h200 + 4 * index);
+      end
+      "saturate": begin
+        // Start the counters just below the top, then count through it
+        p_stat = 60;
+        @(negedge clk);
+        for (int unsigned index = 0; index < NUM_STAT; index++) begin
+          dut.stat_count_q[index] = 32'hFFFF_FFF0 + index[3:0];
+          m_stat[index] = 32'hFFFF_FFF0 + index[3:0];
+        end
+        @(posedge clk);
+        for (int unsigned round = 0; round < 6; round++) begin
+          for (int unsigned index = 0; index < NUM_STAT; index++) read('h200 + 4 * index);
+        end
+        p_stat = 0;
+        idle(4);
+        for (int unsigned index = 0; index < NUM_STAT; index++) begin
+          read('h200 + 4 * index);
+          if (m_stat[index] != '1) fail($sformatf("counter %0d did not reach the top", index));
+        end
+      end
+      "log": begin
+        for (int unsigned round = 0; round < 20; round++) begin
+          p_log = (round % 3 == 0) ? 90 : 20;
+          repeat ($urandom_range(
+              10, 80
+          )) begin
+            if (chance(60)) read('h300);
+            else if (chance(50)) read('h304);
+            else if (chance(50)) read('h30C);
+            else if (chance(70)) read('h308);
+            else write('h308, $urandom, chance(30) ? 4'h0 : 4'($urandom));
+          end
+        end
+        p_log = 0;
+        repeat (LOG_DEPTH + 2) read('h300);
+        if (drops == 0 || pops < LOG_DEPTH) fail("log test saw no overflow");
+      end
+      "reset": begin
+        p_err = 3;
+        p_stat = 30;
+        p_log = 10;
+        p_boundary = 2;
+        for (int unsigned round = 0; round < 10; round++) begin
+          fork
+            random_access(50 + $urandom_range(100));
+            begin
+              repeat ($urandom_range(100, 600)) @(negedge clk);
+              do_reset(1 + $urandom_range(3));
+            end
+          join_any
+          wait fork;
+          // An access in the first cycle after reset
+          write('h008, 1);
+          read('h008);
+        end
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    idle(5);
+    $display("transfers %0d, PSLVERR %0d, boundaries %0d, pops %0d, drops %0d", transfers, slverrs,
+             boundaries, pops, drops);
+    if (transfers == 0) fail("no transfers");
+    if (errors != 0) $fatal(1, "tb_rhm_regs %s: %0d errors", test_name, errors);
+    $display("tb_rhm_regs %s seed %0d", test_name, seed);
+    $display("PASS tb_rhm_regs");
+    $finish;
+  end
+
+  initial begin
+    #(10 * 200000);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
