@@ -1,0 +1,381 @@
+Row-count cache
+===============
+
+``rhm_rcc`` keeps the per-row counts of hot groups. The counts live in the
+row-count table (RCT) in DRAM, one byte per row, and the cache holds the ones
+in use. Each rank has its own cache, pipeline, miss entries and write slots, so
+the two ranks never wait on each other except for the one metadata request
+register and the one response register that they share. A row's count is
+touched by three kinds of operation: an increment for an ACT (``RCC_INC``), the
+initialization of its group (``RCC_INIT``), and a decrement from dispatch. Every
+count that an operation produces is sent to ``rhm_mitq`` as a count event.
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item, per rank
+     - Full
+     - Reduced
+     - Formal
+   * - Sets x ways (``RCC_SETS`` x ``RCC_WAYS``)
+     - 512 x 8
+     - 32 x 8
+     - 2 x 2
+   * - Miss entries (``MISS_ENTRIES / NUM_RANKS``)
+     - 16
+     - 8
+     - 2
+   * - Write slots (8 when a rank has 8 or more miss entries, else 4)
+     - 8
+     - 8
+     - 4
+   * - Count-event FIFO
+     - 4
+     - 4
+     - 4
+
+A cache entry holds a valid bit, the epoch bit of its count, a dirty bit, a tag
+and the 8-bit count. Each way is one ``rhm_ram_1r1w`` of ``RCC_SETS`` words, so
+every entry has its own parity bit. The set of row ``row`` in rank-local bank
+``bank`` is ``row[SET_W-1:0]`` XOR the bank placed in the top set bits
+(``({bank, SET_W zeros} >> RBANK_W)`` cut to ``SET_W`` bits), and the tag is
+``{bank, row[ROW_W-1:SET_W]}``. The rows of one RCT line therefore sit in
+different sets. In the full size, row 0x1234 of bank 3 is in set
+0x034 XOR 0x030 = 0x004.
+
+RCT address
+-----------
+
+The count of row ``row`` of bank (rank, bg, ba) is byte ``row mod 64`` of the
+line
+
+* rank, bg, ba: those of the row,
+* DRAM row: ``cfg.table_base + RCT_ROW_OFFSET + row / 8192``,
+* column: ``(row / 64) mod 128``.
+
+A DRAM row of the table holds the counts of 8,192 rows (``ROW_BYTES * 8 /
+COUNT_W``), so the full size uses 16 table rows per bank. A group of 128 rows
+covers two lines (``GROUP_LINES``). In the formal size a line holds more rows
+than a bank has, and a group covers four bytes of it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, active-low asynchronous reset
+   * - ``epoch_i``
+     - in
+     - ``epoch`` (its bit 0 tags counts) and ``boundary``, the first cycle of a new epoch
+   * - ``thr_i``
+     - in
+     - ``t_h``; t_h - 1 is the value of a lost count
+   * - ``cfg_i``
+     - in
+     - ``table_base``
+   * - ``op_valid_i``, ``op_ready_o``, ``op_i``
+     - in, out, in
+     - one ``rcc_op_t`` stream per rank from ``rhm_gct``
+   * - ``cnt_valid_o``, ``cnt_ready_i``, ``cnt_o``
+     - out, in, out
+     - one ``cnt_evt_t`` stream per rank to ``rhm_mitq``
+   * - ``dec_valid_i``, ``dec_ready_o``, ``dec_i``
+     - in, out, in
+     - decrements, for the rank in ``dec.bank``
+   * - ``meta_req_valid_o``, ``meta_req_ready_i``, ``meta_req_o``
+     - out, in, out
+     - ``meta_creq_t`` requests to ``rhm_meta`` (client ``CLIENT_RCC``)
+   * - ``meta_rsp_valid_i``, ``meta_rsp_ready_o``, ``meta_rsp_i``
+     - in, out, in
+     - ``meta_crsp_t`` responses, in any order
+   * - ``unres_o``
+     - out
+     - per global bank, ACTs accepted whose count event has not been accepted
+   * - ``ram_inject_i``
+     - in
+     - bit ``RAMI_RCC`` goes to every way RAM
+   * - ``err_o``, ``stat_o``, ``loss_o``
+     - out
+     - one-cycle pulses of ``ERR_RCC_PARITY``, ``ERR_RCT_LINE``, ``STAT_RCC_HIT``,
+       ``STAT_RCC_MISS``, ``LOSS_RCC``; every other bit is 0
+
+All handshakes are valid/ready. ``op_ready_o`` and ``dec_ready_o`` depend on the
+valid of the same port in the same cycle. ``meta_req_valid_o`` and
+``meta_rsp_ready_o`` come from flops.
+
+Reset
+-----
+
+While ``rst_ni`` is low no ready is high, and ``meta_req_valid_o`` and
+``cnt_valid_o`` are low. After reset the cache writes every set invalid, one set
+per cycle, and takes no operation or decrement until that sweep is done, so
+``op_ready_o`` and ``dec_ready_o`` first rise ``RCC_SETS`` cycles after reset
+ends. ``meta_rsp_ready_o`` rises in the second cycle after reset. Nothing
+depends on the initial contents of the RAMs. A reset drops every count in the
+cache and every request in flight without reporting it, because ``rhm_epoch``
+enters fail-safe mode at reset anyway.
+
+Operations
+----------
+
+Let c be the row's current count. Counts saturate at 255 (``COUNT_MAX``) and at
+0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Count afterwards
+     - Count event
+     - Memory traffic
+   * - ``RCC_INC``
+     - c + 1
+     - (row, c + 1)
+     - a read of the row's line on a miss
+   * - ``RCC_INIT`` with ``init_value`` v
+     - every row of the group becomes v, except rows cached or in flight, which
+       keep their own counts
+     - (row, v), for the row of the op
+     - ``GROUP_LINES`` writes of v, without a read
+   * - decrement by a, ``dec.epoch`` equal to ``epoch``
+     - max(c - a, 0)
+     - (row, new count)
+     - a read of the row's line on a miss
+   * - decrement of another epoch
+     - unchanged
+     - none
+     - none
+
+An operation whose ``epoch_bit`` is not ``epoch[0]`` when it reaches the last
+pipeline stage belongs to the previous epoch. It is dropped without an event,
+and its ACT is taken off ``unres_o``. The cache never checks that an
+``RCC_INC`` follows the ``RCC_INIT`` of its group. A row whose count is in no
+line written in this epoch is read from whatever the RCT holds.
+
+The event carries the global bank, the row, the count, the full epoch number
+of the cycle it was made in, and ``table_row`` 0. ``RCC_INIT`` keeps the cached
+counts because the GCT sends a second ``RCC_INIT`` for a hot group only after it
+lost the group's state, and then the cache's own counts are exact.
+
+The write of an initialization has data v in every byte and a byte mask of the
+group's rows in that line (all ones when a group covers whole lines). A
+write-back has the count in every byte and a mask with the row's one byte.
+
+Hits and misses
+---------------
+
+A row is cached when a way of its set holds its tag, is valid, and has the
+epoch bit of the operation. An entry with the other epoch bit counts as empty.
+An increment or decrement that hits changes the count in place and makes the
+entry dirty.
+
+A miss is handled by the first rule that applies:
+
+1. The row is in a miss entry. The operation is merged into the entry.
+2. The line has writes in the write slots (queued or not yet acknowledged).
+   If the only one is an initialization or repair of this epoch whose mask
+   covers the row, the miss is served from its value at once, without a read.
+   If the only pending write is a repair still waiting for a slot (see Errors),
+   the miss is served from t_h - 1. Otherwise a miss entry is allocated that
+   waits until those writes are acknowledged and then reads the line.
+3. Another miss entry of this epoch owns a read of the line that has not been
+   answered. The new entry shares that read.
+4. A new miss entry reads the line.
+
+A miss served from a write is placed in the cache at once, dirty, like a fill.
+When the read comes back, every entry waiting on it takes its row's byte, one
+entry per cycle, and fills the cache through the pipeline. A filled row gets
+``min(255, max(base - D, 0) + I)``, where base is the byte read, D the sum of
+the decrement amounts merged into the entry (saturating at 255) and I the
+number of merged increments, and one event reports it. Decrements are taken
+off the stored count before the increments are added, so a decrement never
+cancels an increment that arrived while the line was in flight. When base is
+at least D this equals applying the operations in order.
+
+A fill or a miss served from a write takes a way: the first way with no entry
+of this epoch, else the first clean way, else the next way of a rotating
+pointer. A dirty entry of this epoch that is replaced is written back.
+
+Rule 2 is the fix for a case the review raised. Row Y is served from T_G while
+its group's initializing write is outstanding, counts up, is evicted, and its
+write-back queues behind the initialization. Without the fix its next miss is
+served from T_G again and its increments are lost. With it the miss waits for
+the write-back and reads the line (test case ``rcc_wb_behind_init``).
+
+Ordering and hazards
+--------------------
+
+Each rank's pipeline has three stages. S0 picks an operation and reads the set
+from every way. S1 compares the tags, and looks the row up in the miss entries
+and the line in the write slots. S2 computes the count with one add or
+subtract, writes the way and creates write-backs, miss entries and events.
+
+* Two operations on the same RCT line are never in S1 and S2 together. S0 holds
+  back an operation whose line is in S1. Operations on other lines of the same
+  set follow each other every cycle, and S1 takes the set from the write of S2
+  and from the write of the cycle before, which its RAM read could not see.
+* S1 counts the write-back that S2 creates in the same cycle, and a repair
+  placed in the same cycle, as writes to their lines.
+* S0 issues an operation only when the miss entries, write slots and event FIFO
+  have room for it and for every operation ahead of it, so S1 and S2 never
+  stall.
+* S0 takes fills, decrements and the scrub in that order, and alternates
+  between them and the GCT stream when both wait, so a GCT operation waits at
+  most one cycle for them while resources allow. An ``RCC_INIT`` takes one S0
+  slot per line, and ``op_ready_o`` rises with the last one.
+* Operations on one row are applied in the order S0 takes them. A GCT
+  operation and a decrement of the same row offered together may be taken in
+  either order.
+* Writes to one line leave in the order they were created, one at a time: a
+  write waits while another write to its line is outstanding or an older one
+  is queued. Reads are not held by writes created after the miss, so a read
+  and a write-back of another byte of the line can be outstanding together.
+  Reads and writes of the two ranks take turns for the request register.
+
+Count events
+------------
+
+Each rank sends its events in the order S2 made them. For one row, every event
+reports the count after a longer prefix of the row's operations than the event
+before, and when the cache is idle the last event reports them all. Events of
+different rows may come in another order than their operations, because a hit
+can pass a miss. A merged fill sends one event for all its operations. A
+decrement sends an event even when the count does not change. Each event
+leaves ``cnt_valid_o`` at the earliest 3 cycles after its operation was
+accepted.
+
+``unres_o`` of a bank goes up by one for each accepted GCT operation (an
+``RCC_INIT`` counts once) and down by the ACTs that each accepted event
+reports, or when a dropped operation or miss entry takes its ACTs away. It
+saturates at 63, which an assertion forbids.
+
+``STAT_RCC_HIT`` pulses for each increment or decrement of this epoch that
+hits, ``STAT_RCC_MISS`` for each one that misses. The two ranks share each
+bit, so a hit in both ranks in one cycle shows as one pulse.
+
+Metadata port
+-------------
+
+A request carries op, line address, data, mask, ``poison`` 0 and
+``BURST_NONE``. Reads have data and mask 0. The tag ``ctag`` holds the miss
+entry (read) or write slot (write) in its low ``CTAG_IDX_W`` bits (4 in the full
+size, 3 reduced, 2 formal), the rank above them and then a write bit; a tag is
+used by at most one outstanding request. The response register takes a
+response when it is empty, so ``meta_rsp_ready_o`` is low while a response is
+used: one cycle for a write acknowledgement, and for a read one cycle per entry
+waiting on it plus one. No bound on response latency is assumed, and a
+response with a tag that has no request outstanding is dropped.
+
+Epoch boundary
+--------------
+
+At ``epoch_i.boundary`` the epoch bit changes, and from then on:
+
+* cache entries of the old epoch bit count as empty and are replaced without
+  write-back,
+* miss entries of the old epoch are dropped one per cycle, and their ACTs leave
+  ``unres_o`` without an event; an entry that owns an outstanding read waits
+  for the response and then is dropped,
+* queued writes of the old epoch are dropped, so no stale write-back can land
+  after an initialization of the new epoch; writes already sent complete, and
+  a new write to their line waits for them,
+* a scrub walks every set in free S0 cycles and invalidates entries of the old
+  epoch bit, so that no entry survives to alias two epochs later.
+
+The scrub needs ``RCC_SETS`` free S0 cycles. The next boundary must not come
+before it is done, which an assertion checks. If it does, ``LOSS_RCC`` pulses and
+the scrub starts again.
+
+Errors
+------
+
+A read response with status ``CRSP_UNCORR``, ``CRSP_POISONED``,
+``CRSP_TIMEOUT`` or ``CRSP_REFUSED`` pulses ``ERR_RCT_LINE``, and every entry
+waiting on it takes t_h - 1 as its base. The owner entry then stays behind its
+fill until a write slot is free and places a repair: t_h - 1 in every byte of
+the line except the bytes of write-backs of that line already in the write
+slots. The response is never held for that slot, because write
+acknowledgements that free slots may be queued behind it. A failed read of an
+old-epoch entry is only dropped. ``CRSP_CORRECTED`` is an ordinary response.
+
+A write acknowledgement with a failing status also pulses ``ERR_RCT_LINE``. A
+write of this epoch is then turned into a repair in its own slot, with max(t_h
+- 1, its value) in every byte except the bytes of other write-backs of the
+line, and sent again after every write to the line queued before the failure.
+If a repair fails in turn, ``LOSS_RCC`` pulses and the slot is freed. A failed
+write of an old epoch is freed.
+
+A way read with a parity error pulses ``ERR_RCC_PARITY`` and ``LOSS_RCC`` in the
+cycle its operation is in S2, and the entry is rewritten as valid, dirty and of
+this epoch, with its tag as read and count t_h - 1. If its tag matches the
+operation's row, the operation uses t_h - 1 as c. ``LOSS_RCC`` is raised because
+the flipped bit may be in the tag, and then some other row's count is gone.
+
+Model
+-----
+
+``model/rcc_pipeline.m`` is a Murphi model of one rank's pipeline, cycle by
+cycle, at 4 rows in 2 lines of 2 rows, one group per line, 2 sets of 1 way, 2
+miss entries and 2 write slots, counts 0 to 3 with T_G 1 and t_h - 1 equal to 2.
+It holds the way array, the RCT, the miss entries, the write slots with their
+age order, the request and response registers, the forwarding of the two
+writes and the same-line hold, and an environment that sends GCT operations,
+decrements, responses in any order and epoch boundaries. A ghost counter per
+row counts ACTs since the last mitigation, and another the ACTs not yet
+reported. Every count event must cover the true count less the unreported
+ACTs, and every settled state must hold a count at least the true count for
+every row with nothing unreported. It checks that a row is never both cached
+and in flight, that at most one write per line is outstanding, and that every
+state can drain.
+
+Run it with ``rumur model/rcc_pipeline.m -o X.c && cc -O2 -mcx16 X.c -o X
+-lpthread && ./X``. Its results are kept in the model file's header.
+
+What the model found, each now a test case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trace
+     - Fix
+     - Case
+   * - the miss served from T_G a second time (rule without the fix)
+     - rule 2 of Hits and misses
+     - ``rcc_wb_behind_init``
+   * - a failed read waited for a write slot while holding the response
+       register, and the acknowledgements that free slots were behind it
+     - the repair waits in the owner entry, the response is released
+     - ``rcc_repair_holds_response``
+   * - a failed read whose owner was dropped at a boundary while the response
+       was held looked at a freed entry
+     - the repair only when the owner still waits
+     - ``rcc_owner_gone_at_boundary``
+   * - write order kept by chaining each write to the youngest of its line lost
+       an outstanding write when a queued one between them was dropped
+     - age and same-line matrices
+     - ``rcc_write_order_dropped``
+
+Decided while writing it: a miss may share a read only if the owner still waits
+for its response when the sharer is allocated, else it reads on its own
+(``rcc_share_after_response``). The model also showed that a count at the top
+of its range loses increments, which a decrement then turns into an
+underestimate. At 8 bits this needs a row past 254, which the mitigation
+queue's throttle does not allow, so the model marks such rows and does not
+check them.
+
+The model leaves out: more than one way per set and the victim choice, parity
+errors, a second rank and the shared request register, ``RCC_INIT`` with t_h -
+1 and repeated initializations, partial group masks, the count-event FIFO and
+its back-pressure (events are taken at once), back-pressure on the request
+port (it is always ready, since the response order and delay are free), and the
+scrub of more than one boundary. Its environment is bounded to 6 ACTs, one
+decrement, one failed response and one boundary per run.

@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/pkg/rhm_cfg_pkg.sv
+rtl/pkg/rhm_pkg.sv
+rtl/rhm_rcc_pkg.sv
+rtl/prim/rhm_ram_1r1w.sv
+rtl/prim/rhm_fifo.sv
+rtl/rhm_rcc_miss.sv
+rtl/rhm_rcc_wbuf.sv
+rtl/rhm_rcc_rank.sv
+rtl/rhm_rcc.sv
+dv/unit/rcc_smoke/tb_rhm_rcc_smoke.sv

@@ -1,0 +1,307 @@
+// Row-count cache
+//
+// Per-row counts of hot groups are cached per rank in set-associative way RAMs,
+// with RCT lines read and written through rhm_meta. Each rank has its own
+// pipeline, miss entries and write slots. This level routes decrements to their
+// rank, takes turns among the ranks' reads and writes for the one request
+// register, and holds each response until its rank has used it.
+`include "rhm_assert.svh"
+
+module rhm_rcc
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_rcc_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  input epoch_info_t epoch_i,
+  input thr_t        thr_i,
+  input static_cfg_t cfg_i,
+
+  // GCT ops, one stream per rank
+  input  logic    [NUM_RANKS-1:0] op_valid_i,
+  output logic    [NUM_RANKS-1:0] op_ready_o,
+  input  rcc_op_t [NUM_RANKS-1:0] op_i,
+
+  // Count events, one stream per rank
+  output logic     [NUM_RANKS-1:0] cnt_valid_o,
+  input  logic     [NUM_RANKS-1:0] cnt_ready_i,
+  output cnt_evt_t [NUM_RANKS-1:0] cnt_o,
+
+  // Decrements
+  input  logic dec_valid_i,
+  output logic dec_ready_o,
+  input  dec_t dec_i,
+
+  // Metadata client port
+  output logic       meta_req_valid_o,
+  input  logic       meta_req_ready_i,
+  output meta_creq_t meta_req_o,
+  input  logic       meta_rsp_valid_i,
+  output logic       meta_rsp_ready_o,
+  input  meta_crsp_t meta_rsp_i,
+
+  // Unresolved ACTs per bank
+  output unres_t [NUM_BANKS-1:0] unres_o,
+
+  input  ram_inject_t ram_inject_i,
+  output loss_vec_t   loss_o,
+  output err_vec_t    err_o,
+  output stat_vec_t   stat_o
+);
+
+  localparam int unsigned NUM_SRC = 2 * NUM_RANKS;
+  localparam int unsigned SRC_W = clog2_min1(NUM_SRC);
+  localparam int unsigned RCT_COL_SHIFT = RCT_DRAM_ROW_SHIFT - BYTE_W;
+
+  // Per-rank signals
+  logic [NUM_RANKS-1:0] dec_valid;
+  logic [NUM_RANKS-1:0] dec_ready;
+  logic [NUM_RANKS-1:0] rd_valid;
+  miss_idx_t [NUM_RANKS-1:0] rd_idx;
+  rcc_line_t [NUM_RANKS-1:0] rd_line;
+  logic [NUM_RANKS-1:0] rd_take;
+  logic [NUM_RANKS-1:0] wr_valid;
+  slot_idx_t [NUM_RANKS-1:0] wr_idx;
+  rcc_line_t [NUM_RANKS-1:0] wr_line;
+  logic [NUM_RANKS-1:0][LINE_BITS-1:0] wr_data;
+  byte_mask_t [NUM_RANKS-1:0] wr_mask;
+  logic [NUM_RANKS-1:0] wr_take;
+  logic [NUM_RANKS-1:0] rsp_valid;
+  logic [NUM_RANKS-1:0] rsp_done;
+  logic [NUM_RANKS-1:0] stat_hit;
+  logic [NUM_RANKS-1:0] stat_miss;
+  logic [NUM_RANKS-1:0] err_parity;
+  logic [NUM_RANKS-1:0] loss;
+
+  // Only the table base and the cache's own injection bit are used here
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg_i, ram_inject_i};
+
+  // Decrements go to the rank in the bank index
+  rank_t dec_rank;
+
+  assign dec_rank = dec_i.bank[BANK_W-1-:RANK_W];
+  always_comb begin
+    dec_ready_o = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      dec_valid[r] = dec_valid_i && (32'(dec_rank) == r);
+      if (32'(dec_rank) == r) begin
+        dec_ready_o = dec_ready[r];
+      end
+    end
+  end
+
+  // Held response
+  logic rsp_valid_q;
+  meta_crsp_t rsp_q;
+  logic rsp_write;
+  rank_t rsp_rank;
+  logic [CTAG_IDX_W-1:0] rsp_idx;
+  logic rsp_bad;
+  logic rsp_release;
+  logic [META_TAGS-1:0] outstanding_q;
+  logic rsp_known;
+
+  assign rsp_write = rsp_q.ctag[CTAG_IDX_W+RANK_W];
+  assign rsp_rank = rank_t'(rsp_q.ctag[CTAG_IDX_W+:RANK_W]);
+  assign rsp_idx = rsp_q.ctag[CTAG_IDX_W-1:0];
+  assign rsp_bad = !(rsp_q.status inside {CRSP_OK, CRSP_CORRECTED});
+  assign rsp_known = outstanding_q[rsp_q.ctag] && (32'(rsp_rank) < NUM_RANKS);
+
+  always_comb begin
+    rsp_release = rsp_valid_q && !rsp_known;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rsp_valid[r] = rsp_valid_q && rsp_known && (32'(rsp_rank) == r);
+      if (rsp_valid[r] && rsp_done[r]) begin
+        rsp_release = 1'b1;
+      end
+    end
+  end
+
+  // Ready is low in reset and while a response is held
+  logic running_q;
+
+  assign meta_rsp_ready_o = running_q && !rsp_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else if (meta_rsp_valid_i && meta_rsp_ready_o) begin
+      rsp_valid_q <= 1'b1;
+    end else if (rsp_release) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (meta_rsp_valid_i && meta_rsp_ready_o) begin
+      rsp_q <= meta_rsp_i;
+    end
+  end
+
+  // Rank pipelines
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    rhm_rcc_rank #(
+      .RANK(r)
+    ) u_rank (
+      .clk_i,
+      .rst_ni,
+      .epoch_i,
+      .thr_i,
+      .ram_inject_i(ram_inject_i[RAMI_RCC]),
+      .op_valid_i  (op_valid_i[r]),
+      .op_ready_o  (op_ready_o[r]),
+      .op_i        (op_i[r]),
+      .dec_valid_i (dec_valid[r]),
+      .dec_ready_o (dec_ready[r]),
+      .dec_i,
+      .cnt_valid_o (cnt_valid_o[r]),
+      .cnt_ready_i (cnt_ready_i[r]),
+      .cnt_o       (cnt_o[r]),
+      .rd_valid_o  (rd_valid[r]),
+      .rd_idx_o    (rd_idx[r]),
+      .rd_line_o   (rd_line[r]),
+      .rd_take_i   (rd_take[r]),
+      .wr_valid_o  (wr_valid[r]),
+      .wr_idx_o    (wr_idx[r]),
+      .wr_line_o   (wr_line[r]),
+      .wr_data_o   (wr_data[r]),
+      .wr_mask_o   (wr_mask[r]),
+      .wr_take_i   (wr_take[r]),
+      .rsp_valid_i (rsp_valid[r]),
+      .rsp_write_i (rsp_write),
+      .rsp_idx_i   (rsp_idx),
+      .rsp_bad_i   (rsp_bad),
+      .rsp_data_i  (rsp_q.data),
+      .rsp_done_o  (rsp_done[r]),
+      .unres_o     (unres_o[r*BANKS_PER_RANK+:BANKS_PER_RANK]),
+      .stat_hit_o  (stat_hit[r]),
+      .stat_miss_o (stat_miss[r]),
+      .err_parity_o(err_parity[r]),
+      .loss_o      (loss[r])
+    );
+  end
+
+  // Request register: reads and writes of both ranks in round-robin order
+  logic req_valid_q;
+  meta_creq_t req_q;
+  logic [SRC_W-1:0] next_src_q;
+  logic [NUM_SRC-1:0] src_valid;
+  logic [SRC_W-1:0] pick;
+  logic pick_valid;
+  logic req_load;
+  rank_t pick_rank;
+  logic pick_write;
+  rcc_line_t pick_line;
+  meta_creq_t pick_req;
+
+  // Source 2r is the reads of rank r, 2r+1 its writes
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      src_valid[2*r] = rd_valid[r];
+      src_valid[2*r+1] = wr_valid[r];
+    end
+    pick_valid = src_valid != '0;
+    pick = next_src_q;
+    for (int k = NUM_SRC - 1; k >= 0; k--) begin
+      if (src_valid[(32'(next_src_q) + k) % NUM_SRC]) begin
+        pick = SRC_W'((32'(next_src_q) + k) % NUM_SRC);
+      end
+    end
+  end
+
+  assign req_load = pick_valid && (!req_valid_q || meta_req_ready_i);
+  assign pick_rank = rank_t'(32'(pick) >> 1);
+  assign pick_write = pick[0];
+
+  always_comb begin
+    rd_take = '0;
+    wr_take = '0;
+    pick_line = pick_write ? wr_line[pick_rank] : rd_line[pick_rank];
+    if (req_load) begin
+      rd_take[pick_rank] = !pick_write;
+      wr_take[pick_rank] = pick_write;
+    end
+
+    // RCT address of a line
+    pick_req.op = pick_write ? META_WR : META_RD;
+    pick_req.addr.rank = pick_rank;
+    pick_req.addr.bg = pick_line.bank[RBANK_W-1-:BG_W];
+    pick_req.addr.ba = pick_line.bank[BA_W-1:0];
+    pick_req.addr.row = cfg_i.table_base + row_t'(RCT_ROW_OFFSET) +
+        row_t'(32'(pick_line.lrow) >> RCT_COL_SHIFT);
+    pick_req.addr.col = col_t'(pick_line.lrow);
+    pick_req.data = pick_write ? wr_data[pick_rank] : '0;
+    pick_req.mask = pick_write ? wr_mask[pick_rank] : '0;
+    pick_req.poison = 1'b0;
+    pick_req.burst = BURST_NONE;
+    pick_req.ctag = '0;
+    pick_req.ctag[CTAG_IDX_W-1:0] = pick_write ? CTAG_IDX_W'(wr_idx[pick_rank]) :
+        CTAG_IDX_W'(rd_idx[pick_rank]);
+    pick_req.ctag[CTAG_IDX_W+:RANK_W] = pick_rank;
+    pick_req.ctag[CTAG_IDX_W+RANK_W] = pick_write;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      next_src_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      if (req_load) begin
+        req_valid_q <= 1'b1;
+        next_src_q <= (32'(pick) == NUM_SRC - 1) ? '0 : pick + 1'b1;
+      end else if (meta_req_ready_i) begin
+        req_valid_q <= 1'b0;
+      end
+      if (req_valid_q && meta_req_ready_i) begin
+        outstanding_q[req_q.ctag] <= 1'b1;
+      end
+      if (rsp_valid_q && rsp_release) begin
+        outstanding_q[rsp_q.ctag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_q <= pick_req;
+    end
+  end
+
+  assign meta_req_valid_o = req_valid_q;
+  assign meta_req_o = req_q;
+
+  // Reports
+  always_comb begin
+    err_o = '0;
+    stat_o = '0;
+    loss_o = '0;
+    err_o[ERR_RCC_PARITY] = |err_parity;
+    err_o[ERR_RCT_LINE] = meta_rsp_valid_i && meta_rsp_ready_o &&
+        !(meta_rsp_i.status inside {CRSP_OK, CRSP_CORRECTED});
+    stat_o[STAT_RCC_HIT] = |stat_hit;
+    stat_o[STAT_RCC_MISS] = |stat_miss;
+    loss_o[LOSS_RCC] = |loss;
+  end
+
+  `RHM_ASSERT_HANDSHAKE(MetaReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
+  `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
+  `RHM_ASSERT_IMPLY(ResponseKnown, rsp_valid_q, rsp_known)
+  `RHM_ASSERT_IMPLY(RequestTagFree, req_valid_q && meta_req_ready_i, !outstanding_q[req_q.ctag])
+  `RHM_ASSERT_KNOWN(MetaReqValidKnown, meta_req_valid_o)
+  `RHM_ASSERT_KNOWN(MetaRspReadyKnown, meta_rsp_ready_o)
+  `RHM_ASSERT_INIT(CtagFits, 1 + RANK_W + CTAG_IDX_W <= META_CTAG_W)
+  `RHM_ASSERT_INIT(MissSplit, RANK_MISS * NUM_RANKS == MISS_ENTRIES)
+
+endmodule

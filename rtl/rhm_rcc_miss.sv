@@ -1,0 +1,392 @@
+// Row-count cache miss entries of one rank
+//
+// Each entry holds one row in flight with the increments and the decrement
+// merged into it. An entry either owns the read of its RCT line, shares the
+// read of another entry, or waits until the writes to its line are
+// acknowledged. Responses fill one waiting entry per cycle, and entries of an
+// earlier epoch are dropped one per cycle or wait for their read as zombies.
+// The owner of a failed read stays after its fill to place the line's repair.
+`include "rhm_assert.svh"
+
+module rhm_rcc_miss
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_rcc_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic ebit_i,
+
+  // Lookup from S1
+  input  rbank_t    look_bank_i,
+  input  row_t      look_row_i,
+  input  logic      look_ebit_i,
+  output logic      look_row_hit_o,
+  output miss_idx_t look_row_idx_o,
+  output logic      look_line_hit_o,
+  output miss_idx_t look_line_owner_o,
+  output logic      look_repair_hit_o,
+
+  // Entry read for a fill in S1
+  input  miss_idx_t fill_read_idx_i,
+  output count_t    fill_incs_o,
+  output count_t    fill_dec_o,
+  output count_t    fill_base_o,
+
+  // Updates from S2
+  input  logic                      alloc_valid_i,
+  input  pipe_act_e                 alloc_act_i,
+  input  rbank_t                    alloc_bank_i,
+  input  row_t                      alloc_row_i,
+  input  logic                      alloc_ebit_i,
+  input  count_t                    alloc_incs_i,
+  input  count_t                    alloc_dec_i,
+  input  miss_idx_t                 alloc_owner_i,
+  input  slot_vec_t                 alloc_wait_i,
+  input  logic                      merge_valid_i,
+  input  miss_idx_t                 merge_idx_i,
+  input  logic                      merge_inc_i,
+  input  count_t                    merge_amount_i,
+  input  logic                      done_valid_i,
+  input  miss_idx_t                 done_idx_i,
+  output logic      [MISS_CNT_W-1:0] free_count_o,
+
+  // Fill candidates for S0
+  output logic      fill_valid_o,
+  output miss_idx_t fill_idx_o,
+  output rbank_t    fill_bank_o,
+  output row_t      fill_row_o,
+  output logic      fill_ebit_o,
+  input  logic      fill_take_i,
+
+  // Line reads
+  output logic      read_valid_o,
+  output miss_idx_t read_idx_o,
+  output rcc_line_t read_line_o,
+  input  logic      read_take_i,
+
+  // Repairs of failed lines waiting for a write slot
+  output logic      repair_valid_o,
+  output rcc_line_t repair_line_o,
+  output logic      repair_ebit_o,
+  input  logic      repair_take_i,
+
+  // Read response held by the top
+  input  logic                 rsp_valid_i,
+  input  miss_idx_t            rsp_idx_i,
+  input  logic                 rsp_bad_i,
+  input  logic [LINE_BITS-1:0] rsp_data_i,
+  input  count_t               rsp_bad_value_i,
+  output logic                 rsp_done_o,
+
+  // Write slots
+  input slot_vec_t slot_busy_i,
+  input slot_vec_t slot_free_i,
+
+  // Entries dropped at an epoch boundary
+  output logic   drop_valid_o,
+  output rbank_t drop_bank_o,
+  output count_t drop_acts_o
+);
+
+  miss_state_e state_q[RANK_MISS];
+  miss_state_e state_d[RANK_MISS];
+  rbank_t bank_q[RANK_MISS];
+  rbank_t bank_d[RANK_MISS];
+  row_t row_q[RANK_MISS];
+  row_t row_d[RANK_MISS];
+  logic [RANK_MISS-1:0] ebit_q;
+  logic [RANK_MISS-1:0] ebit_d;
+  miss_idx_t owner_q[RANK_MISS];
+  miss_idx_t owner_d[RANK_MISS];
+  count_t incs_q[RANK_MISS];
+  count_t incs_d[RANK_MISS];
+  count_t dec_q[RANK_MISS];
+  count_t dec_d[RANK_MISS];
+  count_t base_q[RANK_MISS];
+  count_t base_d[RANK_MISS];
+  slot_vec_t wait_q[RANK_MISS];
+  slot_vec_t wait_d[RANK_MISS];
+  logic [RANK_MISS-1:0] repair_q;
+  logic [RANK_MISS-1:0] repair_d;
+  logic [RANK_MISS-1:0] repairing;
+  logic [RANK_MISS-1:0] repair_match;
+  miss_idx_t repair_idx;
+
+  logic [RANK_MISS-1:0] active;
+  logic [RANK_MISS-1:0] row_match;
+  logic [RANK_MISS-1:0] line_match;
+  logic [RANK_MISS-1:0] is_free;
+  logic [RANK_MISS-1:0] fill_ready;
+  logic [RANK_MISS-1:0] read_req;
+  logic [RANK_MISS-1:0] waiter;
+  logic [RANK_MISS-1:0] dropping;
+  miss_idx_t alloc_idx;
+  miss_idx_t waiter_idx;
+  miss_idx_t drop_idx;
+  logic waiter_any;
+  logic drop_any;
+  count_t waiter_byte;
+  logic share_ok;
+  logic rsp_zombie;
+
+  // Entry classes
+  always_comb begin
+    for (int i = 0; i < RANK_MISS; i++) begin
+      active[i] = state_q[i] inside {MS_WAIT_LINE, MS_READ_REQ, MS_WAIT_RSP, MS_FILL_READY,
+                                      MS_FILL_BUSY};
+      row_match[i] = active[i] && (ebit_q[i] == look_ebit_i) && (bank_q[i] == look_bank_i) &&
+          (row_q[i] == look_row_i);
+      line_match[i] = (state_q[i] inside {MS_READ_REQ, MS_WAIT_RSP}) &&
+          (ebit_q[i] == look_ebit_i) &&
+          (line_of(bank_q[i], row_q[i]) == line_of(look_bank_i, look_row_i));
+      is_free[i] = state_q[i] == MS_FREE;
+      fill_ready[i] = state_q[i] == MS_FILL_READY;
+      read_req[i] = state_q[i] == MS_READ_REQ;
+      waiter[i] = (state_q[i] == MS_WAIT_RSP) && (owner_q[i] == rsp_idx_i);
+      dropping[i] = state_q[i] == MS_DROP;
+      repairing[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == ebit_i);
+      repair_match[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == look_ebit_i) &&
+          (line_of(bank_q[i], row_q[i]) == line_of(look_bank_i, look_row_i));
+    end
+  end
+
+  // Lookup
+  always_comb begin
+    look_row_hit_o = |row_match;
+    look_row_idx_o = '0;
+    look_line_hit_o = |line_match;
+    look_line_owner_o = '0;
+    look_repair_hit_o = |repair_match;
+    for (int i = RANK_MISS - 1; i >= 0; i--) begin
+      if (row_match[i]) begin
+        look_row_idx_o = miss_idx_t'(i);
+      end
+      if (line_match[i]) begin
+        look_line_owner_o = owner_q[i];
+      end
+    end
+  end
+
+  assign fill_incs_o = incs_q[fill_read_idx_i];
+  assign fill_dec_o = dec_q[fill_read_idx_i];
+  assign fill_base_o = base_q[fill_read_idx_i];
+
+  // Free entries
+  always_comb begin
+    free_count_o = '0;
+    alloc_idx = '0;
+    for (int i = RANK_MISS - 1; i >= 0; i--) begin
+      if (is_free[i]) begin
+        alloc_idx = miss_idx_t'(i);
+      end
+    end
+    for (int i = 0; i < RANK_MISS; i++) begin
+      free_count_o = free_count_o + MISS_CNT_W'(is_free[i]);
+    end
+  end
+
+  // Fill and read candidates
+  always_comb begin
+    fill_valid_o = |fill_ready;
+    fill_idx_o = '0;
+    read_valid_o = |read_req;
+    read_idx_o = '0;
+    for (int i = RANK_MISS - 1; i >= 0; i--) begin
+      if (fill_ready[i]) begin
+        fill_idx_o = miss_idx_t'(i);
+      end
+      if (read_req[i]) begin
+        read_idx_o = miss_idx_t'(i);
+      end
+    end
+    fill_bank_o = bank_q[fill_idx_o];
+    fill_row_o = row_q[fill_idx_o];
+    fill_ebit_o = ebit_q[fill_idx_o];
+    read_line_o = line_of(bank_q[read_idx_o], row_q[read_idx_o]);
+  end
+
+  // Response waiters, one per cycle
+  always_comb begin
+    waiter_any = |waiter;
+    waiter_idx = '0;
+    drop_any = |dropping;
+    drop_idx = '0;
+    for (int i = RANK_MISS - 1; i >= 0; i--) begin
+      if (waiter[i]) begin
+        waiter_idx = miss_idx_t'(i);
+      end
+      if (dropping[i]) begin
+        drop_idx = miss_idx_t'(i);
+      end
+    end
+    waiter_byte = rsp_data_i[byte_of(row_q[waiter_idx])*COUNT_W+:COUNT_W];
+  end
+
+  assign rsp_zombie = state_q[rsp_idx_i] == MS_ZOMBIE;
+  assign rsp_done_o = rsp_valid_i && (rsp_zombie || !waiter_any);
+
+  // Repairs
+  always_comb begin
+    repair_idx = '0;
+    for (int i = RANK_MISS - 1; i >= 0; i--) begin
+      if (repairing[i]) begin
+        repair_idx = miss_idx_t'(i);
+      end
+    end
+  end
+
+  assign repair_valid_o = |repairing;
+  assign repair_line_o = line_of(bank_q[repair_idx], row_q[repair_idx]);
+  assign repair_ebit_o = ebit_q[repair_idx];
+
+  assign drop_valid_o = drop_any;
+  assign drop_bank_o = bank_q[drop_idx];
+  assign drop_acts_o = incs_q[drop_idx];
+
+  // A sharer joins only an owner whose response has not been handled yet
+  assign share_ok = (alloc_act_i == ACT_SHARE) &&
+      (state_q[alloc_owner_i] inside {MS_READ_REQ, MS_WAIT_RSP});
+
+  // Next state
+  always_comb begin
+    for (int i = 0; i < RANK_MISS; i++) begin
+      state_d[i] = state_q[i];
+      bank_d[i] = bank_q[i];
+      row_d[i] = row_q[i];
+      ebit_d[i] = ebit_q[i];
+      owner_d[i] = owner_q[i];
+      incs_d[i] = incs_q[i];
+      dec_d[i] = dec_q[i];
+      base_d[i] = base_q[i];
+      wait_d[i] = wait_q[i] & ~slot_free_i;
+      repair_d[i] = repair_q[i];
+    end
+
+    // Response
+    if (rsp_valid_i && rsp_zombie) begin
+      state_d[rsp_idx_i] = MS_DROP;
+    end else if (rsp_valid_i && waiter_any) begin
+      state_d[waiter_idx] = MS_FILL_READY;
+      base_d[waiter_idx] = rsp_bad_i ? rsp_bad_value_i : waiter_byte;
+    end
+
+    // The owner of a failed read of this epoch repairs the line after its fill
+    if (rsp_valid_i && rsp_bad_i && state_q[rsp_idx_i] == MS_WAIT_RSP &&
+        ebit_q[rsp_idx_i] == ebit_i) begin
+      repair_d[rsp_idx_i] = 1'b1;
+    end
+    if (repair_take_i) begin
+      state_d[repair_idx] = MS_FREE;
+    end
+
+    // Candidates taken
+    if (read_take_i) begin
+      state_d[read_idx_o] = MS_WAIT_RSP;
+    end
+    if (fill_take_i) begin
+      state_d[fill_idx_o] = MS_FILL_BUSY;
+    end
+
+    // Writes acknowledged
+    for (int i = 0; i < RANK_MISS; i++) begin
+      if (state_q[i] == MS_WAIT_LINE && wait_d[i] == '0) begin
+        state_d[i] = MS_READ_REQ;
+      end
+    end
+
+    // S2
+    if (merge_valid_i) begin
+      if (merge_inc_i) begin
+        incs_d[merge_idx_i] = (incs_q[merge_idx_i] == count_t'(COUNT_MAX)) ?
+            incs_q[merge_idx_i] : incs_q[merge_idx_i] + 1'b1;
+      end else begin
+        dec_d[merge_idx_i] = (32'(dec_q[merge_idx_i]) + 32'(merge_amount_i) > COUNT_MAX) ?
+            count_t'(COUNT_MAX) : dec_q[merge_idx_i] + merge_amount_i;
+      end
+    end
+    if (done_valid_i) begin
+      state_d[done_idx_i] = repair_q[done_idx_i] ? MS_REPAIR : MS_FREE;
+      incs_d[done_idx_i] = '0;
+    end
+    if (alloc_valid_i) begin
+      bank_d[alloc_idx] = alloc_bank_i;
+      row_d[alloc_idx] = alloc_row_i;
+      ebit_d[alloc_idx] = alloc_ebit_i;
+      incs_d[alloc_idx] = alloc_incs_i;
+      dec_d[alloc_idx] = alloc_dec_i;
+      wait_d[alloc_idx] = alloc_wait_i & slot_busy_i & ~slot_free_i;
+      repair_d[alloc_idx] = 1'b0;
+      owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
+      if (share_ok) begin
+        state_d[alloc_idx] = MS_WAIT_RSP;
+      end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i & ~slot_free_i) != '0)
+          begin
+        state_d[alloc_idx] = MS_WAIT_LINE;
+      end else begin
+        state_d[alloc_idx] = MS_READ_REQ;
+      end
+    end
+
+    // Entries of an earlier epoch: an owner whose read is out waits for it
+    for (int i = 0; i < RANK_MISS; i++) begin
+      if (state_q[i] == MS_REPAIR && ebit_q[i] != ebit_i) begin
+        state_d[i] = MS_DROP;
+      end
+      if (active[i] && ebit_q[i] != ebit_i) begin
+        if ((state_q[i] == MS_WAIT_RSP && owner_q[i] == miss_idx_t'(i)) ||
+            (read_take_i && read_idx_o == miss_idx_t'(i))) begin
+          state_d[i] = MS_ZOMBIE;
+        end else begin
+          state_d[i] = MS_DROP;
+        end
+      end
+    end
+    if (drop_any) begin
+      state_d[drop_idx] = MS_FREE;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < RANK_MISS; i++) begin
+        state_q[i] <= MS_FREE;
+      end
+    end else begin
+      for (int i = 0; i < RANK_MISS; i++) begin
+        state_q[i] <= state_d[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < RANK_MISS; i++) begin
+      bank_q[i] <= bank_d[i];
+      row_q[i] <= row_d[i];
+      ebit_q[i] <= ebit_d[i];
+      owner_q[i] <= owner_d[i];
+      incs_q[i] <= incs_d[i];
+      dec_q[i] <= dec_d[i];
+      base_q[i] <= base_d[i];
+      wait_q[i] <= wait_d[i];
+      repair_q[i] <= repair_d[i];
+    end
+  end
+
+  // Invariants
+  `RHM_ASSERT_ONEHOT0(RowInFlightOnce, row_match)
+  `RHM_ASSERT_IMPLY(AllocHasFree, alloc_valid_i, is_free != '0)
+  `RHM_ASSERT_IMPLY(MergeActive, merge_valid_i, active[merge_idx_i])
+  `RHM_ASSERT_IMPLY(MergeNoSaturation, merge_valid_i && merge_inc_i,
+                    incs_q[merge_idx_i] != count_t'(COUNT_MAX))
+  `RHM_ASSERT_IMPLY(DoneIsFilling, done_valid_i, state_q[done_idx_i] == MS_FILL_BUSY)
+  `RHM_ASSERT_IMPLY(FillTakeValid, fill_take_i, fill_valid_o)
+  `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
+  `RHM_ASSERT_IMPLY(RepairTakeValid, repair_take_i, repair_valid_o)
+  `RHM_ASSERT_IMPLY(ResponseHasOwner, rsp_valid_i,
+                    state_q[rsp_idx_i] inside {MS_WAIT_RSP, MS_FILL_READY, MS_FILL_BUSY,
+                                               MS_ZOMBIE, MS_DROP, MS_FREE})
+  `RHM_ASSERT_KNOWN(FillValidKnown, fill_valid_o)
+  `RHM_ASSERT_KNOWN(ReadValidKnown, read_valid_o)
+
+endmodule

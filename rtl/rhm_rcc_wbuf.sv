@@ -1,0 +1,319 @@
+// Row-count cache write slots of one rank
+//
+// A slot holds a one-byte write-back of an evicted count or a value write
+// (group initialization or line repair) until rhm_meta acknowledges it. Writes
+// to one line leave in the order they were created and one at a time, which an
+// age matrix and a same-line matrix decide. A write that fails is repaired in
+// place with t_h - 1, and queued writes of an earlier epoch are dropped.
+`include "rhm_assert.svh"
+
+module rhm_rcc_wbuf
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_rcc_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic ebit_i,
+
+  // Lookup from S1
+  input  rcc_line_t look_line_i,
+  input  byte_idx_t look_byte_i,
+  input  logic      look_ebit_i,
+  output slot_vec_t look_match_o,
+  output logic      look_serve_o,
+  output count_t    look_value_o,
+
+  // Free slots
+  output slot_idx_t                next_free_o,
+  output logic      [WB_CNT_W-1:0] free_count_o,
+  output slot_vec_t                busy_o,
+  output slot_vec_t                free_o,
+
+  // Writes created in S2
+  input logic       create_valid_i,
+  input logic       create_single_i,
+  input rcc_line_t  create_line_i,
+  input byte_idx_t  create_byte_i,
+  input count_t     create_value_i,
+  input byte_mask_t create_mask_i,
+  input logic       create_ebit_i,
+
+  // Repair of a line whose read failed
+  input  logic                repair_valid_i,
+  input  rcc_line_t           repair_line_i,
+  input  logic                repair_ebit_i,
+  input  logic [WB_CNT_W-1:0] repair_reserve_i,
+  output logic                repair_ready_o,
+
+  // Issue to the metadata port
+  output logic                 issue_valid_o,
+  output slot_idx_t            issue_idx_o,
+  output rcc_line_t            issue_line_o,
+  output logic [LINE_BITS-1:0] issue_data_o,
+  output byte_mask_t           issue_mask_o,
+  input  logic                 issue_take_i,
+
+  // Acknowledgements
+  input  logic      ack_valid_i,
+  input  slot_idx_t ack_idx_i,
+  input  logic      ack_bad_i,
+  input  count_t    bad_value_i,
+  output logic      loss_o
+);
+
+  typedef enum logic [1:0] {
+    WS_FREE = 2'd0,
+    WS_QUEUED = 2'd1,
+    WS_ISSUED = 2'd2
+  } slot_state_e;
+
+  slot_state_e state_q[WB_SLOTS];
+  slot_state_e state_d[WB_SLOTS];
+  logic [WB_SLOTS-1:0] single_q;
+  logic [WB_SLOTS-1:0] single_d;
+  rcc_line_t line_q[WB_SLOTS];
+  rcc_line_t line_d[WB_SLOTS];
+  byte_idx_t byte_q[WB_SLOTS];
+  byte_idx_t byte_d[WB_SLOTS];
+  count_t value_q[WB_SLOTS];
+  count_t value_d[WB_SLOTS];
+  byte_mask_t mask_q[WB_SLOTS];
+  byte_mask_t mask_d[WB_SLOTS];
+  logic [WB_SLOTS-1:0] ebit_q;
+  logic [WB_SLOTS-1:0] ebit_d;
+  logic [WB_SLOTS-1:0] tried_q;
+  logic [WB_SLOTS-1:0] tried_d;
+  // older_q[i][j]: slot j was created before slot i
+  slot_vec_t older_q[WB_SLOTS];
+  slot_vec_t older_d[WB_SLOTS];
+  // same_q[i][j]: slots i and j write the same line
+  slot_vec_t same_q[WB_SLOTS];
+  slot_vec_t same_d[WB_SLOTS];
+
+  slot_vec_t busy;
+  slot_vec_t queued;
+  slot_vec_t issued;
+  slot_vec_t blocked;
+  slot_vec_t create_same;
+  slot_vec_t repair_same;
+  slot_vec_t look_full;
+  byte_mask_t repair_other_bytes;
+  byte_mask_t ack_other_bytes;
+  slot_idx_t repair_idx;
+  logic repair_go;
+  logic ack_repair;
+  count_t ack_value;
+
+  // Slot classes
+  always_comb begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      busy[i] = state_q[i] != WS_FREE;
+      queued[i] = state_q[i] == WS_QUEUED;
+      issued[i] = state_q[i] == WS_ISSUED;
+      look_match_o[i] = busy[i] && (line_q[i] == look_line_i);
+      look_full[i] = look_match_o[i] && !single_q[i] && (ebit_q[i] == look_ebit_i) &&
+          mask_q[i][look_byte_i];
+      create_same[i] = busy[i] && (line_q[i] == create_line_i);
+      repair_same[i] = busy[i] && (line_q[i] == repair_line_i);
+      blocked[i] = |(same_q[i] & busy & (issued | (queued & older_q[i])));
+    end
+  end
+  assign busy_o = busy;
+
+  // Serve a miss from a value write only when it is the one write to the line
+  always_comb begin
+    look_serve_o = (look_match_o != '0) && ((look_match_o & (look_match_o - 1'b1)) == '0) &&
+        ((look_full & look_match_o) == look_match_o);
+    look_value_o = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      if (look_full[i]) begin
+        look_value_o = value_q[i];
+      end
+    end
+  end
+
+  // Free slots
+  always_comb begin
+    free_count_o = '0;
+    next_free_o = '0;
+    for (int i = WB_SLOTS - 1; i >= 0; i--) begin
+      if (!busy[i]) begin
+        next_free_o = slot_idx_t'(i);
+      end
+    end
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      free_count_o = free_count_o + WB_CNT_W'(!busy[i]);
+    end
+  end
+
+  // S2 has the free slot first
+  assign repair_ready_o = repair_valid_i && !create_valid_i && (free_count_o > repair_reserve_i);
+  assign repair_go = repair_ready_o;
+  assign repair_idx = next_free_o;
+
+  // Bytes held by one-byte write-backs of a line, which a repair leaves alone
+  always_comb begin
+    repair_other_bytes = '0;
+    ack_other_bytes = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      if (repair_same[i] && single_q[i]) begin
+        repair_other_bytes[byte_q[i]] = 1'b1;
+      end
+      if (busy[i] && same_q[ack_idx_i][i] && single_q[i] && slot_idx_t'(i) != ack_idx_i) begin
+        ack_other_bytes[byte_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Issue the oldest unblocked write of each line
+  always_comb begin
+    issue_valid_o = 1'b0;
+    issue_idx_o = '0;
+    for (int i = WB_SLOTS - 1; i >= 0; i--) begin
+      if (queued[i] && !blocked[i]) begin
+        issue_valid_o = 1'b1;
+        issue_idx_o = slot_idx_t'(i);
+      end
+    end
+    issue_line_o = line_q[issue_idx_o];
+    issue_data_o = {LINE_BYTES{value_q[issue_idx_o]}};
+    issue_mask_o = mask_q[issue_idx_o];
+  end
+
+  assign ack_repair = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) &&
+      !tried_q[ack_idx_i];
+  assign ack_value = (value_q[ack_idx_i] > bad_value_i) ? value_q[ack_idx_i] : bad_value_i;
+  assign loss_o = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) &&
+      tried_q[ack_idx_i];
+
+  // Next state
+  always_comb begin
+    free_o = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      state_d[i] = state_q[i];
+      single_d[i] = single_q[i];
+      line_d[i] = line_q[i];
+      byte_d[i] = byte_q[i];
+      value_d[i] = value_q[i];
+      mask_d[i] = mask_q[i];
+      ebit_d[i] = ebit_q[i];
+      tried_d[i] = tried_q[i];
+      older_d[i] = older_q[i];
+      same_d[i] = same_q[i];
+    end
+
+    if (issue_take_i) begin
+      state_d[issue_idx_o] = WS_ISSUED;
+    end
+
+    // Queued writes of an earlier epoch
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      if (queued[i] && ebit_q[i] != ebit_i && !(issue_take_i && issue_idx_o == slot_idx_t'(i)))
+          begin
+        state_d[i] = WS_FREE;
+        free_o[i] = 1'b1;
+      end
+    end
+
+    // Acknowledgement, or a repair created now in the same slot
+    if (ack_valid_i) begin
+      if (ack_repair) begin
+        state_d[ack_idx_i] = WS_QUEUED;
+        single_d[ack_idx_i] = 1'b0;
+        value_d[ack_idx_i] = ack_value;
+        mask_d[ack_idx_i] = ~ack_other_bytes;
+        tried_d[ack_idx_i] = 1'b1;
+        older_d[ack_idx_i] = busy & ~(slot_vec_t'(1) << ack_idx_i);
+        for (int i = 0; i < WB_SLOTS; i++) begin
+          older_d[i][ack_idx_i] = 1'b0;
+        end
+      end else begin
+        state_d[ack_idx_i] = WS_FREE;
+        free_o[ack_idx_i] = 1'b1;
+      end
+    end
+
+    // New write from S2
+    if (create_valid_i) begin
+      state_d[next_free_o] = WS_QUEUED;
+      single_d[next_free_o] = create_single_i;
+      line_d[next_free_o] = create_line_i;
+      byte_d[next_free_o] = create_byte_i;
+      value_d[next_free_o] = create_value_i;
+      // An initialization overwrites whatever an earlier epoch left in its bytes
+      mask_d[next_free_o] = create_single_i ? (byte_mask_t'(1) << create_byte_i) : create_mask_i;
+      ebit_d[next_free_o] = create_ebit_i;
+      tried_d[next_free_o] = 1'b0;
+      older_d[next_free_o] = busy;
+      same_d[next_free_o] = create_same;
+      for (int i = 0; i < WB_SLOTS; i++) begin
+        older_d[i][next_free_o] = 1'b0;
+        same_d[i][next_free_o] = create_same[i];
+      end
+    end
+
+    // Repair of a failed read
+    if (repair_go) begin
+      state_d[repair_idx] = WS_QUEUED;
+      single_d[repair_idx] = 1'b0;
+      line_d[repair_idx] = repair_line_i;
+      byte_d[repair_idx] = '0;
+      value_d[repair_idx] = bad_value_i;
+      mask_d[repair_idx] = ~repair_other_bytes;
+      ebit_d[repair_idx] = repair_ebit_i;
+      tried_d[repair_idx] = 1'b0;
+      older_d[repair_idx] = busy;
+      same_d[repair_idx] = repair_same;
+      for (int i = 0; i < WB_SLOTS; i++) begin
+        older_d[i][repair_idx] = 1'b0;
+        same_d[i][repair_idx] = repair_same[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < WB_SLOTS; i++) begin
+        state_q[i] <= WS_FREE;
+      end
+    end else begin
+      for (int i = 0; i < WB_SLOTS; i++) begin
+        state_q[i] <= state_d[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      single_q[i] <= single_d[i];
+      line_q[i] <= line_d[i];
+      byte_q[i] <= byte_d[i];
+      value_q[i] <= value_d[i];
+      mask_q[i] <= mask_d[i];
+      ebit_q[i] <= ebit_d[i];
+      tried_q[i] <= tried_d[i];
+      older_q[i] <= older_d[i];
+      same_q[i] <= same_d[i];
+    end
+  end
+
+  // One write per line outstanding
+  logic one_per_line;
+  always_comb begin
+    one_per_line = 1'b1;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      if (issued[i] && ((same_q[i] & issued) & ~(slot_vec_t'(1) << i)) != '0) begin
+        one_per_line = 1'b0;
+      end
+    end
+  end
+
+  `RHM_ASSERT(OneWritePerLine, one_per_line)
+  `RHM_ASSERT_IMPLY(CreateHasFree, create_valid_i, !busy[next_free_o])
+  `RHM_ASSERT_IMPLY(AckIssued, ack_valid_i, issued[ack_idx_i])
+  `RHM_ASSERT_IMPLY(TakeValid, issue_take_i, issue_valid_o)
+  `RHM_ASSERT_IMPLY(RepairSlotFree, repair_go, !busy[repair_idx])
+  `RHM_ASSERT_KNOWN(IssueValidKnown, issue_valid_o)
+
+endmodule
