@@ -288,8 +288,10 @@ this was written.
    * - ``top_meta_errors``
      - fails
      - The assertion ``ResponseHasOwner`` of the row-count cache's miss
-       table fails after uncorrectable RCT read responses, and the time-out
-       class then found no RCT read.
+       table fails after uncorrectable RCT read responses. From then on the
+       block issues no metadata request at all (0 in each later window of
+       12,000 cycles, against 946 before), so the later fault classes found
+       no RCT read.
    * - ``top_thresholds``
      - fails
      - 12 rows that the model holds due from the epoch in which the
