@@ -324,9 +324,9 @@ Model
 -----
 
 ``model/rcc_pipeline.m`` is a Murphi model of one rank's pipeline, cycle by
-cycle, at 4 rows in 2 lines of 2 rows, one group per line, 2 sets of 1 way, 2
-miss entries and 2 write slots, counts 0 to 3 with T_G 1 and t_h - 1 equal to 2.
-It holds the way array, the RCT, the miss entries, the write slots with their
+cycle, at 4 rows in 2 lines of 2 rows, one group per line, one set of one way,
+2 miss entries and 2 write slots, counts 0 to 3 with T_G 1 and t_h - 1 equal to
+2. It holds the way array, the RCT, the miss entries, the write slots with their
 age order, the request and response registers, the forwarding of the two
 writes and the same-line hold, and an environment that sends GCT operations,
 decrements, responses in any order and epoch boundaries. A ghost counter per
@@ -338,7 +338,17 @@ and in flight, that at most one write per line is outstanding, and that every
 state can drain.
 
 Run it with ``rumur model/rcc_pipeline.m -o X.c && cc -O2 -mcx16 X.c -o X
--lpthread && ./X``. Its results are kept in the model file's header.
+-lpthread && ./X``. Its results are kept in the model file's header. With its
+constants as committed it explores 1,116,192 states in 140 s and stops at an
+open fault: a read of a line that fails gives t_h - 1 to a row whose stored
+count was above t_h - 1, and a decrement merged into its entry then takes the
+dispatched count off t_h - 1, leaving the row below its true count until its
+next mitigation (case ``rcc_failed_read_merged_dec``). Ignoring merged
+decrements when the base comes from a failed read would close it. The smaller
+run without decrements, errors and boundaries (129,885 states) passes with and
+without the fix of rule 2, because two write slots cannot hold both
+initializing writes and the write-back, so the review case is covered by the
+smoke test rather than by the model.
 
 What the model found, each now a test case:
 
@@ -363,19 +373,27 @@ What the model found, each now a test case:
        an outstanding write when a queued one between them was dropped
      - age and same-line matrices
      - ``rcc_write_order_dropped``
+   * - an initialization that skipped the bytes of an old-epoch write-back still
+       outstanding left that stale count in the line
+     - an initialization writes every byte of its group
+     - ``rcc_init_over_old_writeback``
 
 Decided while writing it: a miss may share a read only if the owner still waits
 for its response when the sharer is allocated, else it reads on its own
-(``rcc_share_after_response``). The model also showed that a count at the top
-of its range loses increments, which a decrement then turns into an
+(``rcc_share_after_response``). The model also showed that a repair can lower to t_h - 1 a count written back
+after the failed read, and that a count at the top of its range loses
+increments, which a decrement then turns into an
 underestimate. At 8 bits this needs a row past 254, which the mitigation
 queue's throttle does not allow, so the model marks such rows and does not
 check them.
 
-The model leaves out: more than one way per set and the victim choice, parity
+A row above t_h - 1 is due and its mitigation is pending, so the model marks
+rows lowered this way and does not check them.
+
+The model leaves out: more than one set or way and the victim choice, parity
 errors, a second rank and the shared request register, ``RCC_INIT`` with t_h -
 1 and repeated initializations, partial group masks, the count-event FIFO and
 its back-pressure (events are taken at once), back-pressure on the request
 port (it is always ready, since the response order and delay are free), and the
-scrub of more than one boundary. Its environment is bounded to 6 ACTs, one
+scrub of more than one boundary. Its environment is bounded to 4 ACTs, one
 decrement, one failed response and one boundary per run.

@@ -1,8 +1,17 @@
 -- Row-count cache read-modify-write pipeline, one clock cycle per rule
-
+--
 -- Size: one rank and bank, 4 rows in 2 RCT lines of 2 rows, one group per
--- line, 2 sets of 1 way (the two rows of a line sit in different sets), 2 miss
--- entries and 2 write slots. Counts run 0..3 with T_G = 1 and t_h - 1 = 2.
+-- line, SETS sets of 1 way, 2 miss entries and 2 write slots. Counts run 0..3
+-- with T_G = 1 and t_h - 1 = 2.
+--
+-- Results with the constants below (rumur v2025.02.02, 8 threads):
+--   1,116,192 states, 140 s, "count below the true count": a failed read
+--   replaces a count above t_h - 1 by t_h - 1, and a decrement merged into the
+--   entry then takes the dispatched count off it. Open.
+-- With MAX_ACTS 5, MAX_ERRORS 0, MAX_DECS 0, MAX_FLIPS 0: 129,885 states, no
+-- error, about 100 s, with FIX_WB_RULE true and false alike. Two write slots
+-- cannot hold both initializing writes and the write-back, so this size does
+-- not reach the review case; the RTL smoke test covers it.
 const
   ROWS: 4;
   ROWS_PER_LINE: 2;
