@@ -258,8 +258,11 @@ Results on the design
 
 These results come from the second simulator, seed 1, on the design as
 first integrated (file list ``rtl/rhm_base.f``, without quarantine and
-PRAC). The Verilator runs of the same tests had not finished building when
-this was written.
+PRAC). Of the Verilator runs, only two had finished when this was written:
+``top_uniform`` fails there on the same error flag, and ``top_wave`` stops at
+the first clock edge, in reset, on the assertion ``ReadAddrRange`` of the
+seen-state RAM of the group-count table (``u_gct.g_rank[0].u_rank.u_seen_ram``)
+from a random initial state.
 
 .. list-table::
    :header-rows: 1
