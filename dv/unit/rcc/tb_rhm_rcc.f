@@ -1,0 +1,13 @@
++incdir+rtl/include
+rtl/pkg/rhm_cfg_pkg.sv
+rtl/pkg/rhm_pkg.sv
+rtl/rhm_rcc_pkg.sv
+rtl/prim/rhm_ram_1r1w.sv
+rtl/prim/rhm_fifo.sv
+rtl/prim/rhm_reg_slice.sv
+rtl/rhm_rcc_miss.sv
+rtl/rhm_rcc_wbuf.sv
+rtl/rhm_rcc_rank.sv
+rtl/rhm_rcc.sv
+dv/unit/rcc/tb_rhm_rcc_pkg.sv
+dv/unit/rcc/tb_rhm_rcc.sv
