@@ -211,8 +211,9 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
      - 6
      - 7
 
-``rhm_cfg_pkg::SLACK_MIN`` (7) is below the first line, and the default slack
-(8) gives ``L = 1`` in the full build. A slack below the minimum is still
+``rhm_cfg_pkg::SLACK_MIN`` is 8, the first line, and the register rejects a
+smaller value. The default slack (10) gives ``L = 3`` in the full build, so an
+unresolved ACT does not hold its bank at once. A slack below the minimum is still
 safe, because ``L <= 0`` holds demand on the bank at all times.
 
 Overflow size

@@ -77,8 +77,8 @@ their fields. Reset values are those of the full configuration.
    * - 0x014
      - ``SLACK``
      - shadow
-     - 8
-     - [7:0], at least ``SLACK_MIN`` (7), and ``T_RH / 2 - SLACK`` must
+     - 10
+     - [7:0], at least ``SLACK_MIN`` (8), and ``T_RH / 2 - SLACK`` must
        stay at least 2
    * - 0x018
      - ``T_G``
@@ -88,7 +88,7 @@ their fields. Reset values are those of the full configuration.
    * - 0x01C
      - ``N_PRO``
      - shadow
-     - 121
+     - 120
      - [7:0], any value
    * - 0x020
      - ``BLAST``
@@ -98,13 +98,13 @@ their fields. Reset values are those of the full configuration.
    * - 0x024
      - ``THR_ACTIVE``
      - RO
-     - 0x0179C8F2
+     - 0x0178C8F0
      - active ``t_h`` [7:0], ``t_g`` [15:8], ``n_pro`` [23:16],
        ``blast2`` [24]
    * - 0x028
      - ``THR_RH_ACTIVE``
      - RO
-     - 0x000801F4
+     - 0x000A01F4
      - active ``t_rh`` [8:0], ``slack`` [23:16]
    * - 0x02C
      - ``RAM_INJECT``

@@ -700,7 +700,7 @@ module rhm_gct_rank
   assign hot_group_o = rcc_push && (write_q.rcc_entry.kind != EVT_INC);
 
   logic unused_dec;
-  assign unused_dec = ^{dec_i.bank, epoch_i.self_refresh,
+  assign unused_dec = ^{dec_i.bank, epoch_i.self_refresh, epoch_i.failsafe_entry,
                         epoch_i.power_down, thr_i.t_rh, thr_i.slack, thr_i.n_pro, thr_i.blast2};
 
   // Invariants

@@ -380,8 +380,11 @@ module rhm_top
   logic req_reserved;
   req_out_t req_flagged;
 
-  assign req_reserved = (req_i.row >= cfg.table_base) &&
-      (req_i.row < cfg.table_base + row_t'(TABLE_ROWS));
+  // One extra bit, because the table groups may end at the last row of the bank
+  logic [ROW_W:0] table_end;
+
+  assign table_end = {1'b0, cfg.table_base} + (ROW_W + 1)'(TABLE_ROWS);
+  assign req_reserved = (req_i.row >= cfg.table_base) && ({1'b0, req_i.row} < table_end);
 
   always_comb begin
     req_flagged = '{

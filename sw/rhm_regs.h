@@ -30,14 +30,14 @@
 #define RHM_T_RH_RESET            500u
 #define RHM_SLACK                 0x014u
 #define RHM_SLACK_MASK            0x000000FFu
-#define RHM_SLACK_MIN             7u
-#define RHM_SLACK_RESET           8u
+#define RHM_SLACK_MIN             8u
+#define RHM_SLACK_RESET           10u
 #define RHM_T_G                   0x018u
 #define RHM_T_G_MASK              0x000000FFu
 #define RHM_T_G_RESET             200u
 #define RHM_N_PRO                 0x01Cu
 #define RHM_N_PRO_MASK            0x000000FFu
-#define RHM_N_PRO_RESET           121u
+#define RHM_N_PRO_RESET           120u
 #define RHM_BLAST                 0x020u
 #define RHM_BLAST_MASK            0x00000003u
 #define RHM_BLAST_RESET           2u
@@ -48,11 +48,11 @@
 #define RHM_THR_ACTIVE_T_G_SHIFT  8u
 #define RHM_THR_ACTIVE_N_PRO_SHIFT 16u
 #define RHM_THR_ACTIVE_BLAST2     (1u << 24)
-#define RHM_THR_ACTIVE_RESET      0x0179C8F2u
+#define RHM_THR_ACTIVE_RESET      0x0178C8F0u
 #define RHM_THR_RH_ACTIVE         0x028u
 #define RHM_THR_RH_ACTIVE_T_RH_MASK 0x000001FFu
 #define RHM_THR_RH_ACTIVE_SLACK_SHIFT 16u
-#define RHM_THR_RH_ACTIVE_RESET   0x000801F4u
+#define RHM_THR_RH_ACTIVE_RESET   0x000A01F4u
 
 /* RAM parity error injection, one pulse per write */
 #define RHM_RAM_INJECT            0x02Cu

@@ -15,7 +15,10 @@ module rhm_tb
   localparam bit PRAC_EN = HAS_PRAC;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // Power-on reset falls at time 0, so that every asynchronously reset flop
+  // sees an edge before the first clock
+  logic rst_n = 1'b1;
+  initial rst_n = 1'b0;
 
   logic req_valid;
   logic req_ready;
