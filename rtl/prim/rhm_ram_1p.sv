@@ -2,7 +2,10 @@
 //
 // A read (req_i without we_i) returns its word one cycle later. rdata_o and
 // rerr_o hold until the next read. The contents are not reset, so a word read
-// before its first write can report a parity error.
+// before its first write can report a parity error. Arrays past 4,096 bits are
+// built from the PDK's single-port macros when RHM_ASAP7_MACROS is set, tiled
+// in width and depth. The macros have no write mask, so each word fills whole
+// macro rows.
 `include "rhm_assert.svh"
 
 module rhm_ram_1p #(
@@ -20,21 +23,259 @@ module rhm_ram_1p #(
     input  logic              err_inject_i
 );
 
-  // Arrays past 4,096 bits become a PDK macro when RHM_ASAP7_MACROS is set
+  localparam int unsigned WORD_W = WIDTH + 1;
+
 `ifdef RHM_ASAP7_MACROS
-  localparam bit USE_MACRO = (DEPTH * (WIDTH + 1)) > 4096;
+  localparam bit USE_MACRO = (DEPTH * WORD_W) > 4096;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  logic [WIDTH:0] read_word_q;
+  // Single-port macros, in the order of the cases below
+  localparam int unsigned NUM_KINDS = 9;
+
+  function automatic int unsigned macro_depth(input int unsigned kind);
+    case (kind)
+      0, 1, 2, 3: return 64;
+      4: return 128;
+      5, 6, 7: return 256;
+      default: return 2048;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(input int unsigned kind);
+    case (kind)
+      0: return 21;
+      1: return 25;
+      2: return 28;
+      3: return 256;
+      4: return 64;
+      5: return 32;
+      6: return 34;
+      7: return 256;
+      default: return 39;
+    endcase
+  endfunction
+
+  // Area in thousandths of a square micron, from the macros' Liberty
+  function automatic int unsigned macro_area(input int unsigned kind);
+    case (kind)
+      0: return 56435;
+      1: return 67185;
+      2: return 75247;
+      3: return 1517411;
+      4: return 343985;
+      5: return 343985;
+      6: return 365484;
+      7: return 2751883;
+      default: return 3353857;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_cols(input int unsigned kind);
+    int unsigned width = macro_width(kind);
+    return (WORD_W + width - 1) / width;
+  endfunction
+
+  function automatic int unsigned macro_banks(input int unsigned kind);
+    int unsigned depth = macro_depth(kind);
+    return (DEPTH + depth - 1) / depth;
+  endfunction
+
+  function automatic int unsigned macro_count(input int unsigned kind);
+    return macro_banks(kind) * macro_cols(kind);
+  endfunction
+
+  function automatic int unsigned macro_cost(input int unsigned kind);
+    return macro_count(kind) * macro_area(kind);
+  endfunction
+
+  // Least area, and of equal areas the fewest macros
+  function automatic int unsigned best_macro();
+    int unsigned best = 0;
+    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
+      int unsigned cost = macro_cost(kind);
+      int unsigned best_cost = macro_cost(best);
+      int unsigned count = macro_count(kind);
+      int unsigned best_count = macro_count(best);
+      if (cost < best_cost || (cost == best_cost && count < best_count)) begin
+        best = kind;
+      end
+    end
+    return best;
+  endfunction
+
+  logic [WORD_W-1:0] read_word;
 
   if (USE_MACRO) begin : gen_macro
-    // The macro instance is placed here. No macro is mapped yet, so the build
-    // stops rather than leave the outputs undriven.
-    $fatal(1, "rhm_ram_1p: no PDK macro for %0d x %0d", DEPTH, WIDTH + 1);
+    localparam int unsigned KIND = best_macro();
+    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
+    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
+    localparam int unsigned COLS = macro_cols(KIND);
+    localparam int unsigned BANKS = macro_banks(KIND);
+    localparam int unsigned ROW_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int unsigned FULL_W = ROW_W + BANK_SEL_W;
+    localparam int unsigned MACRO_WORD_W = COLS * MACRO_WIDTH;
+
+    typedef logic [MACRO_WORD_W-1:0] macro_word_t;
+
+    `RHM_ASSERT_INIT(MacroAddrCheck, FULL_W >= ADDR_W)
+
+    logic [FULL_W-1:0] addr_full;
+    logic [ROW_W-1:0] row;
+    logic [BANK_SEL_W-1:0] bank_sel;
+    macro_word_t macro_wdata;
+    logic [BANKS-1:0] bank_hit;
+    logic [WORD_W-1:0] bank_word[BANKS];
+
+    logic read_fresh_q;
+    logic [BANKS-1:0] read_bank_q;
+    logic [WORD_W-1:0] fresh_word;
+    logic [WORD_W-1:0] held_word_q;
+
+    always_comb begin
+      addr_full = '0;
+      addr_full[ADDR_W-1:0] = addr_i;
+    end
+
+    assign row         = addr_full[ROW_W-1:0];
+    assign bank_sel    = addr_full[ROW_W+:BANK_SEL_W];
+
+    // Write word with parity in the top bit
+    assign macro_wdata = MACRO_WORD_W'({(^wdata_i) ^ err_inject_i, wdata_i});
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+      logic bank_ce;
+      macro_word_t bank_rdata;
+
+      assign bank_hit[bank] = bank_sel == BANK_SEL_W'(bank);
+      assign bank_ce = req_i && bank_hit[bank];
+
+      for (genvar col = 0; col < COLS; col++) begin : gen_col
+        logic [MACRO_WIDTH-1:0] col_wdata;
+        logic [MACRO_WIDTH-1:0] col_rdata;
+
+        assign col_wdata = macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH];
+
+        if (KIND == 0) begin : gen_64x21
+          fakeram7_64x21 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 1) begin : gen_64x25
+          fakeram7_64x25 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 2) begin : gen_64x28
+          fakeram7_64x28 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 3) begin : gen_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 4) begin : gen_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 5) begin : gen_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 6) begin : gen_256x34
+          fakeram7_256x34 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else if (KIND == 7) begin : gen_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end else begin : gen_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk_i),
+              .ce_in  (bank_ce),
+              .we_in  (we_i),
+              .addr_in(row),
+              .wd_in  (col_wdata),
+              .rd_out (col_rdata)
+          );
+        end
+
+        assign bank_rdata[col*MACRO_WIDTH+:MACRO_WIDTH] = col_rdata;
+      end
+
+      assign bank_word[bank] = bank_rdata[WORD_W-1:0];
+    end
+
+    // Read select, one cycle behind the address
+    always_ff @(posedge clk_i) begin
+      read_fresh_q <= req_i && !we_i;
+      if (req_i && !we_i) begin
+        read_bank_q <= bank_hit;
+      end
+    end
+
+    // Bank of the word read, by a one-hot select
+    always_comb begin
+      fresh_word = '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        fresh_word |= bank_word[bank] & {WORD_W{read_bank_q[bank]}};
+      end
+    end
+
+    // The macros do not promise to hold their outputs between reads, so the
+    // last word read is kept here.
+    always_ff @(posedge clk_i) begin
+      if (read_fresh_q) begin
+        held_word_q <= fresh_word;
+      end
+    end
+
+    assign read_word = read_fresh_q ? fresh_word : held_word_q;
+
   end else begin : gen_array
-    logic [WIDTH:0] mem_q[DEPTH];
+    logic [WORD_W-1:0] mem_q[DEPTH];
+    logic [WORD_W-1:0] read_word_q;
 
     // Write with parity in the top bit, or read
     always_ff @(posedge clk_i) begin
@@ -48,10 +289,12 @@ module rhm_ram_1p #(
         read_word_q <= mem_q[addr_i];
       end
     end
+
+    assign read_word = read_word_q;
   end
 
-  assign rdata_o = read_word_q[WIDTH-1:0];
-  assign rerr_o  = ^read_word_q;
+  assign rdata_o = read_word[WIDTH-1:0];
+  assign rerr_o  = ^read_word;
 
   // Parameter and address checks
   `RHM_ASSERT_INIT(WidthCheck, WIDTH >= 1)
