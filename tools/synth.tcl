@@ -1,0 +1,71 @@
+# Synthesis of one build at ASAP7's slow corner, with the RAM wrappers on the
+# PDK's macros, and its timing and cell reports.
+#
+#   gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR THREADS
+lassign $argv file_list top sdc out_dir threads
+if {$threads eq "" || ![info exists ::env(FLOW_HOME)]} {
+  puts stderr "error: usage: gatesyn tools/synth.tcl FILE_LIST TOP SDC OUT_DIR THREADS, with FLOW_HOME set"
+  exit 2
+}
+file mkdir $out_dir
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Standard cells first, since the first library sets the time unit
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach macro_lib [lsort [concat [glob $lib_dir/fakeregfile_*.lib] [glob $lib_dir/fakeram7_*.lib]]] {
+  read_liberty $macro_lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_thread_count $threads
+
+# File list: +define+, +incdir+ and source files, paths from the working folder
+set list_handle [open $file_list]
+set sources {}
+foreach line [split [read $list_handle] "\n"] {
+  set line [string trim [regsub {//.*|#.*} $line ""]]
+  if {$line eq ""} continue
+  if {[regexp {^\+define\+(.*)$} $line -> define]} {
+    read_rtl -define $define
+  } elseif {[regexp {^\+incdir\+(.*)$} $line -> dir]} {
+    read_rtl -include $dir
+  } else {
+    lappend sources $line
+  }
+}
+close $list_handle
+read_rtl -define RHM_ASAP7_MACROS -top $top {*}$sources
+
+# Units stay modules so that their cells can be counted apart
+set_keep_hierarchy {rhm_epoch rhm_gct rhm_rcc rhm_meta rhm_mitq rhm_vref rhm_regs}
+set_flatten_separator /
+set_design_rules -same_polarity
+
+# Buffer trees are built here rather than left to layout, so that the timing
+# report counts them
+set_layout_estimate -figures {hand_over 0 pin_trees 4}
+
+read_sdc $sdc
+synthesize
+
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_memories > $out_dir/memories.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_estimate > $out_dir/estimate.rpt
+report_checks -path_count 10 -digits 1 > $out_dir/timing.rpt
+report_checks -path_count 1000000 -format end -digits 1 > $out_dir/endpoints.rpt
+
+# Worst paths into each unit
+set units {}
+foreach cell [get_cells *] {
+  if {[regexp {^(u_[^/]+)/} [get_full_name $cell] -> unit]} {
+    dict set units $unit 1
+  }
+}
+foreach unit [dict keys $units] {
+  report_checks -path_count 5 -digits 1 -to [get_pins $unit/*/*] > $out_dir/paths_$unit.rpt
+}
