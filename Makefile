@@ -20,10 +20,10 @@ TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF {pri
 MODELS := $(wildcard model/*.m)
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 
-.PHONY: help ci lint test elab mutants model format clean check-tools FORCE
+.PHONY: help ci lint test elab mutants model synth format clean check-tools FORCE
 
 help:
-	@echo "targets: lint test elab mutants model format ci clean"
+	@echo "targets: lint test elab mutants model synth format ci clean"
 	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
 
 # Every step runs even after one fails, and the test summary comes last so
@@ -82,6 +82,18 @@ model:
 	  if [ $$status -eq 124 ]; then echo "error: $$model ran past 5 minutes"; exit 1; fi; \
 	  if [ $$status -ne 0 ]; then echo "error: $$model failed, see $$name.log"; exit 1; fi; \
 	done
+
+# Full-size synthesis and timing at the slow corner, outside CI
+SYNTH_BUILD ?= rtl/rhm_base.f
+SYNTH_SDC ?= syn/rhm_top.sdc
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/*.rpt
+	@echo "synth $(SYNTH_BUILD)"
+	@$(call synth_cmd,$(SYNTH_BUILD),$(TOP),$(SYNTH_SDC),$(BUILD)/synth) || \
+	  { tail -n 20 $(BUILD)/synth/synth.log; echo "error: synthesis failed"; exit 1; }
+	@syn/timing_report.py $(BUILD)/synth
 
 format:
 	verible-verilog-format --inplace $(SOURCES)
