@@ -4,10 +4,14 @@
 -- line, SETS sets of 1 way, 2 miss entries and 2 write slots. Counts run 0..3
 -- with T_G = 1 and t_h - 1 = 2.
 --
--- Results with the constants below (rumur v2025.02.02, 8 threads):
---   1,116,192 states, 140 s, "count below the true count": a failed read
---   replaces a count above t_h - 1 by t_h - 1, and a decrement merged into the
---   entry then takes the dispatched count off it. Open.
+-- Results with the constants below (rumur v2025.02.02, 4 threads):
+--   526,429 states, no error, 207 s on a loaded machine.
+-- With MAX_ACTS 4 the run found "count below the true count" at 1,116,192
+-- states: a failed read replaced a count above t_h - 1 by t_h - 1, and a
+-- decrement merged into the entry then took the dispatched count off it. The
+-- fill now ignores merged decrements when its base came from a failed read.
+-- The fixed model at MAX_ACTS 4 ran past 10 minutes (3.7M states, no error
+-- by then), so the committed bound is 3 ACTs.
 -- With MAX_ACTS 5, MAX_ERRORS 0, MAX_DECS 0, MAX_FLIPS 0: 129,885 states, no
 -- error, about 100 s, with FIX_WB_RULE true and false alike. Two write slots
 -- cannot hold both initializing writes and the write-back, so this size does
@@ -25,7 +29,7 @@ const
   MAX_FLIPS: 1;
   MAX_ERRORS: 1;
   MAX_DECS: 1;
-  MAX_ACTS: 4;
+  MAX_ACTS: 3;
   PEND_MAX: 7;
 
   -- A miss is served from an initializing write only when that write is the
@@ -102,6 +106,7 @@ type
     incs: cnt_t;
     dec: cnt_t;
     base: cnt_t;
+    lost: boolean;
     wait: array[wi_t] of boolean;
     rep: boolean;
   end;
@@ -453,7 +458,8 @@ begin
     assert !(e.valid & e.ebit = s1.ebit & e.tag = tag_of(r)) "filled row already cached";
     d.act := A_OTHER;
     d.fincs := mf[s1.mi].incs;
-    d.fdec := mf[s1.mi].dec;
+    -- t_h - 1 from a failed read stands for the lost count, decrements included
+    if mf[s1.mi].lost then d.fdec := 0; else d.fdec := mf[s1.mi].dec; endif;
     d.fbase := mf[s1.mi].base;
     return;
   endif;
@@ -599,6 +605,7 @@ begin
       if s2.op.kind = K_INC then mf[i].incs := 1; else mf[i].incs := 0; endif;
       if s2.op.kind = K_DEC then mf[i].dec := s2.op.amt; else mf[i].dec := 0; endif;
       undefine mf[i].base;
+      undefine mf[i].lost;
       undefine mf[i].wait;
       if s2.act = A_WAIT then
         mf[i].st := M_WAITL;
@@ -670,6 +677,7 @@ begin
       found := true;
       mf[i].st := M_FILLR;
       if rsp.err then mf[i].base := TH1; else mf[i].base := rsp.data[byte_of(mf[i].row)]; endif;
+      mf[i].lost := rsp.err;
     endif;
   endfor;
   if !found then

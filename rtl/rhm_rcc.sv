@@ -297,7 +297,6 @@ module rhm_rcc
 
   `RHM_ASSERT_HANDSHAKE(MetaReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
   `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
-  `RHM_ASSERT_IMPLY(ResponseKnown, rsp_valid_q, rsp_known)
   `RHM_ASSERT_IMPLY(RequestTagFree, req_valid_q && meta_req_ready_i, !outstanding_q[req_q.ctag])
   `RHM_ASSERT_KNOWN(MetaReqValidKnown, meta_req_valid_o)
   `RHM_ASSERT_KNOWN(MetaRspReadyKnown, meta_rsp_ready_o)

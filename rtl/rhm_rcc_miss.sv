@@ -105,6 +105,8 @@ module rhm_rcc_miss
   count_t dec_d[RANK_MISS];
   count_t base_q[RANK_MISS];
   count_t base_d[RANK_MISS];
+  logic [RANK_MISS-1:0] lost_base_q;
+  logic [RANK_MISS-1:0] lost_base_d;
   slot_vec_t wait_q[RANK_MISS];
   slot_vec_t wait_d[RANK_MISS];
   logic [RANK_MISS-1:0] repair_q;
@@ -169,7 +171,9 @@ module rhm_rcc_miss
   end
 
   assign fill_incs_o = incs_q[fill_read_idx_i];
-  assign fill_dec_o = dec_q[fill_read_idx_i];
+  // A base of t_h - 1 from a failed read already stands for the lost count,
+  // so decrements merged into that entry are ignored rather than taken off it
+  assign fill_dec_o = lost_base_q[fill_read_idx_i] ? '0 : dec_q[fill_read_idx_i];
   assign fill_base_o = base_q[fill_read_idx_i];
 
   // Free entries
@@ -206,14 +210,20 @@ module rhm_rcc_miss
     read_line_o = line_of(bank_q[read_idx_o], row_q[read_idx_o]);
   end
 
-  // Response waiters, one per cycle
+  // Response waiters, one per cycle. The owner is served last: once it fills
+  // it can be freed and allocated again, and its tag must not be reused while
+  // sharers still wait on the held response.
+  logic [RANK_MISS-1:0] sharer;
+
   always_comb begin
+    sharer = waiter;
+    sharer[rsp_idx_i] = 1'b0;
     waiter_any = |waiter;
-    waiter_idx = '0;
+    waiter_idx = rsp_idx_i;
     drop_any = |dropping;
     drop_idx = '0;
     for (int i = RANK_MISS - 1; i >= 0; i--) begin
-      if (waiter[i]) begin
+      if (sharer[i]) begin
         waiter_idx = miss_idx_t'(i);
       end
       if (dropping[i]) begin
@@ -259,6 +269,7 @@ module rhm_rcc_miss
       incs_d[i] = incs_q[i];
       dec_d[i] = dec_q[i];
       base_d[i] = base_q[i];
+      lost_base_d[i] = lost_base_q[i];
       wait_d[i] = wait_q[i] & ~slot_free_i;
       repair_d[i] = repair_q[i];
     end
@@ -269,6 +280,7 @@ module rhm_rcc_miss
     end else if (rsp_valid_i && waiter_any) begin
       state_d[waiter_idx] = MS_FILL_READY;
       base_d[waiter_idx] = rsp_bad_i ? rsp_bad_value_i : waiter_byte;
+      lost_base_d[waiter_idx] = rsp_bad_i;
     end
 
     // The owner of a failed read of this epoch repairs the line after its fill
@@ -315,6 +327,7 @@ module rhm_rcc_miss
       ebit_d[alloc_idx] = alloc_ebit_i;
       incs_d[alloc_idx] = alloc_incs_i;
       dec_d[alloc_idx] = alloc_dec_i;
+      lost_base_d[alloc_idx] = 1'b0;
       wait_d[alloc_idx] = alloc_wait_i & slot_busy_i & ~slot_free_i;
       repair_d[alloc_idx] = 1'b0;
       owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
@@ -368,6 +381,7 @@ module rhm_rcc_miss
       incs_q[i] <= incs_d[i];
       dec_q[i] <= dec_d[i];
       base_q[i] <= base_d[i];
+      lost_base_q[i] <= lost_base_d[i];
       wait_q[i] <= wait_d[i];
       repair_q[i] <= repair_d[i];
     end
