@@ -338,13 +338,16 @@ and in flight, that at most one write per line is outstanding, and that every
 state can drain.
 
 Run it with ``rumur model/rcc_pipeline.m -o X.c && cc -O2 -mcx16 X.c -o X
--lpthread && ./X``. Its results are kept in the model file's header. With its
-constants as committed it explores 1,116,192 states in 140 s and stops at an
-open fault: a read of a line that fails gives t_h - 1 to a row whose stored
-count was above t_h - 1, and a decrement merged into its entry then takes the
-dispatched count off t_h - 1, leaving the row below its true count until its
-next mitigation (case ``rcc_failed_read_merged_dec``). Ignoring merged
-decrements when the base comes from a failed read would close it. The smaller
+-lpthread && ./X``. Its results are kept in the model file's header. A
+first run with 4 ACTs stopped at 1,116,192 states on a fault: a read of a line
+that fails gives t_h - 1 to a row whose stored count was above t_h - 1, and a
+decrement merged into its entry then took the dispatched count off t_h - 1,
+leaving the row below its true count until its next mitigation (case
+``rcc_failed_read_merged_dec``). A fill now ignores the merged decrements of
+an entry whose base came from a failed read, because t_h - 1 already stands
+for the lost count. With that fix the model at 3 ACTs explores 526,429 states
+with no error in about 200 s. At 4 ACTs it ran past 10 minutes without an
+error, which is past the model budget. The smaller
 run without decrements, errors and boundaries (129,885 states) passes with and
 without the fix of rule 2, because two write slots cannot hold both
 initializing writes and the write-back, so the review case is covered by the
