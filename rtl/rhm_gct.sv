@@ -184,17 +184,6 @@ module rhm_gct
   // Unresolved ACTs per bank
   unres_t [NUM_BANKS-1:0] unres_q;
 
-  // The done pulses follow the ready inputs late in the cycle, so they only
-  // choose among counts that are subtracted ahead of them.
-  function automatic unres_t unres_next(input unres_t base, input logic [2:0] done);
-    case (done)
-      3'b000: return base;
-      3'b001, 3'b010, 3'b100: return base - unres_t'(1);
-      3'b011, 3'b101, 3'b110: return base - unres_t'(2);
-      default: return base - unres_t'(3);
-    endcase
-  endfunction
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unres_q <= '0;
@@ -203,7 +192,6 @@ module rhm_gct
         int unsigned rank;
         rbank_t local_bank;
         logic [2:0] done;
-        unres_t base;
         rank = bank / BANKS_PER_RANK;
         local_bank = rbank_t'(bank % BANKS_PER_RANK);
         done = {
@@ -211,9 +199,9 @@ module rhm_gct
           table_done[rank] && (table_bank[rank] == local_bank),
           rcc_done[rank] && (rcc_bank[rank] == local_bank)
         };
-        base = unres_q[bank] +
-            unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank));
-        unres_q[bank] <= unres_next(base, done);
+        unres_q[bank] <= unres_q[bank] +
+            unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank)) -
+            unres_t'(done[0]) - unres_t'(done[1]) - unres_t'(done[2]);
       end
     end
   end
