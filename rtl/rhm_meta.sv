@@ -84,7 +84,7 @@ module rhm_meta
     client_t index;
     pick = '0;
     for (int unsigned offset = 0; offset < NC; offset++) begin
-      index = client_t'(first + client_t'(offset));
+      index = first + client_t'(offset);
       if (request[index] && (pick == '0)) begin
         pick[index] = 1'b1;
       end
@@ -648,7 +648,7 @@ module rhm_meta
     err_d[ERR_META_TAG] = rsp_drop && !startup_q;
     err_d[ERR_META_TIMEOUT] = timeout_fire;
     if (rsp_deliver) begin
-      unique case (rsp.status)
+      case (rsp.status)
         RSP_OK: stat_d[STAT_RSP_OK] = 1'b1;
         RSP_CORRECTED: stat_d[STAT_RSP_CORRECTED] = 1'b1;
         RSP_UNCORR: stat_d[STAT_RSP_UNCORR] = 1'b1;

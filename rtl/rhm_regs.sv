@@ -92,10 +92,10 @@ module rhm_regs
   localparam count_t T_G_RESET = count_t'(T_G_DEFAULT);
   localparam count_t N_PRO_RESET = count_t'((T_RH_DEFAULT / 2 - SLACK_DEFAULT) / 2);
 
-  function automatic word_t merge(word_t old_value, word_t value, logic [STRB_W-1:0] strobe);
+  function automatic word_t merge(word_t old_value, word_t value, logic [STRB_W-1:0] lanes);
     word_t merged;
     for (int unsigned lane = 0; lane < STRB_W; lane++) begin
-      merged[8*lane+:8] = strobe[lane] ? value[8*lane+:8] : old_value[8*lane+:8];
+      merged[8*lane+:8] = lanes[lane] ? value[8*lane+:8] : old_value[8*lane+:8];
     end
     return merged;
   endfunction
@@ -196,7 +196,7 @@ module rhm_regs
     value_ok = 1'b1;
     merged = '0;
 
-    unique case (addr)
+    case (addr)
       A_ID: begin
         rdata_d   = ID_VALUE;
         read_only = 1'b1;
@@ -387,7 +387,7 @@ module rhm_regs
   logic  write_cold;
 
   always_comb begin
-    unique case (addr)
+    case (addr)
       A_T_RH: merged_wdata = merge(word_t'(t_rh_q), wdata, strobe);
       A_SLACK: merged_wdata = merge(word_t'(slack_q), wdata, strobe);
       A_T_G: merged_wdata = merge(word_t'(t_g_q), wdata, strobe);
@@ -442,7 +442,7 @@ module rhm_regs
       if (write_cold) cold_done_q <= 1'b1;
 
       if (commit) begin
-        unique case (addr)
+        case (addr)
           A_T_RH: t_rh_q <= merged_wdata[T_RH_W-1:0];
           A_SLACK: slack_q <= merged_wdata[SLACK_W-1:0];
           A_T_G: t_g_q <= merged_wdata[COUNT_W-1:0];
