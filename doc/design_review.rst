@@ -47,7 +47,7 @@ First review
      - A metadata request to a due table row waits until the row's
        mitigation takes effect. The block's own ACT sources run on credits
        against a reserved part of the tracker FIFO.
-     - no test yet
+     - ``meta_directed`` (due table-row hold), ``gct_credits``, ``top_dr03``
    * - DR-04
      - X was quarantined from P. Proactive refreshes of P's neighbors
        activate P until P is due, and the engine then copies P's stale data
@@ -56,7 +56,7 @@ First review
      - Dispatch checks what a due location holds. An empty home row or slot
        gets victim refresh. A migration also refreshes the victims of the
        location it leaves.
-     - no test yet
+     - no test yet, because the quarantine is not built
    * - DR-05
      - A bank has four pinned due rows, and two rows at T_H - 1 miss in the
        RCC and both turn due. The sixth is dropped, returns one ACT later and
@@ -66,7 +66,7 @@ First review
      - act_allow counts unresolved ACTs as possible due rows, and a due row
        that finds no room goes to a per-bank overflow that keeps the bank
        throttled and is never dropped.
-     - no test yet
+     - ``mitq_chain_r1``, ``mitq_chain_r2``, ``mitq_bound``, ``top_dr05``
    * - DR-06
      - A demand write to P waits in the front end for act_allow, act_allow
        waits for the migration of P, and the copy read is ordered behind the
@@ -75,7 +75,8 @@ First review
      - The front end opens a row for a marked copy burst with an ACT of
        source metadata, which act_allow does not gate, and completes the
        earlier transfers to that row inside that activation.
-     - no test yet (``model/migration.m`` checks the ordering part only)
+     - no test yet for the write hammering, because the quarantine is not
+       built (``model/migration.m`` checks the ordering part only)
    * - DR-07
      - Held requests are released to slot S, a write lands in S, and the
        block is reset before RPT[S] is written. The warm start finds S empty,
@@ -91,7 +92,7 @@ First review
      - critical
      - After reset rhm_meta issues nothing and discards responses until
        ``meta_idle_i`` reports that the front end holds none of its requests.
-     - no test yet
+     - ``meta_reset``, and ``top_dr08``, which fails (known issue)
    * - DR-09
      - V has 478 activations from A over two epochs when the block is reset.
        In fail-safe mode only demand ACTs make rows due, so 22 victim
@@ -100,7 +101,7 @@ First review
      - In fail-safe mode every group not seen since the loss is hot with each
        row at T_H - 1, so the first activation from any source makes a row
        due, and the refresh chain is bounded by one mitigation per row.
-     - no test yet
+     - ``gct_failsafe``, ``top_dr09``
    * - DR-10
      - With act_allow low on every bank, refresh injections and metadata ACTs
        still arrive and the tracker FIFO overflows. Separately, mitigating
@@ -110,7 +111,7 @@ First review
      - Credits for the block's own ACT sources, table-row ACTs that bypass a
        FIFO head stalled on the RCC, and a queue overflow sized from the jobs
        in flight per bank, which dispatch limits.
-     - no test yet
+     - ``gct_credits``, ``gct_table``, ``mitq_chain_r2``, ``top_dr10``
    * - DR-11
      - The GCT and RCC as one-port macros need a read and a write per ACT, so
        they run at half the rate of the observed stream and the scrub has no
@@ -119,7 +120,7 @@ First review
      - GCT, table counters and RCC are split by rank and use 1R1W arrays.
        Two cycles between ACTs to one rank leave a free read and write slot
        every other cycle, and the scrub uses tRFC.
-     - no test yet
+     - ``gct_throughput``, ``rcc_full_rate``, ``top_dr11``
    * - DR-12
      - Self-refresh on one rank stretches an epoch past 35 ms while the other
        rank is attacked, more than 40,960 migrations fill a half, and the
@@ -127,7 +128,7 @@ First review
      - major
      - Allocations are counted per half and a full half refuses migrations.
        The bound is stated per epoch.
-     - no test yet
+     - no test yet, because the quarantine is not built
    * - DR-13
      - 20,000 migrations in each of two epochs need 34 ms of copying once the
        returns are counted, so a half is not drained in time and the
@@ -135,7 +136,7 @@ First review
      - major
      - Admission control from the REF count, with returns included in the
        bound (18,750 sustainable migrations per epoch).
-     - no test yet
+     - no test yet, because the quarantine is not built
    * - DR-14
      - A pointer-cache fill or a filter write takes the port of a one-port RAM
        when a request needs it, so the request leaves after 2 or 4 cycles
@@ -163,9 +164,12 @@ Second review
    * - R2-1
      - A miss is served from T_G while the row's own write-back is still
        queued.
-     - (pending)
-     - (pending)
-     - (pending)
+     - critical
+     - A miss is served from T_G only when no write to its line is queued or
+       outstanding other than the initializing writes. Otherwise it waits for
+       those writes and reads the line.
+     - ``rcc_wb_behind_init`` and ``rcc_smoke`` (``model/rcc_pipeline.m`` is
+       too small to reach it)
    * - R2-2
      - X moves on from slot P to slot S. RPT[S] and FPT[X] are written
        together, RPT[S] is held in rhm_meta because its table row is due,
@@ -184,15 +188,19 @@ Second review
    * - R2-3
      - The block's own activations continue at RAAMMT and during PRAC
        back-off.
-     - (pending)
-     - (pending)
-     - (pending)
+     - major
+     - The interface gains ``act_stop_o``, a per-bank stop of ACTs of every
+       source, used at RAAMMT and in back-off, and a front end may suspend a
+       row burst for an RFM. Not built, because rhm_prac is not written.
+     - no test yet (the PRAC tests of the test plan must cover it)
    * - R2-4
      - The due-row overflow is sized without the victims left by refresh
        jobs that have finished.
-     - (pending)
-     - (pending)
-     - (pending)
+     - critical
+     - The overflow is sized for complete chains: at most four seeds per bank,
+       each with 2 x blast radius + 1 due rows, inner victims first, plus the
+       job in flight (16 overflow entries per bank).
+     - ``mitq_chain_r1``, ``mitq_chain_r2``
    * - R2-5
      - Row X was returned home and its bit is still in the drained half's
        filter, with a negative cache entry. A write to X accepted at t is
@@ -207,6 +215,9 @@ Second review
    * - R2-6
      - A metadata write that timed out lands late and overwrites newer
        counts.
-     - (pending)
-     - (pending)
-     - (pending)
+     - critical
+     - After a write time-out rhm_meta keeps the tag and line reserved and
+       issues nothing to that line until the late response arrives or it has
+       seen ``meta_idle_i`` high with the port quiet. The RCC counts the line
+       as t_h - 1 meanwhile.
+     - ``meta_late_write``
