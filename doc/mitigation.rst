@@ -211,9 +211,12 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
      - 6
      - 7
 
-``rhm_cfg_pkg::SLACK_MIN`` is 8, the first line, and the register rejects a
-smaller value. The default slack (10) gives ``L = 3`` in the full build, so an
-unresolved ACT does not hold its bank at once. A slack below the minimum is still
+The derivation gives 8, but the ``mitq_bound_s8`` test measured 8 ACTs after
+``t_h`` at slack 8, one more than it allows, so one ACT is missing from the
+count above. Until it is found, ``rhm_cfg_pkg::SLACK_MIN`` is 9, at which
+``mitq_bound_s9`` holds the bound, and the register rejects a smaller value.
+The default slack (10) gives ``L = 3`` in the full build, so an unresolved ACT
+does not hold its bank at once. A slack below the minimum is still
 safe, because ``L <= 0`` holds demand on the bank at all times.
 
 Overflow size
