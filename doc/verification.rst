@@ -256,73 +256,58 @@ fails stays in the list.
 Results on the design
 ---------------------
 
-These results come from the second simulator, seed 1, on the design as
-first integrated (file list ``rtl/rhm_base.f``, without quarantine and
-PRAC). Of the Verilator runs, only two had finished when this was written:
-``top_uniform`` fails there on the same error flag, and ``top_wave`` stops at
-the first clock edge, in reset, on the assertion ``ReadAddrRange`` of the
-seen-state RAM of the group-count table (``u_gct.g_rank[0].u_rank.u_seen_ram``)
-from a random initial state.
+These results come from Verilator, seed 1 (``top_uniform`` seeds 1 and 2,
+also in the second simulator), on the build without quarantine and PRAC
+(``rtl/rhm_base.f``). Failing tests are listed in ``dv/known_issues.list``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 66
+   :widths: 30 12 58
 
    * - Test
      - Result
      - Figures and failure
    * - ``top_uniform``
-     - fails
-     - act_allow low on 0.000% of cycles on every bank, at 0.470 demand
-       ACTs per cycle over 279,448 cycles. Fails because requests to rows
-       8,064 to 8,191 (the table groups) leave with ``error`` 0.
-   * - ``top_epoch_edge``
      - passes
-     -
-   * - ``top_half_double_r1``, ``top_half_double_r2``
+     - act_allow low on 0.000% of cycles on every bank, at 0.469 demand
+       ACTs per cycle over 279,453 cycles
+   * - ``top_epoch_edge``, ``top_half_double_r1``, ``top_half_double_r2``,
+       ``top_many_sided``, ``top_wave``, ``top_refresh_modes``, ``top_fgr``,
+       ``top_reset_cold``, ``top_dr03``, ``top_dr05``, ``top_dr10``
      - pass
-     -
-   * - ``top_many_sided``
-     - passes
-     -
-   * - ``top_wave``
-     - passes
      -
    * - ``top_meta_errors``
      - fails
-     - The assertion ``ResponseHasOwner`` of the row-count cache's miss
-       table fails after uncorrectable RCT read responses. From then on the
-       block issues no metadata request at all (0 in each later window of
-       12,000 cycles, against 946 before), so the later fault classes found
-       no RCT read.
+     - An unexpected mitigation of a row with estimate 5, and no RCT read
+       takes the out-of-range fault class before the end.
    * - ``top_thresholds``
      - fails
-     - 12 rows that the model holds due from the epoch in which the
-       thresholds return to their defaults are never mitigated.
-   * - ``top_refresh_modes``, ``top_fgr``
-     - pass
-     -
-   * - ``top_reset_warm``
-     - fails
-     - 23 rows due in the model after the fail-safe chains are never
-       mitigated.
-   * - ``top_reset_cold``
-     - passes
-     -
-   * - ``top_dr03``, ``top_dr05``, ``top_dr10``
-     - pass
-     -
-   * - ``top_dr08``
-     - fails
-     - 80 rows due in the model after the fail-safe chains are never
-       mitigated, and one mitigation of row 8,191 of bank 1 is not due.
-   * - ``top_dr09``
-     - fails
-     - 22 rows due in the model after the fail-safe chain are never
-       mitigated. No oracle violation or flip.
+     - Rows that the model holds due in epochs 5 and 7, after the thresholds
+       return to their defaults, are never mitigated.
+   * - ``top_reset_warm``, ``top_dr08``, ``top_dr09``
+     - fail
+     - After resets of the block alone, mitigations are reported during
+       reset, rows due in later epochs are never mitigated, and in
+       ``top_dr08`` a demand ACT follows 3 cycles of act_allow low.
    * - ``top_dr11``
      - fails
-     - Uniform traffic runs at 0.848 demand ACTs per cycle with act_allow
-       never low. Traffic that hits in the row-count cache reaches only 0.579
-       ACTs per cycle, with act_allow low on 35.6% of cycles on the worst
-       bank and 91.4% on any bank.
+     - Uniform traffic runs at 0.842 demand ACTs per cycle with act_allow
+       never low, but traffic that hits in the row-count cache reaches only
+       0.574, with act_allow low on 36.7% of cycles on the worst bank.
+
+Planned tests
+-------------
+
+The quarantine with remap and PRAC handling are not built yet. When they
+are, these cases of the plan's reviews become top-level tests:
+
+- a reset between the pointer-table writes of an onward move, and between
+  the two FPT copies, followed by a warm start (review case R2-2, traces in
+  ``dv/tests/cases/migration_*.txt``);
+- a read accepted in the cycle a Bloom filter clear starts, behind a write to
+  the same row in the pointer-cache stages (R2-5, ``migration_bloom_clear``);
+- victim-refresh and metadata ACTs to a bank at RAAMMT and during alert
+  back-off, which ``act_stop_o`` must stop, and an RFM that arrives while a
+  row burst is open (R2-3);
+- write hammering of a row under migration while its bank is throttled
+  (DR-06), full halves (DR-12) and admission control (DR-13).
