@@ -5,10 +5,14 @@
 #
 # A tests.list line holds: name, top module, file list, defines (A=1,B or -),
 # seeds (1,2,3), simulators (verilator, both, or the second simulator alone as
-# tools/README.rst names it), time-out in seconds per run, and a comment. A run
-# passes when it exits 0 and prints "PASS <top>".
-# BUILD is the build folder (default build), which also holds the compiler
-# cache when ccache is installed. SRC_ROOT, if set, is the tree whose
+# tools/README.rst names it), time-out in seconds per run, and a comment. An
+# entry of the defines column that starts with + (+test=queue) is a run-time
+# plusarg, not a define, so that tests differing only in those share one
+# Verilator model. A run passes when it exits 0 and prints "PASS <top>" or
+# "PASS <name>".
+# BUILD is the build folder (default build). It holds the shared models under
+# BUILD/models, keyed by top, defines and the sources' contents, stripped to
+# the executable once built, and the compiler cache when ccache is installed. SRC_ROOT, if set, is the tree whose
 # rtl/ and dv/ the test is built from (the mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
 # time-out, 4 crash, 5 set-up error.
@@ -47,8 +51,11 @@ read -r _ top flist defines seeds sims timeout_s _ <<<"$line"
 [[ -f $src_root/$flist ]] || finish 5 "missing file list $flist"
 
 define_args=()
+plus_args=()
 if [[ $defines != - ]]; then
-  for define in ${defines//,/ }; do define_args+=("+define+$define"); done
+  for define in ${defines//,/ }; do
+    if [[ $define == +* ]]; then plus_args+=("$define"); else define_args+=("+define+$define"); fi
+  done
 fi
 
 case $sims in
@@ -57,18 +64,35 @@ case $sims in
   *) run_verilator=0 run_other=1 ;;
 esac
 
-# Verilator build, from random initial state with assertions on
+# Verilator build, from random initial state with assertions on, shared by
+# every test with the same top, defines and sources
 cd "$src_root" || finish 5 "no source tree"
 if ((run_verilator)); then
   command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
   if command -v ccache >/dev/null; then
     export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
   fi
-  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-    -CFLAGS -O2 -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
-    -Mdir "$out/verilator" -o sim >"$out/build.log" 2>&1; then
-    finish 2 "build error, see $out/build.log"
+  key=$({
+    echo "$top ${define_args[*]}"
+    find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \
+      -o -name '*.h' -o -name '*.vlt' \) -print0 | sort -z | xargs -0 cat
+  } | sha1sum | cut -c1-16)
+  model=$build/models/$top-$key
+  mkdir -p "$model"
+  exec 9>"$model.lock"
+  flock 9
+  if [[ ! -x $model/sim ]]; then
+    if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+      -CFLAGS -O2 -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
+      -Mdir "$model/obj" -o sim >"$out/build.log" 2>&1; then
+      flock -u 9
+      finish 2 "build error, see $out/build.log"
+    fi
+    mv "$model/obj/sim" "$model/sim"
+    rm -rf "$model/obj"
   fi
+  flock -u 9
+  exec 9>&-
 fi
 
 # Each seed on each simulator; pass needs exit 0 and the PASS line
@@ -79,12 +103,12 @@ for seed in ${seeds//,/ }; do
   for sim in "${runs[@]}"; do
     log=$out/$sim-seed$seed.log
     if [[ $sim == verilator ]]; then
-      timeout "$timeout_s" "$out/verilator/sim" "+seed=$seed" +verilator+rand+reset+2 \
-        "+verilator+seed+$seed" >"$log" 2>&1
+      timeout "$timeout_s" "$model/sim" "+seed=$seed" +verilator+rand+reset+2 \
+        "+verilator+seed+$seed" "${plus_args[@]}" >"$log" 2>&1
     else
       # The second simulator compiles on every run, so it gets five more minutes
       timeout $((timeout_s + 300)) "$repo/tools/simulate.sh" "$top" "$flist" "$seed" \
-        "$out/other" "${define_args[@]}" >"$log" 2>&1
+        "$out/other" "${define_args[@]}" "${plus_args[@]}" >"$log" 2>&1
     fi
     status=$?
     if ((status == 124)); then
@@ -95,7 +119,7 @@ for seed in ${seeds//,/ }; do
       finish 5 "could not start $sim, see $log"
     elif ((status > 128)); then
       finish 4 "crashed with status $status, $sim seed $seed, see $log"
-    elif ((status != 0)) || ! grep -qx "PASS $top" "$log"; then
+    elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" "$log"; then
       finish 1 "$sim seed $seed, see $log"
     fi
   done

@@ -11,4 +11,3 @@ dv/top/rhm_tb_sched.sv
 dv/top/rhm_tb_meta.sv
 dv/top/rhm_tb_device.sv
 dv/top/rhm_tb.sv
-dv/top/rhm_tb_tops.sv

@@ -1,5 +1,5 @@
 // Top-level testbench: the block between the scheduler, front end and device
-// models, with one test sequence chosen by the wrapper's TEST parameter
+// models, with one test sequence chosen by +test=NAME (default top_uniform)
 
 module rhm_tb
   import rhm_cfg_pkg::*;
@@ -7,9 +7,15 @@ module rhm_tb
   import rhm_tb_pkg::*;
   import rhm_tb_regs_pkg::*;
   import rhm_model_dpi::*;
-#(
-  parameter string TEST = "top_uniform"
-);
+;
+
+  function automatic string test_from_plusargs();
+    string name = "top_uniform";
+    void'($value$plusargs("test=%s", name));
+    return name;
+  endfunction
+
+  string TEST = test_from_plusargs();
 
   localparam bit QUAR_EN = HAS_QUAR;
   localparam bit PRAC_EN = HAS_PRAC;

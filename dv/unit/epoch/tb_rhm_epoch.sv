@@ -334,6 +334,7 @@ module tb_rhm_epoch;
 
   initial begin
     test_name = `TB_STRING(`TB_TEST);
+    void'($value$plusargs("test=%s", test_name));
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cfg = '0;

@@ -121,6 +121,7 @@ module tb_rhm_mitq;
   int n_pro;
   int slack;
   bit blast2;
+  int plusarg;
   int unsigned epoch_now;
 
   // ---------------------------------------------------------------------
@@ -981,6 +982,9 @@ module tb_rhm_mitq;
     test_name = `TB_STRING(`TB_TEST);
     slack = `TB_SLACK;
     blast2 = `TB_BLAST2;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("slack=%d", slack));
+    if ($value$plusargs("blast2=%d", plusarg)) blast2 = plusarg != 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     verbose = $test$plusargs("verbose");
     void'($urandom(seed));

@@ -65,6 +65,7 @@ module tb_rhm_vref;
   int unsigned seed;
   bit blast2;
   bit random_swizzle;
+  int plusarg;
   int unsigned jobs_total;
   int unsigned errors;
 
@@ -376,6 +377,9 @@ module tb_rhm_vref;
     test_name = `TB_STRING(`TB_TEST);
     blast2 = `TB_BLAST2;
     random_swizzle = `TB_SWIZZLE;
+    void'($value$plusargs("test=%s", test_name));
+    if ($value$plusargs("blast2=%d", plusarg)) blast2 = plusarg != 0;
+    if ($value$plusargs("swizzle=%d", plusarg)) random_swizzle = plusarg != 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     jobs_total = 3000;
