@@ -33,9 +33,9 @@ Structure
    * - ``dv/top/rhm_tb_env.svh``
      - Set-up, reset, register programming, directed hammering, the
        act_allow measurement and the end-of-test checks
-   * - ``dv/top/rhm_tb_tests.svh``, ``dv/top/rhm_tb_tops.sv``
-     - The test sequences, and one wrapper module per test so that each
-       prints ``PASS <test>``
+   * - ``dv/top/rhm_tb_tests.svh``
+     - The test sequences, one of which ``+test=NAME`` selects at run time,
+       so that every top-level test runs on one compiled model
    * - ``dv/top/rhm_tb_sched.sv``
      - Scheduler model
    * - ``dv/top/rhm_tb_meta.sv``
