@@ -24,6 +24,7 @@ module tb_rhm_rcc;
   localparam int unsigned CTAG_IDX_W = $clog2(
       (MISS_PER_RANK > SLOTS_PER_RANK) ? MISS_PER_RANK : SLOTS_PER_RANK
   );
+  localparam int unsigned CTAG_SPACE = 1 << (CTAG_IDX_W + RANK_W + 1);
 
   // Clock, reset and the unit
 
@@ -160,6 +161,7 @@ module tb_rhm_rcc;
   bit rsp_stray;
   int stray_pct;
   bit fast_rsp;
+  logic [META_CTAG_W-1:0] stray_tags[$];
   longint last_rsp_cycle;
   crsp_status_e last_rsp_status;
   longint reset_end;
@@ -313,11 +315,28 @@ module tb_rhm_rcc;
       for (int i = 0; i < GROUP_ROWS; i++) begin
         longint member;
         bit own;
+        int kept[$];
         member = first + i;
         own = member == key;
-        if (!rows.exists(member)) rows[member] = new_row(cycle);
+        // A row with a count of this epoch may be cached or in flight, and
+        // then keeps it through a second INIT
+        if (rows.exists(member)) kept = rows[member].steps[rows[member].steps.size()-1].vals;
+        else rows[member] = new_row(cycle);
         push_step(rows[member], H_INIT, int'(value.init_value), own, (own && !careful) ? 1 : 0,
                   cycle);
+        if (kept.size() > 0) begin
+          tb_step step;
+          step = rows[member].steps[rows[member].steps.size()-1];
+          if (own) begin
+            // The event reports v while the entry may keep its count
+            push_step(rows[member], H_LOSS, 0, 1'b0, step.true_count, cycle);
+            step = rows[member].steps[rows[member].steps.size()-1];
+          end
+          foreach (kept[j]) begin
+            add_unique(step.extra, kept[j]);
+            add_unique(step.vals, kept[j]);
+          end
+        end
         // An entry rewritten after a parity error keeps t_h - 1 through the INIT
         if (parity_seen && !own) begin
           tb_step step;
@@ -356,10 +375,30 @@ module tb_rhm_rcc;
     add_merged_dec(row);
   endfunction
 
-  // A miss entry applies the sum of its merged decrements to the line's count
-  // before its merged increments. The miss may have started after any step
-  // since the row's last event, so each such step is a possible base.
-  function automatic void merged_values(tb_row row, int base_vals[$], int from, ref int out[$]);
+  // How a base meets the operations merged since it was taken. A fill takes
+  // the decrement sum off before it adds the increments. A fill whose base
+  // came from a failed read adds only the increments, because t_h - 1 already
+  // stands for the lost count. A cached entry applies them one by one.
+  typedef enum int {
+    MERGE_FILL,
+    MERGE_FAILED_READ,
+    MERGE_IN_ORDER
+  } merge_e;
+
+  function automatic int in_order(tb_row row, int base, int from);
+    int value;
+    value = base;
+    for (int k = from + 1; k < row.steps.size(); k++) begin
+      if (row.steps[k].kind == H_INC) value = sat_add(value, 1);
+      else if (row.steps[k].kind == H_DEC) value = sat_sub(value, row.steps[k].amount);
+    end
+    return value;
+  endfunction
+
+  // The miss may have started after any step from `from` up to `upto`, so
+  // each such step is a possible base
+  function automatic void merged_values(tb_row row, int base_vals[$], int from, int upto,
+                                        merge_e mode, ref int out[$]);
     int incs;
     int decs;
     incs = 0;
@@ -371,33 +410,57 @@ module tb_rhm_rcc;
         else if (row.steps[k+1].kind == H_DEC) decs = sat_add(decs, row.steps[k+1].amount);
         else if (row.steps[k+1].kind != H_LOSS) break;
       end
+      if (k > upto) continue;
       bases = (base_vals.size() > 0) ? base_vals : row.steps[k].vals;
-      foreach (bases[i]) add_unique(out, sat_add(sat_sub(bases[i], decs), incs));
+      foreach (bases[i]) begin
+        case (mode)
+          MERGE_FAILED_READ: add_unique(out, sat_add(bases[i], incs));
+          MERGE_IN_ORDER: add_unique(out, in_order(row, bases[i], k));
+          default: add_unique(out, sat_add(sat_sub(bases[i], decs), incs));
+        endcase
+      end
     end
   endfunction
 
+  // A decrement merged into a waiting entry, whose read may also have failed
   function automatic void add_merged_dec(tb_row row);
     tb_step step;
     int none[$];
-    step = row.steps[row.steps.size()-1];
-    merged_values(row, none, row.pos.min() [0], step.extra);
+    int first;
+    int last;
+    step  = row.steps[row.steps.size()-1];
+    first = row.pos.min() [0];
+    last  = row.steps.size() - 1;
+    merged_values(row, none, first, last, MERGE_FILL, step.extra);
+    for (int l = first + 1; l < last; l++) begin
+      if (row.steps[l].kind == H_LOSS && row.steps[l].failed_read) begin
+        int one[$];
+        one.push_back(row.steps[l].amount);
+        merged_values(row, one, first, l - 1, MERGE_FAILED_READ, step.extra);
+      end
+    end
     foreach (step.extra[i]) add_unique(step.vals, step.extra[i]);
   endfunction
 
   // A row whose count was lost: it may keep its count (cached) or restart from
   // a replacement value, with the operations merged since any step after its
   // last event applied on top
-  function automatic void model_row_loss(tb_row row, int values[$]);
+  function automatic void model_row_loss(tb_row row, int values[$], merge_e mode);
     tb_step step;
     int floor;
     step = new();
     step.kind = H_LOSS;
     step.cycle = cycle;
+    step.failed_read = mode == MERGE_FAILED_READ;
+    step.amount = values[0];
     floor = COUNT_MAX;
     foreach (values[v]) begin
       int one[$];
       one.push_back(values[v]);
-      merged_values(row, one, row.pos.min() [0], step.extra);
+      merged_values(row, one, row.pos.min() [0], row.steps.size() - 1, mode, step.extra);
+      // A parity error may also hit an entry that still had a fill to come
+      if (mode == MERGE_IN_ORDER)
+        merged_values(row, one, row.pos.min() [0], row.steps.size() - 1, MERGE_FILL, step.extra);
       if (values[v] < floor) floor = values[v];
     end
     step.true_count = (last_true(row) < floor) ? last_true(row) : floor;
@@ -405,9 +468,9 @@ module tb_rhm_rcc;
     row.steps.push_back(step);
   endfunction
 
-  function automatic void model_line_loss(longint first, int values[$]);
+  function automatic void model_line_loss(longint first, int values[$], merge_e mode);
     for (int i = 0; i < ROWS_LINE; i++) begin
-      if (rows.exists(first + i)) model_row_loss(rows[first+i], values);
+      if (rows.exists(first + i)) model_row_loss(rows[first+i], values, mode);
     end
   endfunction
 
@@ -615,6 +678,11 @@ module tb_rhm_rcc;
            value.op == META_WR
            ));
     end
+    if ((int'(value.ctag) & ((1 << ctag_idx_w) - 1)) >=
+        ((value.op == META_WR) ? SLOTS_PER_RANK : MISS_PER_RANK)) begin
+      fail($sformatf("client tag %0d names no %s", value.ctag,
+                     (value.op == META_WR) ? "write slot" : "miss entry"));
+    end
     req = new();
     req.req = value;
     req.key = longint'(value.addr);
@@ -710,7 +778,7 @@ module tb_rhm_rcc;
       values.push_back(int'(thr.t_h) - 1);
     end
     repairing[req.key] = 1'b1;
-    model_line_loss(first, values);
+    model_line_loss(first, values, (req.req.op == META_RD) ? MERGE_FAILED_READ : MERGE_FILL);
   endfunction
 
   // Cycle loop: sample every handshake of the edge, update the model, then
@@ -832,7 +900,7 @@ module tb_rhm_rcc;
         int values[$];
         parity_seen = 1'b1;
         values.push_back(int'(thr.t_h) - 1);
-        foreach (rows[k]) model_row_loss(rows[k], values);
+        foreach (rows[k]) model_row_loss(rows[k], values, MERGE_IN_ORDER);
       end
       parity_pulses += int'(err[ERR_RCC_PARITY]);
       line_pulses += int'(err[ERR_RCT_LINE]);
@@ -969,13 +1037,17 @@ module tb_rhm_rcc;
           response = perform(rsp_req, rsp_status);
           mrsp <= response;
           mrsp_valid <= 1'b1;
-        end else if (chance(stray_pct)) begin
-          // A response whose tag has no request outstanding is dropped
+        end else if (stray_tags.size() > 0 || (CTAG_SPACE < (1 << META_CTAG_W) && chance(stray_pct))) begin
+          // A response whose tag has no request outstanding is dropped. In
+          // traffic the tag lies above the unit's own tags, because a free tag
+          // can be issued while the stray response waits for ready, and then
+          // it is a true answer.
           automatic meta_crsp_t response;
           automatic bit used;
-          response = meta_crsp_t'({$urandom(), $urandom()});
           response.data = random_line();
           response.status = CRSP_OK;
+          if (stray_tags.size() > 0) response.ctag = stray_tags.pop_front();
+          else response.ctag = META_CTAG_W'($urandom_range((1 << META_CTAG_W) - 1, CTAG_SPACE));
           used = 1'b0;
           foreach (outstanding[i]) if (outstanding[i].req.ctag == response.ctag) used = 1'b1;
           rsp_stray = !used;
@@ -1062,9 +1134,12 @@ module tb_rhm_rcc;
     bit gen_was;
     int cnt_pct;
     int mreq_pct;
+    int stray_was;
     gen_was = gen_on;
     cnt_pct = cnt_ready_pct;
     mreq_pct = mreq_ready_pct;
+    stray_was = stray_pct;
+    stray_pct = 0;
     gen_on = 1'b0;
     cnt_ready_pct = 100;
     mreq_ready_pct = 100;
@@ -1084,6 +1159,7 @@ module tb_rhm_rcc;
     gen_on = gen_was;
     cnt_ready_pct = cnt_pct;
     mreq_ready_pct = mreq_pct;
+    stray_pct = stray_was;
   endtask
 
   // Every row settled: its last event covers every operation and the RCT or

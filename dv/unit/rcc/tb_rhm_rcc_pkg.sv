@@ -16,6 +16,7 @@ package tb_rhm_rcc_pkg;
   class tb_step;
     hist_kind_e kind;
     int amount;
+    bit failed_read;
     bit needs_event;
     int true_count;
     int extra[$];
