@@ -12,13 +12,20 @@ full configuration.
 Bus behaviour
 -------------
 
-The setup phase of every transfer decodes the address, checks a write and
-registers the read data and the error, so ``PREADY`` is high in the first
-access cycle and ``PRDATA`` comes from a flop. The only wait state occurs when
-reset ends between the setup and access phases of a transfer. The access
-phase then decodes in its first cycle and completes in the next. ``PREADY`` is
-low while ``rst_ni`` is low. Reads of write-only fields return 0, and
-``PRDATA`` is 0 after a write or an error.
+Every transfer has exactly one wait state. The setup phase registers the
+address, data and strobes. The first access cycle decodes them, checks a
+write and registers the read data and the error, with ``PREADY`` low. The
+second access cycle completes the transfer with ``PREADY`` high, and
+``PRDATA`` and ``PSLVERR`` come from flops. A read returns the register's value
+in the first access cycle, and a write takes effect on the edge that ends the
+second. When reset ends between the setup and access phases of a transfer,
+the first access cycle registers the request instead, so that transfer has
+two wait states. ``PREADY`` is low while ``rst_ni`` is low. Reads of
+write-only fields return 0, and ``PRDATA`` is 0 after a write or an error.
+
+The block relies on the master holding ``PSEL`` and ``PENABLE`` until
+``PREADY``, as APB4 requires, and completes a write even if the master drops
+them in its last cycle.
 
 ``PSTRB`` selects the bytes that a write changes. A register's checks apply to
 its value after the merge, so a partial write is refused if the merged value
@@ -212,7 +219,7 @@ It then loads, from the shadow values of that cycle:
 - ``t_g = min(T_G, t_h - 1)``;
 - ``n_pro = N_PRO`` and ``blast2 = (BLAST == 2)``.
 
-A shadow write whose access phase is in the boundary cycle itself is applied
+A shadow write whose completing cycle is the boundary cycle itself is applied
 at the following boundary. Note that ``N_PRO`` does not follow ``T_RH``. Its
 reset value is half the reset ``t_h`` and software sets it again after
 changing the thresholds. For example, with ``T_RH = 200``, ``SLACK = 10`` and
@@ -231,7 +238,8 @@ Statistics
 ----------
 
 ``stat_i`` passes one register stage, and the counter then adds 1, so a pulse
-shows in ``STAT`` two cycles after it. Counters are 32 bits and stop at
+shows in a read of ``STAT`` whose first access cycle is two or more cycles
+after it. Counters are 32 bits and stop at
 0xFFFFFFFF. A write with at least one byte strobe clears the counter, and a
 pulse that would count on the same edge is lost. A write with no strobe
 changes nothing.

@@ -1,10 +1,11 @@
 // APB4 register file of the block
 //
-// The setup phase of every transfer decodes the address, checks a write and
-// registers the read data and PSLVERR, so the access phase completes with no
-// wait state and PRDATA comes from a flop. Thresholds are written to shadow
-// registers and reach thr_o on the clock edge where epoch_i.boundary is high.
-// Static registers refuse writes while CTRL.ENABLE is set.
+// The setup phase of every transfer registers the address, data and strobes.
+// The first access cycle decodes them, checks a write and registers the read
+// data and PSLVERR, and the second completes with PRDATA from a flop, so every
+// transfer has one wait state. Thresholds are written to shadow registers and
+// reach thr_o on the clock edge where epoch_i.boundary is high. Static
+// registers refuse writes while CTRL.ENABLE is set.
 `include "rhm_assert.svh"
 
 module rhm_regs
@@ -53,6 +54,12 @@ module rhm_regs
 
   typedef logic [DATA_W-1:0] word_t;
   typedef logic [WORD_W-1:0] word_addr_t;
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE,
+    PHASE_DECODE,
+    PHASE_DONE
+  } phase_e;
 
   // Word addresses (byte offset / 4)
   localparam word_addr_t A_ID = word_addr_t'('h000 >> 2);
@@ -155,31 +162,58 @@ module rhm_regs
   logic [LOG_CNT_W-1:0] log_level;
 
   // Transfer state
+  phase_e phase_q;
   logic setup;
+  logic decode;
   logic access;
-  logic pending_q;
+  logic complete;
   logic write_q;
+  logic aligned_q;
   logic error_q;
   word_t rdata_q;
   logic error_d;
   word_t rdata_d;
-  word_addr_t addr;
-  word_t wdata;
-  logic [STRB_W-1:0] strobe;
+  word_addr_t addr_q;
+  word_t wdata_q;
+  logic [STRB_W-1:0] strobe_q;
   logic any_strobe;
   logic commit;
   logic log_pop_valid_q;
 
-  // A transfer is decoded in its setup phase. If reset ended between the
-  // setup and access phases, the first access cycle decodes and the next one
-  // completes, so that cycle is the only wait state.
-  assign setup = psel_i && (!penable_i || !pending_q);
-  assign access = psel_i && penable_i && pending_q;
-  assign commit = access && write_q && !error_q;
-  assign addr = paddr_i[APB_ADDR_W-1:2];
-  assign wdata = pwdata_i;
-  assign strobe = pstrb_i;
-  assign any_strobe = |pstrb_i;
+  // A setup phase, or an access phase that finds no transfer started (reset
+  // ended between its phases), registers the request. Decode and completion
+  // then take one access cycle each. The decode registers, writes and log
+  // pops act on the phase alone, without PSEL and PENABLE, to keep the ports
+  // off the long decode and counter paths. APB holds PSEL and PENABLE until
+  // PREADY, and HeldToCompletion checks that.
+  assign setup = psel_i && (!penable_i || (phase_q == PHASE_IDLE));
+  assign decode = phase_q == PHASE_DECODE;
+  assign complete = phase_q == PHASE_DONE;
+  assign access = psel_i && penable_i && complete;
+  assign commit = complete && write_q && !error_q;
+  assign any_strobe = |strobe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PHASE_IDLE;
+      write_q <= 1'b0;
+      aligned_q <= 1'b0;
+      addr_q <= '0;
+      wdata_q <= '0;
+      strobe_q <= '0;
+    end else if (setup) begin
+      phase_q <= PHASE_DECODE;
+      write_q <= pwrite_i;
+      aligned_q <= paddr_i[1:0] == '0;
+      addr_q <= paddr_i[APB_ADDR_W-1:2];
+      wdata_q <= pwdata_i;
+      strobe_q <= pstrb_i;
+    end else if (decode && psel_i && penable_i) begin
+      phase_q <= PHASE_DONE;
+    end else if (complete) begin
+      phase_q <= PHASE_IDLE;
+    end
+  end
 
   // Decode, write checks and read data
   always_comb begin
@@ -196,7 +230,7 @@ module rhm_regs
     value_ok = 1'b1;
     merged = '0;
 
-    case (addr)
+    case (addr_q)
       A_ID: begin
         rdata_d   = ID_VALUE;
         read_only = 1'b1;
@@ -213,33 +247,33 @@ module rhm_regs
       end
       A_COLD_BOOT: begin
         rdata_d[0] = cold_done_q;
-        value_ok   = !(cold_done_q && strobe[0] && wdata[0]);
+        value_ok   = !(cold_done_q && strobe_q[0] && wdata_q[0]);
       end
       A_T_RH: begin
         rdata_d[T_RH_W-1:0] = t_rh_q;
-        merged = merge(word_t'(t_rh_q), wdata, strobe);
+        merged = merge(word_t'(t_rh_q), wdata_q, strobe_q);
         value_ok = (merged <= word_t'(T_RH_MAX)) && (merged >= word_t'(T_RH_MIN)) &&
             t_h_ok(merged[T_RH_W-1:1], slack_q);
       end
       A_SLACK: begin
         rdata_d[SLACK_W-1:0] = slack_q;
-        merged = merge(word_t'(slack_q), wdata, strobe);
+        merged = merge(word_t'(slack_q), wdata_q, strobe_q);
         value_ok = (merged[DATA_W-1:SLACK_W] == '0) && (merged >= word_t'(SLACK_MIN)) &&
             t_h_ok(t_rh_q[T_RH_W-1:1], merged[SLACK_W-1:0]);
       end
       A_T_G: begin
         rdata_d[COUNT_W-1:0] = t_g_q;
-        merged = merge(word_t'(t_g_q), wdata, strobe);
+        merged = merge(word_t'(t_g_q), wdata_q, strobe_q);
         value_ok = (merged[DATA_W-1:COUNT_W] == '0) && (merged != '0);
       end
       A_N_PRO: begin
         rdata_d[COUNT_W-1:0] = n_pro_q;
-        merged = merge(word_t'(n_pro_q), wdata, strobe);
+        merged = merge(word_t'(n_pro_q), wdata_q, strobe_q);
         value_ok = merged[DATA_W-1:COUNT_W] == '0;
       end
       A_BLAST: begin
         rdata_d[1:0] = blast_q;
-        merged = merge(word_t'(blast_q), wdata, strobe);
+        merged = merge(word_t'(blast_q), wdata_q, strobe_q);
         value_ok = (merged == word_t'(1)) || (merged == word_t'(2));
       end
       A_THR_ACTIVE: begin
@@ -258,7 +292,7 @@ module rhm_regs
       end
       A_REFS: begin
         rdata_d[REF_CNT_W-1:0] = refs_q;
-        merged = merge(word_t'(refs_q), wdata, strobe);
+        merged = merge(word_t'(refs_q), wdata_q, strobe_q);
         value_ok = (merged[DATA_W-1:REF_CNT_W] == '0) && (merged != '0);
         is_static = 1'b1;
       end
@@ -268,7 +302,7 @@ module rhm_regs
       end
       A_TREFI: begin
         rdata_d[TREFI_W-1:0] = trefi_q;
-        merged = merge(word_t'(trefi_q), wdata, strobe);
+        merged = merge(word_t'(trefi_q), wdata_q, strobe_q);
         value_ok = (merged[DATA_W-1:TREFI_W] == '0) && (merged != '0);
         is_static = 1'b1;
       end
@@ -317,22 +351,24 @@ module rhm_regs
         mapped = 1'b0;
 
         // Statistics
-        if ((addr >= A_STAT) && (addr < A_STAT + word_addr_t'(NUM_STAT))) begin
-          mapped  = 1'b1;
-          rdata_d = stat_count_q[addr-A_STAT];
+        for (int unsigned index = 0; index < NUM_STAT; index++) begin
+          if (addr_q == A_STAT + word_addr_t'(index)) begin
+            mapped  = 1'b1;
+            rdata_d = stat_count_q[index];
+          end
         end
 
         // Swizzle, per rank
         for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
           for (int unsigned index = 0; index < PERM_WORDS; index++) begin
-            if (addr == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + index)) begin
+            if (addr_q == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + index)) begin
               mapped = 1'b1;
               is_static = 1'b1;
               for (int unsigned lane = 0; lane < PERM_PER_WORD; lane++) begin
                 if (index * PERM_PER_WORD + lane < ROW_W) begin
                   rdata_d[8*lane+:IDX_W] = swizzle_q[rank].perm[index*PERM_PER_WORD+lane];
                   merged[8*lane+:IDX_W] =
-                      strobe[lane] ? wdata[8*lane+:IDX_W] : rdata_d[8*lane+:IDX_W];
+                      strobe_q[lane] ? wdata_q[8*lane+:IDX_W] : rdata_d[8*lane+:IDX_W];
                   if (32'(merged[8*lane+:IDX_W]) >= ROW_W) begin
                     value_ok = 1'b0;
                   end
@@ -340,7 +376,7 @@ module rhm_regs
               end
             end
           end
-          if (addr == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + SWIZZLE_XOR)) begin
+          if (addr_q == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + SWIZZLE_XOR)) begin
             mapped = 1'b1;
             is_static = 1'b1;
             rdata_d[ROW_W-1:0] = swizzle_q[rank].xor_mask;
@@ -349,10 +385,10 @@ module rhm_regs
       end
     endcase
 
-    if (!mapped || (paddr_i[1:0] != '0)) begin
+    if (!mapped || !aligned_q) begin
       error_d = 1'b1;
       rdata_d = '0;
-    end else if (pwrite_i) begin
+    end else if (write_q) begin
       error_d = read_only || (is_static && enable_q) || !value_ok;
     end else begin
       error_d = 1'b0;
@@ -361,19 +397,13 @@ module rhm_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= 1'b0;
-      write_q <= 1'b0;
       error_q <= 1'b0;
       rdata_q <= '0;
       log_pop_valid_q <= 1'b0;
-    end else if (setup) begin
-      pending_q <= 1'b1;
-      write_q <= pwrite_i;
+    end else if (decode) begin
       error_q <= error_d;
-      rdata_q <= pwrite_i ? '0 : rdata_d;
-      log_pop_valid_q <= !pwrite_i && !error_d && (addr == A_LOG_POP) && log_out_valid;
-    end else if (access) begin
-      pending_q <= 1'b0;
+      rdata_q <= write_q ? '0 : rdata_d;
+      log_pop_valid_q <= !write_q && !error_d && (addr_q == A_LOG_POP) && log_out_valid;
     end
   end
 
@@ -387,28 +417,28 @@ module rhm_regs
   logic  write_cold;
 
   always_comb begin
-    case (addr)
-      A_T_RH: merged_wdata = merge(word_t'(t_rh_q), wdata, strobe);
-      A_SLACK: merged_wdata = merge(word_t'(slack_q), wdata, strobe);
-      A_T_G: merged_wdata = merge(word_t'(t_g_q), wdata, strobe);
-      A_N_PRO: merged_wdata = merge(word_t'(n_pro_q), wdata, strobe);
-      A_BLAST: merged_wdata = merge(word_t'(blast_q), wdata, strobe);
-      A_CTRL: merged_wdata = merge(word_t'(enable_q), wdata, strobe);
-      A_REFS: merged_wdata = merge(word_t'(refs_q), wdata, strobe);
-      A_FGR: merged_wdata = merge(word_t'(fgr_q), wdata, strobe);
-      A_TREFI: merged_wdata = merge(word_t'(trefi_q), wdata, strobe);
-      A_POSTPONE: merged_wdata = merge(word_t'(postpone_q), wdata, strobe);
-      A_META_TIMEOUT: merged_wdata = merge(word_t'(timeout_q), wdata, strobe);
-      A_TABLE_BASE: merged_wdata = merge(word_t'(table_base_q), wdata, strobe);
-      A_QUAR_BASE: merged_wdata = merge(word_t'(quar_base_q), wdata, strobe);
-      A_IRQ_ENABLE: merged_wdata = merge(word_t'(irq_enable_q), wdata, strobe);
+    case (addr_q)
+      A_T_RH: merged_wdata = merge(word_t'(t_rh_q), wdata_q, strobe_q);
+      A_SLACK: merged_wdata = merge(word_t'(slack_q), wdata_q, strobe_q);
+      A_T_G: merged_wdata = merge(word_t'(t_g_q), wdata_q, strobe_q);
+      A_N_PRO: merged_wdata = merge(word_t'(n_pro_q), wdata_q, strobe_q);
+      A_BLAST: merged_wdata = merge(word_t'(blast_q), wdata_q, strobe_q);
+      A_CTRL: merged_wdata = merge(word_t'(enable_q), wdata_q, strobe_q);
+      A_REFS: merged_wdata = merge(word_t'(refs_q), wdata_q, strobe_q);
+      A_FGR: merged_wdata = merge(word_t'(fgr_q), wdata_q, strobe_q);
+      A_TREFI: merged_wdata = merge(word_t'(trefi_q), wdata_q, strobe_q);
+      A_POSTPONE: merged_wdata = merge(word_t'(postpone_q), wdata_q, strobe_q);
+      A_META_TIMEOUT: merged_wdata = merge(word_t'(timeout_q), wdata_q, strobe_q);
+      A_TABLE_BASE: merged_wdata = merge(word_t'(table_base_q), wdata_q, strobe_q);
+      A_QUAR_BASE: merged_wdata = merge(word_t'(quar_base_q), wdata_q, strobe_q);
+      A_IRQ_ENABLE: merged_wdata = merge(word_t'(irq_enable_q), wdata_q, strobe_q);
       default:
-      merged_wdata = wdata & {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+      merged_wdata = wdata_q & {{8{strobe_q[3]}}, {8{strobe_q[2]}}, {8{strobe_q[1]}}, {8{strobe_q[0]}}};
     endcase
   end
 
-  assign write_ctrl = commit && (addr == A_CTRL);
-  assign write_cold = commit && (addr == A_COLD_BOOT) && strobe[0] && wdata[0];
+  assign write_ctrl = commit && (addr_q == A_CTRL);
+  assign write_cold = commit && (addr_q == A_COLD_BOOT) && strobe_q[0] && wdata_q[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,12 +467,12 @@ module rhm_regs
       end
     end else begin
       cold_pulse_q <= write_cold && !cold_done_q;
-      inject_q <= (commit && (addr == A_RAM_INJECT)) ? merged_wdata[NUM_RAM_CLASS-1:0] : '0;
+      inject_q <= (commit && (addr_q == A_RAM_INJECT)) ? merged_wdata[NUM_RAM_CLASS-1:0] : '0;
       if (write_ctrl) enable_q <= merged_wdata[0];
       if (write_cold) cold_done_q <= 1'b1;
 
       if (commit) begin
-        case (addr)
+        case (addr_q)
           A_T_RH: t_rh_q <= merged_wdata[T_RH_W-1:0];
           A_SLACK: slack_q <= merged_wdata[SLACK_W-1:0];
           A_T_G: t_g_q <= merged_wdata[COUNT_W-1:0];
@@ -459,17 +489,17 @@ module rhm_regs
           default: begin
             for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
               for (int unsigned index = 0; index < PERM_WORDS; index++) begin
-                if (addr == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + index)) begin
+                if (addr_q == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + index)) begin
                   for (int unsigned lane = 0; lane < PERM_PER_WORD; lane++) begin
-                    if ((index * PERM_PER_WORD + lane < ROW_W) && strobe[lane]) begin
-                      swizzle_q[rank].perm[index*PERM_PER_WORD+lane] <= wdata[8*lane+:IDX_W];
+                    if ((index * PERM_PER_WORD + lane < ROW_W) && strobe_q[lane]) begin
+                      swizzle_q[rank].perm[index*PERM_PER_WORD+lane] <= wdata_q[8*lane+:IDX_W];
                     end
                   end
                 end
               end
-              if (addr == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + SWIZZLE_XOR)) begin
+              if (addr_q == A_SWIZZLE + word_addr_t'(rank * SWIZZLE_STRIDE + SWIZZLE_XOR)) begin
                 swizzle_q[rank].xor_mask <=
-                    merge(word_t'(swizzle_q[rank].xor_mask), wdata, strobe) [ROW_W-1:0];
+                    merge(word_t'(swizzle_q[rank].xor_mask), wdata_q, strobe_q) [ROW_W-1:0];
               end
             end
           end
@@ -519,7 +549,7 @@ module rhm_regs
       irq_status_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      if (commit && (addr == A_IRQ_STATUS)) begin
+      if (commit && (addr_q == A_IRQ_STATUS)) begin
         irq_status_q <= (irq_status_q & ~merged_wdata[NUM_ERR-1:0]) | err_i;
       end else begin
         irq_status_q <= irq_status_q | err_i;
@@ -531,6 +561,22 @@ module rhm_regs
   assign irq_o = irq_q;
 
   // Statistics, saturating. A clear wins over an event in the same cycle.
+  // The counter to clear is chosen in the decode cycle, to keep the address
+  // compare off the incrementer path. A counter write fails only when
+  // unaligned, so the clear does not wait for the value checks.
+  stat_vec_t stat_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_clear_q <= '0;
+    end else if (decode) begin
+      for (int unsigned index = 0; index < NUM_STAT; index++) begin
+        stat_clear_q[index] <= write_q && aligned_q && any_strobe &&
+            (addr_q == A_STAT + word_addr_t'(index));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_q <= '0;
@@ -538,7 +584,7 @@ module rhm_regs
     end else begin
       stat_q <= stat_i;
       for (int unsigned index = 0; index < NUM_STAT; index++) begin
-        if (commit && any_strobe && (addr == A_STAT + word_addr_t'(index))) begin
+        if (complete && stat_clear_q[index]) begin
           stat_count_q[index] <= '0;
         end else if (stat_q[index] && (stat_count_q[index] != '1)) begin
           stat_count_q[index] <= stat_count_q[index] + 1'b1;
@@ -550,7 +596,7 @@ module rhm_regs
   // Event log. An event that finds the log full is counted and dropped.
   logic log_push;
 
-  assign log_pop  = access && log_pop_valid_q;
+  assign log_pop  = complete && log_pop_valid_q;
   assign log_push = log_valid_i && log_in_ready;
 
   rhm_fifo #(
@@ -575,12 +621,12 @@ module rhm_regs
       log_row_valid_q <= 1'b0;
       log_dropped_q <= '0;
     end else begin
-      if (access && !write_q && !error_q && (addr == A_LOG_POP)) begin
+      if (complete && !write_q && !error_q && (addr_q == A_LOG_POP)) begin
         log_row_valid_q <= log_pop_valid_q;
         log_row_q <= log_pop_valid_q ? log_head.row : '0;
       end
 
-      if (commit && any_strobe && (addr == A_LOG_DROPPED)) begin
+      if (commit && any_strobe && (addr_q == A_LOG_DROPPED)) begin
         log_dropped_q <= '0;
       end else if (log_valid_i && !log_in_ready && (log_dropped_q != '1)) begin
         log_dropped_q <= log_dropped_q + 1'b1;
@@ -612,5 +658,9 @@ module rhm_regs
   `RHM_ASSERT(ColdBootSingle, cold_pulse_q |=> !cold_pulse_q)
   `RHM_ASSERT_IMPLY(LogPopValid, log_pop, log_out_valid)
   `RHM_ASSERT_IMPLY(ReadyOnlyInAccess, pready_o, psel_i && penable_i)
+  `RHM_ASSERT(OneWaitState, decode |=> (!(psel_i && penable_i) || pready_o))
+  `RHM_ASSERT_IMPLY(HeldToCompletion, phase_q != PHASE_IDLE, psel_i && penable_i)
+  `RHM_ASSERT_KNOWN(PhaseKnown, phase_q)
+  `RHM_ASSERT_IMPLY(StatClearCommits, complete && (stat_clear_q != '0), commit)
 
 endmodule

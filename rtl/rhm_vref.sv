@@ -92,30 +92,32 @@ module rhm_vref
     return logical;
   endfunction
 
-  // Intake and physical neighbors
+  // Intake, physical aggressor and its neighbors
   logic intake_valid_q;
   mit_job_t intake_q;
+  logic physical_valid_q;
+  job_id_t physical_id_q;
+  bank_addr_t physical_bank_q;
+  row_t physical_row_q;
   logic neighbor_valid_q;
   job_id_t neighbor_id_q;
   bank_addr_t neighbor_bank_q;
   row_t [VICTIMS-1:0] neighbor_row_q;
   logic [VICTIMS-1:0] neighbor_present_q;
   logic ready_q;
-  row_t aggressor;
   wide_row_t [VICTIMS-1:0] candidate;
   logic [VICTIMS-1:0] candidate_present;
   bank_addr_t intake_bank;
 
   assign job_ready_o = ready_q;
   assign intake_bank = bank_addr_t'(intake_q.bank);
-  assign aggressor   = to_physical(intake_q.row, cfg_i.swizzle[intake_bank.rank]);
 
   // Victim order: distance 1 below and above, then distance 2
   always_comb begin
-    candidate[0] = {1'b0, aggressor} - wide_row_t'(1);
-    candidate[1] = {1'b0, aggressor} + wide_row_t'(1);
-    candidate[2] = {1'b0, aggressor} - wide_row_t'(2);
-    candidate[3] = {1'b0, aggressor} + wide_row_t'(2);
+    candidate[0] = {1'b0, physical_row_q} - wide_row_t'(1);
+    candidate[1] = {1'b0, physical_row_q} + wide_row_t'(1);
+    candidate[2] = {1'b0, physical_row_q} - wide_row_t'(2);
+    candidate[3] = {1'b0, physical_row_q} + wide_row_t'(2);
     for (int victim = 0; victim < VICTIMS; victim++) begin
       candidate_present[victim] = !candidate[victim][ROW_W];
     end
@@ -128,11 +130,13 @@ module rhm_vref
     if (!rst_ni) begin
       ready_q          <= 1'b0;
       intake_valid_q   <= 1'b0;
+      physical_valid_q <= 1'b0;
       neighbor_valid_q <= 1'b0;
     end else begin
       ready_q          <= 1'b1;
       intake_valid_q   <= job_valid_i && ready_q;
-      neighbor_valid_q <= intake_valid_q;
+      physical_valid_q <= intake_valid_q;
+      neighbor_valid_q <= physical_valid_q;
     end
   end
 
@@ -141,8 +145,13 @@ module rhm_vref
       intake_q <= job_i;
     end
     if (intake_valid_q) begin
-      neighbor_id_q   <= intake_q.id;
-      neighbor_bank_q <= intake_bank;
+      physical_id_q   <= intake_q.id;
+      physical_bank_q <= intake_bank;
+      physical_row_q  <= to_physical(intake_q.row, cfg_i.swizzle[intake_bank.rank]);
+    end
+    if (physical_valid_q) begin
+      neighbor_id_q   <= physical_id_q;
+      neighbor_bank_q <= physical_bank_q;
       for (int victim = 0; victim < VICTIMS; victim++) begin
         neighbor_row_q[victim] <= candidate[victim][ROW_W-1:0];
       end
@@ -156,22 +165,20 @@ module rhm_vref
   // Injection credits
   credit_t [NUM_RANKS-1:0] inflight_d, inflight_q;
   logic [NUM_RANKS-1:0] inject_seen_q;
-  logic [NUM_RANKS-1:0] credit_ok;
-
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit
-    credit_sum_t used;
-    assign used = credit_sum_t'(inflight_q[rank]) + credit_sum_t'(fifo_inj_i[rank]);
-    assign credit_ok[rank] = used < credit_sum_t'(INJ_CREDITS);
-  end
+  logic [NUM_RANKS-1:0] credit_ok_d, credit_ok_q;
 
   // Issue choice: next victim of each job, round robin over jobs
   logic inj_valid_q;
   inj_t inj_q;
   logic out_free;
   logic [JOB_SLOTS-1:0] issue_ready;
+  logic [JOB_SLOTS-1:0] issue_upper;
+  logic [JOB_SLOTS-1:0] issue_pick;
+  logic [JOB_SLOTS-1:0] issue_grant;
   logic [JOB_SLOTS-1:0][VIC_W-1:0] issue_victim;
   logic issue_fire;
   job_id_t issue_id;
+  inj_t issue_inj;
   job_id_t issue_pointer_q;
 
   assign out_free = !inj_valid_q || inj_ready_i;
@@ -189,19 +196,33 @@ module rhm_vref
         end
       end
       issue_ready[slot] = issue_ready[slot] && table_q[slot].valid &&
-          credit_ok[table_q[slot].bank.rank];
+          credit_ok_q[table_q[slot].bank.rank];
+      issue_upper[slot] = issue_ready[slot] && (job_id_t'(slot) >= issue_pointer_q);
     end
 
-    issue_fire = 1'b0;
-    issue_id   = '0;
-    for (int step = JOB_SLOTS - 1; step >= 0; step--) begin
-      job_id_t slot;
-      slot = issue_pointer_q + job_id_t'(step);
-      if (issue_ready[slot]) begin
-        issue_fire = out_free;
-        issue_id   = slot;
+    // Round robin: the lowest ready slot at or above the pointer, else the lowest
+    issue_pick  = (issue_upper != '0) ? issue_upper : issue_ready;
+    issue_grant = '0;
+    for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
+      if (issue_pick[slot]) begin
+        issue_grant = '0;
+        issue_grant[slot] = 1'b1;
       end
     end
+    issue_fire = out_free && (issue_ready != '0);
+
+    issue_id   = '0;
+    issue_inj  = '0;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (issue_grant[slot]) begin
+        issue_id |= job_id_t'(slot);
+        issue_inj.rank |= table_q[slot].bank.rank;
+        issue_inj.bg |= table_q[slot].bank.bg;
+        issue_inj.ba |= table_q[slot].bank.ba;
+        issue_inj.row |= table_q[slot].row[issue_victim[slot]];
+      end
+    end
+    issue_inj.kind = INJ_REF_ROW;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,11 +241,7 @@ module rhm_vref
 
   always_ff @(posedge clk_i) begin
     if (issue_fire) begin
-      inj_q.kind <= INJ_REF_ROW;
-      inj_q.rank <= table_q[issue_id].bank.rank;
-      inj_q.bg   <= table_q[issue_id].bank.bg;
-      inj_q.ba   <= table_q[issue_id].bank.ba;
-      inj_q.row  <= table_q[issue_id].row[issue_victim[issue_id]];
+      inj_q <= issue_inj;
     end
   end
 
@@ -328,8 +345,10 @@ module rhm_vref
       end
     end
 
-    if (issue_fire) begin
-      table_d[issue_id].issued[issue_victim[issue_id]] = 1'b1;
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (issue_fire && issue_grant[slot]) begin
+        table_d[slot].issued[issue_victim[slot]] = 1'b1;
+      end
     end
 
     if (match_fire) begin
@@ -349,16 +368,25 @@ module rhm_vref
     end
   end
 
-  // Credit counts; an ACT leaves our count a cycle after it reached the tracker's
+  // Credit counts; an injection leaves ours three cycles after its ACT is
+  // observed. The credit check is registered, so it compares our next count
+  // with this cycle's tracker count, prepared for both outcomes of the issue.
+  // The tracker counts an ACT from the cycle it is observed, so the check
+  // sees every injection in at least one of the two counts.
   always_comb begin
-    inflight_d = inflight_q;
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      if (issue_fire && table_q[issue_id].bank.rank == rank_t'(rank)) begin
-        inflight_d[rank] = inflight_d[rank] + credit_t'(1);
+      credit_t     kept;
+      credit_sum_t used;
+      logic        issued;
+      kept = inflight_q[rank];
+      if (inject_seen_q[rank] && kept != '0) begin
+        kept = kept - credit_t'(1);
       end
-      if (inject_seen_q[rank] && inflight_d[rank] != '0) begin
-        inflight_d[rank] = inflight_d[rank] - credit_t'(1);
-      end
+      issued = issue_fire && (issue_inj.rank == rank_t'(rank));
+      inflight_d[rank] = issued ? kept + credit_t'(1) : kept;
+      used = credit_sum_t'(kept) + credit_sum_t'(fifo_inj_i[rank]);
+      credit_ok_d[rank] = issued ? (used < credit_sum_t'(INJ_CREDITS - 1)) :
+          (used < credit_sum_t'(INJ_CREDITS));
     end
   end
 
@@ -366,8 +394,10 @@ module rhm_vref
     if (!rst_ni) begin
       inflight_q    <= '0;
       inject_seen_q <= '0;
+      credit_ok_q   <= '0;
     end else begin
-      inflight_q <= inflight_d;
+      inflight_q  <= inflight_d;
+      credit_ok_q <= credit_ok_d;
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         inject_seen_q[rank] <= obs_inject_q && obs_q.rank == rank_t'(rank);
       end
@@ -387,7 +417,7 @@ module rhm_vref
   `RHM_ASSERT_KNOWN(job_ready_known, job_ready_o)
   `RHM_ASSERT_IMPLY(
       job_id_free, job_valid_i && job_ready_o,
-      !table_q[job_i.id].valid && !(intake_valid_q && intake_q.id == job_i.id) && !(neighbor_valid_q && neighbor_id_q == job_i.id))
+      !table_q[job_i.id].valid && !(intake_valid_q && intake_q.id == job_i.id) && !(physical_valid_q && physical_id_q == job_i.id) && !(neighbor_valid_q && neighbor_id_q == job_i.id))
   `RHM_ASSERT_IMPLY(job_is_vref, job_valid_i && job_ready_o, job_i.kind == MIT_VREF)
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit_check
     `RHM_ASSERT(credit_bound, inflight_q[rank] <= credit_t'(INJ_CREDITS))

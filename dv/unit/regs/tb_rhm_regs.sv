@@ -100,7 +100,11 @@ module tb_rhm_regs;
   log_evt_t m_log[$];
   logic [31:0] m_dropped;
   logic [31:0] m_log_row;
-  logic m_pending;
+  int unsigned m_phase;
+  int unsigned m_addr;
+  bit m_write;
+  logic [31:0] m_wdata;
+  logic [3:0] m_strobe;
   logic [31:0] m_rdata;
   logic m_err;
   logic m_pop;
@@ -223,12 +227,13 @@ module tb_rhm_regs;
     m_log.delete();
     m_dropped = 0;
     m_log_row = 0;
-    m_pending = 0;
+    m_phase = 0;
     m_pop = 0;
     m_first = 1;
   endtask
 
-  // Read data and error of a transfer, from the model state of its setup cycle
+  // Read data and error of a transfer, from the model state of its first
+  // access cycle
   function automatic logic [32:0] decode(int unsigned addr, bit write, logic [31:0] wdata,
                                          logic [3:0] strobe);
     int index;
@@ -370,8 +375,8 @@ module tb_rhm_regs;
         fail($sformatf("ram_inject_o %b, expected %b", ram_inject, m_inject));
       end
       if (irq != m_irq) fail($sformatf("irq_o %b, expected %b", irq, m_irq));
-      if (pready !== (psel && penable && m_pending)) begin
-        fail($sformatf("PREADY %b, expected %b", pready, psel && penable && m_pending));
+      if (pready !== (psel && penable && m_phase == 2)) begin
+        fail($sformatf("PREADY %b, expected %b", pready, psel && penable && m_phase == 2));
       end
       cold_pulses += cold_boot_exit;
 
@@ -385,17 +390,27 @@ module tb_rhm_regs;
       completed = 0;
       clear_status = 0;
 
-      // Transfer
-      if (psel && (!penable || !m_pending)) begin
+      // Transfer: setup registers the request, the first access cycle
+      // decodes it and the second completes it
+      if (psel && (!penable || m_phase == 0)) begin
+        m_addr   = paddr;
+        m_write  = pwrite;
+        m_wdata  = pwdata;
+        m_strobe = pstrb;
+        m_phase  = 1;
+      end else if (psel && penable && m_phase == 1) begin
         logic [32:0] result;
-        result = decode(paddr, pwrite, pwdata, pstrb);
-        m_err = result[32];
-        m_rdata = pwrite ? 0 : result[31:0];
-        m_pop = !pwrite && !m_err && paddr == 'h300 && m_log.size() != 0;
-        m_pending = 1;
-      end else if (psel && penable && m_pending) begin
+        if (paddr != m_addr || pwrite != m_write || pwdata != m_wdata || pstrb != m_strobe) begin
+          fail("APB request changed after its setup phase");
+        end
+        result  = decode(m_addr, m_write, m_wdata, m_strobe);
+        m_err   = result[32];
+        m_rdata = m_write ? 0 : result[31:0];
+        m_pop   = !m_write && !m_err && m_addr == 'h300 && m_log.size() != 0;
+        m_phase = 2;
+      end else if (psel && penable && m_phase == 2) begin
         completed = 1;
-        m_pending = 0;
+        m_phase   = 0;
         transfers++;
         if (pslverr !== m_err) begin
           fail($sformatf("PSLVERR %b at %h, expected %b", pslverr, paddr, m_err));
