@@ -273,7 +273,11 @@ used by at most one outstanding request. The response register takes a
 response when it is empty, so ``meta_rsp_ready_o`` is low while a response is
 used: one cycle for a write acknowledgement, and for a read one cycle per entry
 waiting on it plus one. No bound on response latency is assumed, and a
-response with a tag that has no request outstanding is dropped.
+response with a tag that has no request outstanding is dropped without an
+error. The tag is matched against the requests outstanding in the first cycle
+the response is offered, and the match is kept while it waits for ready, so a
+stray response is never taken for the answer to a request issued in the
+meantime.
 
 Epoch boundary
 --------------

@@ -102,18 +102,39 @@ module rhm_rcc
   logic rsp_bad;
   logic rsp_release;
   logic [META_TAGS-1:0] outstanding_q;
-  logic rsp_known;
+  logic rsp_take;
+  logic rsp_known_d;
+  logic rsp_known_q;
+  logic offer_wait_q;
+  logic offer_known_q;
 
   assign rsp_write = rsp_q.ctag[CTAG_IDX_W+RANK_W];
   assign rsp_rank = rank_t'(rsp_q.ctag[CTAG_IDX_W+:RANK_W]);
   assign rsp_idx = rsp_q.ctag[CTAG_IDX_W-1:0];
   assign rsp_bad = !(rsp_q.status inside {CRSP_OK, CRSP_CORRECTED});
-  assign rsp_known = outstanding_q[rsp_q.ctag] && (32'(rsp_rank) < NUM_RANKS);
+
+  // A response is matched to the requests outstanding in the first cycle it is
+  // offered, and the match is kept while it waits for ready. A later look would
+  // take a stray response for the answer to a request with the same tag
+  // accepted in between.
+  assign rsp_take = meta_rsp_valid_i && meta_rsp_ready_o;
+  assign rsp_known_d = offer_wait_q ? offer_known_q :
+      outstanding_q[meta_rsp_i.ctag] && (32'(meta_rsp_i.ctag[CTAG_IDX_W+:RANK_W]) < NUM_RANKS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_wait_q <= 1'b0;
+      offer_known_q <= 1'b0;
+    end else begin
+      offer_wait_q <= meta_rsp_valid_i && !meta_rsp_ready_o;
+      offer_known_q <= rsp_known_d;
+    end
+  end
 
   always_comb begin
-    rsp_release = rsp_valid_q && !rsp_known;
+    rsp_release = rsp_valid_q && !rsp_known_q;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rsp_valid[r] = rsp_valid_q && rsp_known && (32'(rsp_rank) == r);
+      rsp_valid[r] = rsp_valid_q && rsp_known_q && (32'(rsp_rank) == r);
       if (rsp_valid[r] && rsp_done[r]) begin
         rsp_release = 1'b1;
       end
@@ -136,15 +157,17 @@ module rhm_rcc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (meta_rsp_valid_i && meta_rsp_ready_o) begin
+      rsp_known_q <= 1'b0;
+    end else if (rsp_take) begin
       rsp_valid_q <= 1'b1;
+      rsp_known_q <= rsp_known_d;
     end else if (rsp_release) begin
       rsp_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (meta_rsp_valid_i && meta_rsp_ready_o) begin
+    if (rsp_take) begin
       rsp_q <= meta_rsp_i;
     end
   end
@@ -267,8 +290,8 @@ module rhm_rcc
       if (req_valid_q && meta_req_ready_i) begin
         outstanding_q[req_q.ctag] <= 1'b1;
       end
-      if (rsp_valid_q && rsp_release) begin
-        outstanding_q[rsp_q.ctag] <= 1'b0;
+      if (rsp_take && rsp_known_d) begin
+        outstanding_q[meta_rsp_i.ctag] <= 1'b0;
       end
     end
   end
@@ -288,7 +311,7 @@ module rhm_rcc
     stat_o = '0;
     loss_o = '0;
     err_o[ERR_RCC_PARITY] = |err_parity;
-    err_o[ERR_RCT_LINE] = meta_rsp_valid_i && meta_rsp_ready_o &&
+    err_o[ERR_RCT_LINE] = rsp_take && rsp_known_d &&
         !(meta_rsp_i.status inside {CRSP_OK, CRSP_CORRECTED});
     stat_o[STAT_RCC_HIT] = |stat_hit;
     stat_o[STAT_RCC_MISS] = |stat_miss;
@@ -298,6 +321,8 @@ module rhm_rcc
   `RHM_ASSERT_HANDSHAKE(MetaReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
   `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
   `RHM_ASSERT_IMPLY(RequestTagFree, req_valid_q && meta_req_ready_i, !outstanding_q[req_q.ctag])
+  `RHM_ASSERT_IMPLY(RequestTagNotHeld, req_valid_q && meta_req_ready_i && rsp_valid_q && rsp_known_q,
+                    req_q.ctag != rsp_q.ctag)
   `RHM_ASSERT_KNOWN(MetaReqValidKnown, meta_req_valid_o)
   `RHM_ASSERT_KNOWN(MetaRspReadyKnown, meta_rsp_ready_o)
   `RHM_ASSERT_INIT(CtagFits, 1 + RANK_W + CTAG_IDX_W <= META_CTAG_W)
