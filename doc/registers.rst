@@ -117,8 +117,7 @@ their fields. Reset values are those of the full configuration.
      - ``RAM_INJECT``
      - W pulse
      - 0
-     - [5:0], one bit per ``ram_class_e``; a write drives the written bits
-       on ``ram_inject_o`` for exactly one cycle
+     - [5:0], one bit per ``ram_class_e``, see "Error injection" below
    * - 0x040
      - ``REFS_PER_EPOCH``
      - static
@@ -225,6 +224,22 @@ reset value is half the reset ``t_h`` and software sets it again after
 changing the thresholds. For example, with ``T_RH = 200``, ``SLACK = 10`` and
 ``T_G = 200``, the boundary loads ``t_h = 90`` and ``t_g = 89``. The checks
 keep ``t_h >= 2`` and ``t_g < t_h`` at all times.
+
+Error injection
+---------------
+
+A write to ``RAM_INJECT`` drives the written bits on ``ram_inject_o`` for
+exactly one cycle. Each unit passes the bit of its RAM class to its RAM
+wrappers, and every wrapper that sees the pulse holds the request until its
+next write, which stores that word with a bad parity bit. The write may come
+in the pulse cycle or any later cycle, so an idle RAM takes the injection as
+soon as it is next written. A reset of the wrapper drops a request that is
+still held. A wrapper whose reset input is left open keeps no request and
+takes the injection only with a write in the pulse cycle.
+
+For example, a write of 1 to bit ``RAMI_RCC`` while the RCC is idle marks
+the next word written in each of the RCC's way RAMs, whenever that write
+comes.
 
 Interrupt
 ---------

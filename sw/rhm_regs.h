@@ -54,7 +54,7 @@
 #define RHM_THR_RH_ACTIVE_SLACK_SHIFT 16u
 #define RHM_THR_RH_ACTIVE_RESET   0x000A01F4u
 
-/* RAM parity error injection, one pulse per write */
+/* RAM parity error injection: the next write to each RAM of a class stores bad parity */
 #define RHM_RAM_INJECT            0x02Cu
 #define RHM_RAM_INJECT_GCT        (1u << 0)
 #define RHM_RAM_INJECT_TABLE      (1u << 1)

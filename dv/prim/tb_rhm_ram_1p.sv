@@ -1,4 +1,5 @@
-// rhm_ram_1p against an array model: random reads and writes and parity errors
+// rhm_ram_1p against an array model: random reads and writes, and parity errors injected
+// with or ahead of a write
 
 module tb_rhm_ram_1p;
 
@@ -17,6 +18,7 @@ module tb_rhm_ram_1p;
   localparam int unsigned WATCHDOG_CYCLES = 2 * CYCLES;
 
   logic clk;
+  logic rst_n;
   logic req;
   logic write_en;
   logic [ADDR_W-1:0] addr;
@@ -33,6 +35,7 @@ module tb_rhm_ram_1p;
       .DEPTH(DEPTH)
   ) dut (
       .clk_i       (clk),
+      .rst_ni      (rst_n),
       .req_i       (req),
       .we_i        (write_en),
       .addr_i      (addr),
@@ -46,6 +49,7 @@ module tb_rhm_ram_1p;
   logic [WIDTH-1:0] model_data[DEPTH];
   bit model_bad[DEPTH];
   bit model_written[DEPTH];
+  bit model_inject;
 
   // Expected result of the last read, which the RAM holds
   bit expect_valid;
@@ -56,6 +60,8 @@ module tb_rhm_ram_1p;
   int unsigned reads_checked;
   int unsigned errors_seen;
   int unsigned holds_checked;
+  int unsigned held_injections;
+  int unsigned dropped_injections;
 
   // Watchdog
   initial begin
@@ -83,6 +89,10 @@ module tb_rhm_ram_1p;
     err_inject = 1'b0;
     read_last = 1'b0;
     last_write_addr = '0;
+    model_inject = 1'b0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -108,6 +118,15 @@ module tb_rhm_ram_1p;
       write_data = WIDTH'($urandom);
       err_inject = chance(5);
 
+      // A reset now and then drops an injection still waiting for its write
+      if (!rst_n) begin
+        rst_n = 1'b1;
+      end else if (chance(2)) begin
+        rst_n = 1'b0;
+        dropped_injections += model_inject;
+        model_inject = 1'b0;
+      end
+
       // Model the edge to come
       read_last = req && !write_en;
       if (read_last) begin
@@ -117,18 +136,26 @@ module tb_rhm_ram_1p;
       end
       if (req && write_en) begin
         model_data[addr] = write_data;
-        model_bad[addr] = err_inject;
+        model_bad[addr] = err_inject || model_inject;
         model_written[addr] = 1'b1;
         last_write_addr = addr;
+        held_injections += model_inject && !err_inject;
+        model_inject = 1'b0;
+      end else if (err_inject && rst_n) begin
+        model_inject = 1'b1;
       end
     end
 
-    if (reads_checked < CYCLES / 4 || errors_seen < 100 || holds_checked < 1000) begin
-      $fatal(1, "weak stimulus: %0d reads, %0d errors, %0d holds", reads_checked, errors_seen,
-             holds_checked);
+    if (reads_checked < CYCLES / 4 || errors_seen < 100 || holds_checked < 1000 ||
+        held_injections < 100 || dropped_injections < 5) begin
+      $fatal(1,
+             "weak stimulus: %0d reads, %0d errors, %0d holds, %0d held and %0d dropped injections",
+             reads_checked, errors_seen, holds_checked, held_injections, dropped_injections);
     end
     $display("tb_rhm_ram_1p: %0d x %0d, %0d reads, %0d errors", DEPTH, WIDTH, reads_checked,
              errors_seen);
+    $display("tb_rhm_ram_1p: %0d injections held for a later write, %0d dropped by reset",
+             held_injections, dropped_injections);
     $display("PASS tb_rhm_ram_1p");
     $finish;
   end

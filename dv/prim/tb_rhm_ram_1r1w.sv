@@ -1,4 +1,5 @@
-// rhm_ram_1r1w against an array model: random reads and writes, collisions and parity errors
+// rhm_ram_1r1w against an array model: random reads and writes, collisions, and parity
+// errors injected with or ahead of a write
 
 module tb_rhm_ram_1r1w;
 
@@ -17,6 +18,7 @@ module tb_rhm_ram_1r1w;
   localparam int unsigned WATCHDOG_CYCLES = 2 * CYCLES;
 
   logic clk;
+  logic rst_n;
   logic read_en;
   logic [ADDR_W-1:0] read_addr;
   logic [WIDTH-1:0] read_data;
@@ -34,6 +36,7 @@ module tb_rhm_ram_1r1w;
       .DEPTH(DEPTH)
   ) dut (
       .clk_i       (clk),
+      .rst_ni      (rst_n),
       .re_i        (read_en),
       .raddr_i     (read_addr),
       .rdata_o     (read_data),
@@ -48,6 +51,7 @@ module tb_rhm_ram_1r1w;
   logic [WIDTH-1:0] model_data[DEPTH];
   bit model_bad[DEPTH];
   bit model_written[DEPTH];
+  bit model_inject;
 
   // Expected result of the read in flight, and the word to hold after it
   bit expect_valid;
@@ -60,6 +64,8 @@ module tb_rhm_ram_1r1w;
   int unsigned errors_seen;
   int unsigned holds_checked;
   int unsigned collisions;
+  int unsigned held_injections;
+  int unsigned dropped_injections;
   bit four_state;
   logic x_probe;
 
@@ -100,6 +106,10 @@ module tb_rhm_ram_1r1w;
     write_data = '0;
     err_inject = 1'b0;
     read_last = 1'b0;
+    model_inject = 1'b0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
 
     for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -132,6 +142,15 @@ module tb_rhm_ram_1r1w;
       write_data = WIDTH'($urandom);
       err_inject = chance(5);
 
+      // A reset now and then drops an injection still waiting for its write
+      if (!rst_n) begin
+        rst_n = 1'b1;
+      end else if (chance(2)) begin
+        rst_n = 1'b0;
+        dropped_injections += model_inject;
+        model_inject = 1'b0;
+      end
+
       // Model the edge to come; a read sees the contents before the write
       read_last = read_en;
       if (read_en) begin
@@ -143,18 +162,27 @@ module tb_rhm_ram_1r1w;
       end
       if (write_en) begin
         model_data[write_addr] = write_data;
-        model_bad[write_addr] = err_inject;
+        model_bad[write_addr] = err_inject || model_inject;
         model_written[write_addr] = 1'b1;
+        held_injections += model_inject && !err_inject;
+        model_inject = 1'b0;
+      end else if (err_inject && rst_n) begin
+        model_inject = 1'b1;
       end
     end
 
-    if (reads_checked < CYCLES / 3 || errors_seen < 100 || holds_checked < 1000 || collisions < 100)
-    begin
-      $fatal(1, "weak stimulus: %0d reads, %0d errors, %0d holds, %0d collisions", reads_checked,
-             errors_seen, holds_checked, collisions);
+    if (reads_checked < CYCLES / 3 || errors_seen < 100 || holds_checked < 1000 ||
+        collisions < 100 || held_injections < 100 || dropped_injections < 5) begin
+      $fatal(
+          1,
+          "weak stimulus: %0d reads, %0d errors, %0d holds, %0d collisions, %0d held and %0d dropped injections",
+          reads_checked, errors_seen, holds_checked, collisions, held_injections,
+          dropped_injections);
     end
     $display("tb_rhm_ram_1r1w: %0d x %0d, %0d reads, %0d errors, %0d collisions, X checked %0d",
              DEPTH, WIDTH, reads_checked, errors_seen, collisions, four_state);
+    $display("tb_rhm_ram_1r1w: %0d injections held for a later write, %0d dropped by reset",
+             held_injections, dropped_injections);
     $display("PASS tb_rhm_ram_1r1w");
     $finish;
   end

@@ -2,10 +2,11 @@
 //
 // A read (req_i without we_i) returns its word one cycle later. rdata_o and
 // rerr_o hold until the next read. The contents are not reset, so a word read
-// before its first write can report a parity error. Arrays past 4,096 bits are
-// built from the PDK's single-port macros when RHM_ASAP7_MACROS is set, tiled
-// in width and depth. The macros have no write mask, so each word fills whole
-// macro rows.
+// before its first write can report a parity error. err_inject_i makes the
+// next write, in its own cycle or later, store a bad parity bit. Arrays past
+// 4,096 bits are built from the PDK's single-port macros when
+// RHM_ASAP7_MACROS is set, tiled in width and depth. The macros have no write
+// mask, so each word fills whole macro rows.
 `include "rhm_assert.svh"
 
 module rhm_ram_1p #(
@@ -14,6 +15,9 @@ module rhm_ram_1p #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    // Left open, the injection flag stays in reset and an injection takes
+    // only with a write in its own cycle
+    input  logic              rst_ni = 1'b0,
     input  logic              req_i,
     input  logic              we_i,
     input  logic [ADDR_W-1:0] addr_i,
@@ -24,6 +28,22 @@ module rhm_ram_1p #(
 );
 
   localparam int unsigned WORD_W = WIDTH + 1;
+
+  // Error injection, held until a write stores it
+  logic inject_pending_q;
+  logic inject;
+
+  assign inject = err_inject_i || inject_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_pending_q <= 1'b0;
+    end else if (req_i && we_i) begin
+      inject_pending_q <= 1'b0;
+    end else if (err_inject_i) begin
+      inject_pending_q <= 1'b1;
+    end
+  end
 
 `ifdef RHM_ASAP7_MACROS
   localparam bit USE_MACRO = (DEPTH * WORD_W) > 4096;
@@ -143,7 +163,7 @@ module rhm_ram_1p #(
     assign bank_sel    = addr_full[ROW_W+:BANK_SEL_W];
 
     // Write word with parity in the top bit
-    assign macro_wdata = MACRO_WORD_W'({(^wdata_i) ^ err_inject_i, wdata_i});
+    assign macro_wdata = MACRO_WORD_W'({(^wdata_i) ^ inject, wdata_i});
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
       logic bank_ce;
@@ -280,7 +300,7 @@ module rhm_ram_1p #(
     // Write with parity in the top bit, or read
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
-        mem_q[addr_i] <= {(^wdata_i) ^ err_inject_i, wdata_i};
+        mem_q[addr_i] <= {(^wdata_i) ^ inject, wdata_i};
       end
     end
 

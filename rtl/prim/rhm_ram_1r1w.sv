@@ -4,10 +4,11 @@
 // address in one cycle return an undefined word, so callers must forward the
 // written data themselves. rdata_o and rerr_o hold until the next read. The
 // contents are not reset, so a word read before its first write can report a
-// parity error. Arrays past 4,096 bits are built from the PDK's two-port
-// register-file macros when RHM_ASAP7_MACROS is set. Narrow words are then
-// packed several to a macro row and written through the bit mask, and wide
-// words span several macros side by side.
+// parity error. err_inject_i makes the next write, in its own cycle or later,
+// store a bad parity bit. Arrays past 4,096 bits are built from the PDK's
+// two-port register-file macros when RHM_ASAP7_MACROS is set. Narrow words
+// are then packed several to a macro row and written through the bit mask,
+// and wide words span several macros side by side.
 `include "rhm_assert.svh"
 
 module rhm_ram_1r1w #(
@@ -16,6 +17,9 @@ module rhm_ram_1r1w #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
+    // Left open, the injection flag stays in reset and an injection takes
+    // only with a write in its own cycle
+    input  logic              rst_ni = 1'b0,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [ WIDTH-1:0] rdata_o,
@@ -27,6 +31,22 @@ module rhm_ram_1r1w #(
 );
 
   localparam int unsigned WORD_W = WIDTH + 1;
+
+  // Error injection, held until a write stores it
+  logic inject_pending_q;
+  logic inject;
+
+  assign inject = err_inject_i || inject_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_pending_q <= 1'b0;
+    end else if (we_i) begin
+      inject_pending_q <= 1'b0;
+    end else if (err_inject_i) begin
+      inject_pending_q <= 1'b1;
+    end
+  end
 
 `ifdef RHM_ASAP7_MACROS
   localparam bit USE_MACRO = (DEPTH * WORD_W) > 4096;
@@ -160,7 +180,7 @@ module rhm_ram_1r1w #(
 
     // Write word with parity in the top bit, copied to every lane and masked
     // to the addressed one
-    assign write_word = {(^wdata_i) ^ err_inject_i, wdata_i};
+    assign write_word = {(^wdata_i) ^ inject, wdata_i};
 
     always_comb begin
       macro_wdata = '0;
@@ -261,7 +281,7 @@ module rhm_ram_1r1w #(
     // Write with parity in the top bit
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        mem_q[waddr_i] <= {(^wdata_i) ^ err_inject_i, wdata_i};
+        mem_q[waddr_i] <= {(^wdata_i) ^ inject, wdata_i};
       end
     end
 
