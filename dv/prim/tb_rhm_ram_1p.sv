@@ -45,6 +45,15 @@ module tb_rhm_ram_1p;
       .err_inject_i(err_inject)
   );
 
+`ifdef RHM_ASAP7_MACROS
+  // Macro layout, which only elaborates when the array maps to macros
+  initial begin
+    if (dut.gen_macro.BANKS != `TB_MACRO_BANKS || dut.gen_macro.COLS != `TB_MACRO_COLS) begin
+      $fatal(1, "macro layout %0d deep, %0d wide", dut.gen_macro.BANKS, dut.gen_macro.COLS);
+    end
+  end
+`endif
+
   // Array model with a bad-parity flag per word
   logic [WIDTH-1:0] model_data[DEPTH];
   bit model_bad[DEPTH];

@@ -47,6 +47,20 @@ module tb_rhm_ram_1r1w;
       .err_inject_i(err_inject)
   );
 
+`ifdef RHM_ASAP7_MACROS
+`ifndef TB_MACRO_LANES
+`define TB_MACRO_LANES 1
+`endif
+  // Macro layout, which only elaborates when the array maps to macros
+  initial begin
+    if (dut.gen_macro.BANKS != `TB_MACRO_BANKS || dut.gen_macro.COLS != `TB_MACRO_COLS ||
+        dut.gen_macro.LANES != `TB_MACRO_LANES) begin
+      $fatal(1, "macro layout %0d deep, %0d wide, %0d words a row", dut.gen_macro.BANKS,
+             dut.gen_macro.COLS, dut.gen_macro.LANES);
+    end
+  end
+`endif
+
   // Array model with a bad-parity flag per word
   logic [WIDTH-1:0] model_data[DEPTH];
   bit model_bad[DEPTH];

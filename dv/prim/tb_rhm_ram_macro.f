@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/prim/rhm_ram_1r1w.sv
+rtl/prim/rhm_ram_1p.sv
+syn/models/asap7_macros.sv
+dv/prim/tb_rhm_ram_1r1w.sv
+dv/prim/tb_rhm_ram_1p.sv
