@@ -9,7 +9,9 @@
 // mask, so each word fills whole macro rows.
 `include "rhm_assert.svh"
 
-module rhm_ram_1p #(
+module rhm_ram_1p
+  import rhm_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -51,88 +53,14 @@ module rhm_ram_1p #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // Single-port macros, in the order of the cases below
-  localparam int unsigned NUM_KINDS = 9;
-
-  function automatic int unsigned macro_depth(input int unsigned kind);
-    case (kind)
-      0, 1, 2, 3: return 64;
-      4: return 128;
-      5, 6, 7: return 256;
-      default: return 2048;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input int unsigned kind);
-    case (kind)
-      0: return 21;
-      1: return 25;
-      2: return 28;
-      3: return 256;
-      4: return 64;
-      5: return 32;
-      6: return 34;
-      7: return 256;
-      default: return 39;
-    endcase
-  endfunction
-
-  // Area in thousandths of a square micron, from the macros' Liberty
-  function automatic int unsigned macro_area(input int unsigned kind);
-    case (kind)
-      0: return 56435;
-      1: return 67185;
-      2: return 75247;
-      3: return 1517411;
-      4: return 343985;
-      5: return 343985;
-      6: return 365484;
-      7: return 2751883;
-      default: return 3353857;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_cols(input int unsigned kind);
-    int unsigned width = macro_width(kind);
-    return (WORD_W + width - 1) / width;
-  endfunction
-
-  function automatic int unsigned macro_banks(input int unsigned kind);
-    int unsigned depth = macro_depth(kind);
-    return (DEPTH + depth - 1) / depth;
-  endfunction
-
-  function automatic int unsigned macro_count(input int unsigned kind);
-    return macro_banks(kind) * macro_cols(kind);
-  endfunction
-
-  function automatic int unsigned macro_cost(input int unsigned kind);
-    return macro_count(kind) * macro_area(kind);
-  endfunction
-
-  // Least area, and of equal areas the fewest macros
-  function automatic int unsigned best_macro();
-    int unsigned best = 0;
-    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
-      int unsigned cost = macro_cost(kind);
-      int unsigned best_cost = macro_cost(best);
-      int unsigned count = macro_count(kind);
-      int unsigned best_count = macro_count(best);
-      if (cost < best_cost || (cost == best_cost && count < best_count)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
   logic [WORD_W-1:0] read_word;
 
   if (USE_MACRO) begin : gen_macro
-    localparam int unsigned KIND = best_macro();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
-    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
-    localparam int unsigned COLS = macro_cols(KIND);
-    localparam int unsigned BANKS = macro_banks(KIND);
+    localparam int unsigned KIND = best_macro(MACRO_RAM, WORD_W, DEPTH);
+    localparam int unsigned MACRO_DEPTH = macro_depth(MACRO_RAM, KIND);
+    localparam int unsigned MACRO_WIDTH = macro_width(MACRO_RAM, KIND);
+    localparam int unsigned COLS = macro_cols(MACRO_RAM, KIND, WORD_W);
+    localparam int unsigned BANKS = macro_banks(MACRO_RAM, KIND, WORD_W, DEPTH);
     localparam int unsigned ROW_W = $clog2(MACRO_DEPTH);
     localparam int unsigned BANK_SEL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
     localparam int unsigned FULL_W = ROW_W + BANK_SEL_W;
@@ -147,12 +75,8 @@ module rhm_ram_1p #(
     logic [BANK_SEL_W-1:0] bank_sel;
     macro_word_t macro_wdata;
     logic [BANKS-1:0] bank_hit;
-    logic [WORD_W-1:0] bank_word[BANKS];
+    logic [BANKS-1:0][WORD_W-1:0] bank_word;
 
-    logic read_fresh_q;
-    logic [BANKS-1:0] read_bank_q;
-    logic [WORD_W-1:0] fresh_word;
-    logic [WORD_W-1:0] held_word_q;
 
     always_comb begin
       addr_full = '0;
@@ -267,31 +191,16 @@ module rhm_ram_1p #(
       assign bank_word[bank] = bank_rdata[WORD_W-1:0];
     end
 
-    // Read select, one cycle behind the address
-    always_ff @(posedge clk_i) begin
-      read_fresh_q <= req_i && !we_i;
-      if (req_i && !we_i) begin
-        read_bank_q <= bank_hit;
-      end
-    end
-
-    // Bank of the word read, by a one-hot select
-    always_comb begin
-      fresh_word = '0;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        fresh_word |= bank_word[bank] & {WORD_W{read_bank_q[bank]}};
-      end
-    end
-
-    // The macros do not promise to hold their outputs between reads, so the
-    // last word read is kept here.
-    always_ff @(posedge clk_i) begin
-      if (read_fresh_q) begin
-        held_word_q <= fresh_word;
-      end
-    end
-
-    assign read_word = read_fresh_q ? fresh_word : held_word_q;
+    rhm_ram_macro_read #(
+        .WORD_W(WORD_W),
+        .BANKS (BANKS)
+    ) u_read (
+        .clk_i,
+        .read_i     (req_i && !we_i),
+        .bank_hit_i (bank_hit),
+        .bank_word_i(bank_word),
+        .read_word_o(read_word)
+    );
 
   end else begin : gen_array
     logic [WORD_W-1:0] mem_q[DEPTH];

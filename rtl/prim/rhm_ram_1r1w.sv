@@ -11,7 +11,9 @@
 // and wide words span several macros side by side.
 `include "rhm_assert.svh"
 
-module rhm_ram_1r1w #(
+module rhm_ram_1r1w
+  import rhm_ram_pkg::*;
+#(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -54,74 +56,15 @@ module rhm_ram_1r1w #(
   localparam bit USE_MACRO = 1'b0;
 `endif
 
-  // Register-file macros: 0 is 32 x 46, 1 is 64 x 64, 2 is 128 x 64
-  function automatic int unsigned macro_depth(input int unsigned kind);
-    case (kind)
-      0: return 32;
-      1: return 64;
-      default: return 128;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input int unsigned kind);
-    return (kind == 0) ? 46 : 64;
-  endfunction
-
-  // Area in thousandths of a square micron, from the macros' Liberty
-  function automatic int unsigned macro_area(input int unsigned kind);
-    case (kind)
-      0: return 82413;
-      1: return 229324;
-      default: return 275188;
-    endcase
-  endfunction
-
-  // Words per macro row, a power of two so that lanes are address bits
-  function automatic int unsigned macro_lanes(input int unsigned kind);
-    int unsigned width = macro_width(kind);
-    int unsigned lanes = 1;
-    while (2 * lanes * WORD_W <= width) begin
-      lanes = 2 * lanes;
-    end
-    return lanes;
-  endfunction
-
-  function automatic int unsigned macro_cols(input int unsigned kind);
-    int unsigned width = macro_width(kind);
-    return (WORD_W + width - 1) / width;
-  endfunction
-
-  function automatic int unsigned macro_banks(input int unsigned kind);
-    int unsigned lanes = macro_lanes(kind);
-    int unsigned depth = macro_depth(kind);
-    int unsigned rows = (DEPTH + lanes - 1) / lanes;
-    return (rows + depth - 1) / depth;
-  endfunction
-
-  function automatic int unsigned macro_cost(input int unsigned kind);
-    int unsigned count = macro_banks(kind) * macro_cols(kind);
-    return count * macro_area(kind);
-  endfunction
-
-  function automatic int unsigned best_macro();
-    int unsigned best = 2;
-    for (int unsigned kind = 0; kind < 2; kind++) begin
-      if (macro_cost(kind) < macro_cost(best)) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
   logic [WORD_W-1:0] read_word;
 
   if (USE_MACRO) begin : gen_macro
-    localparam int unsigned KIND = best_macro();
-    localparam int unsigned MACRO_DEPTH = macro_depth(KIND);
-    localparam int unsigned MACRO_WIDTH = macro_width(KIND);
-    localparam int unsigned LANES = macro_lanes(KIND);
-    localparam int unsigned COLS = macro_cols(KIND);
-    localparam int unsigned BANKS = macro_banks(KIND);
+    localparam int unsigned KIND = best_macro(MACRO_REGFILE, WORD_W, DEPTH);
+    localparam int unsigned MACRO_DEPTH = macro_depth(MACRO_REGFILE, KIND);
+    localparam int unsigned MACRO_WIDTH = macro_width(MACRO_REGFILE, KIND);
+    localparam int unsigned LANES = macro_lanes(MACRO_REGFILE, KIND, WORD_W);
+    localparam int unsigned COLS = macro_cols(MACRO_REGFILE, KIND, WORD_W);
+    localparam int unsigned BANKS = macro_banks(MACRO_REGFILE, KIND, WORD_W, DEPTH);
     localparam int unsigned ROW_W = $clog2(MACRO_DEPTH);
     localparam int unsigned LANE_W = $clog2(LANES);
     localparam int unsigned LANE_SEL_W = (LANES > 1) ? LANE_W : 1;
@@ -155,13 +98,9 @@ module rhm_ram_1r1w #(
     macro_word_t macro_wdata;
     macro_word_t macro_wmask;
     logic [BANKS-1:0] rbank_hit;
-    logic [WORD_W-1:0] bank_word[BANKS];
+    logic [BANKS-1:0][WORD_W-1:0] bank_word;
 
-    logic read_fresh_q;
-    logic [BANKS-1:0] read_bank_q;
     logic [LANE_SEL_W-1:0] read_lane_q;
-    logic [WORD_W-1:0] fresh_word;
-    logic [WORD_W-1:0] held_word_q;
 
     // Address split: lane, macro row, bank
     always_comb begin
@@ -247,32 +186,23 @@ module rhm_ram_1r1w #(
       assign bank_word[bank] = lane_word(bank_rdata, read_lane_q);
     end
 
-    // Read select, one cycle behind the address
+    // Lane of the word read, one cycle behind the address
     always_ff @(posedge clk_i) begin
-      read_fresh_q <= re_i;
       if (re_i) begin
-        read_bank_q <= rbank_hit;
         read_lane_q <= rlane;
       end
     end
 
-    // Bank of the word read, by a one-hot select
-    always_comb begin
-      fresh_word = '0;
-      for (int unsigned bank = 0; bank < BANKS; bank++) begin
-        fresh_word |= bank_word[bank] & {WORD_W{read_bank_q[bank]}};
-      end
-    end
-
-    // The macros do not promise to hold their outputs between reads, so the
-    // last word read is kept here.
-    always_ff @(posedge clk_i) begin
-      if (read_fresh_q) begin
-        held_word_q <= fresh_word;
-      end
-    end
-
-    assign read_word = read_fresh_q ? fresh_word : held_word_q;
+    rhm_ram_macro_read #(
+        .WORD_W(WORD_W),
+        .BANKS (BANKS)
+    ) u_read (
+        .clk_i,
+        .read_i     (re_i),
+        .bank_hit_i (rbank_hit),
+        .bank_word_i(bank_word),
+        .read_word_o(read_word)
+    );
 
   end else begin : gen_array
     logic [WORD_W-1:0] mem_q[DEPTH];
