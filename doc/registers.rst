@@ -254,10 +254,9 @@ Statistics
 
 ``stat_i`` passes one register stage, and the counter then adds 1, so a pulse
 shows in a read of ``STAT`` whose first access cycle is two or more cycles
-after it. Counters are 32 bits and stop at
-0xFFFFFFFF. A write with at least one byte strobe clears the counter, and a
-pulse that would count on the same edge is lost. A write with no strobe
-changes nothing.
+after it. Counters are 32 bits and stop at 0xFFFFFFFF. A write with at least
+one byte strobe clears the counter, and a pulse that would count on the same
+edge is lost. A write with no strobe changes nothing.
 
 Event log
 ---------
