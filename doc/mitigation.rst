@@ -211,13 +211,21 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
      - 6
      - 7
 
-The derivation gives 8, but the ``mitq_bound_s8`` test measured 8 ACTs after
-``t_h`` at slack 8, one more than it allows, so one ACT is missing from the
-count above. Until it is found, ``rhm_cfg_pkg::SLACK_MIN`` is 9, at which
-``mitq_bound_s9`` holds the bound, and the register rejects a smaller value.
-The default slack (10) gives ``L = 3`` in the full build, so an unresolved ACT
-does not hold its bank at once. A slack below the minimum is still
-safe, because ``L <= 0`` holds demand on the bank at all times.
+The register rejects a slack below ``rhm_cfg_pkg::SLACK_MIN``, which must be
+at least the minimum of the build. The default slack (10) gives ``L = 3`` in
+the full build, so an unresolved ACT does not hold its bank at once. A slack
+below the minimum is still safe, because ``L <= 0`` holds demand on the bank
+at all times.
+
+Note that ``a0`` is the ACT that brings the row's count, less the counts of
+its jobs already dispatched, to ``t_h``. The tracker applies a decrement some
+time after the dispatch, so its own count can pass ``t_h`` while the job is in
+flight, as in this case at slack 8: row X is dispatched proactively at count
+``t_h - 1``, one more ACT of X is seen before the dispatch but resolved only
+after a long miss, and the job's refresh ACTs follow that ACT. The tracker
+then counts ``t_h`` for an ACT that the job has already covered, and the
+queue reduces the event to 1. That ACT is not ``a0``, and the ACTs after it
+count toward the next time X becomes due.
 
 Overflow size
 ~~~~~~~~~~~~~
@@ -353,8 +361,9 @@ random latency and long misses, decrements applied later), the victim
 refresh engine (identity adjacency) and a scheduler that issues demand ACTs
 on the act_allow value of three cycles earlier, the latest that ``L_ALLOW``
 allows, at two cycles between ACTs of a rank. Its oracle counts, for every
-row, the ACTs after the one that brought the row to ``t_h`` until a job of
-that row retires, and fails above ``slack - 1``. ``tb_rhm_vref`` checks every
+row, the ACTs after ``a0`` (as defined above, with a job counted from the
+cycle it appears at the job port) until a job of that row retires that was
+accepted no earlier than ``a0`` was seen, and fails above ``slack - 1``. ``tb_rhm_vref`` checks every
 injection against the next victim expected for its job, the credit rule each
 cycle, and that each retirement is covered by seen refresh ACTs.
 

@@ -187,12 +187,26 @@ module tb_rhm_mitq;
 
   // ---------------------------------------------------------------------
   // Oracle: ACTs of a row after the ACT that brought it to t_h, until a job
-  // of that row retires
+  // of that row accepted after that ACT retires. The count that reaches t_h
+  // is the tracker's count less the decrements of jobs already dispatched,
+  // because those ACTs are refreshed by the jobs in flight.
   // ---------------------------------------------------------------------
   bit tracking[int];
+  longint unsigned tracking_since[int];
   int acts_after[int];
   int worst_after;
   int pending_acts[int];
+  int dispatched_amount[longint];
+  bit job_port_held;
+
+  function automatic longint amount_key(int key, int unsigned epoch);
+    return longint'(key) * 256 + longint'(epoch % 256);
+  endfunction
+
+  function automatic int count_less_dispatched(int key, int value);
+    longint index = amount_key(key, epoch_now);
+    return dispatched_amount.exists(index) ? value - dispatched_amount[index] : value;
+  endfunction
 
   function automatic void observe_act(int key, bit inject);
     int  bank = key / ROWS_PER_BANK;
@@ -228,6 +242,7 @@ module tb_rhm_mitq;
         ops.delete(i);
         i--;
         if (op.is_dec) begin
+          dispatched_amount[amount_key(op.key, op.epoch)] -= op.amount;
           if (op.epoch != epoch_now) continue;
           after = prior > op.amount ? prior - op.amount : 0;
           count[op.key] = after;
@@ -238,9 +253,11 @@ module tb_rhm_mitq;
           count[op.key] = after;
           count_epoch[op.key] = epoch_now;
           pending_acts[op.key]--;
-          if (prior < t_h && after >= t_h) begin
-            tracking[op.key]   = 1;
-            acts_after[op.key] = pending_acts[op.key];
+          if (count_less_dispatched(op.key, prior) < t_h &&
+              count_less_dispatched(op.key, after) >= t_h) begin
+            tracking[op.key]       = 1;
+            tracking_since[op.key] = op.obs_cycle;
+            acts_after[op.key]     = pending_acts[op.key];
           end
           push_event(op.key, after, op.key);
         end
@@ -259,6 +276,7 @@ module tb_rhm_mitq;
     int unsigned epoch;
     bit proactive;
     int count;
+    longint unsigned accepted_at;
   } job_model_t;
 
   typedef struct {
@@ -302,6 +320,7 @@ module tb_rhm_mitq;
     jobs[job.id].epoch = job.epoch;
     jobs[job.id].proactive = job.proactive;
     jobs[job.id].count = job.count;
+    jobs[job.id].accepted_at = cycle;
     for (int i = 0; i < 2 * radius; i++) begin
       int victim = row + offsets[i];
       if (victim >= 0 && victim < int'(ROWS_PER_BANK)) begin
@@ -326,7 +345,7 @@ module tb_rhm_mitq;
     int key = jobs[id].key;
     jobs[id].active = 0;
     jobs_in_bank[key/ROWS_PER_BANK]--;
-    if (tracking.exists(key)) tracking[key] = 0;
+    if (tracking.exists(key) && jobs[id].accepted_at >= tracking_since[key]) tracking[key] = 0;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -442,7 +461,12 @@ module tb_rhm_mitq;
     if (dec_rcc_valid && dec_rcc_ready) check_dec(dec_rcc, dec_expect_rcc, "rcc");
     if (dec_gct_valid && dec_gct_ready) check_dec(dec_gct, dec_expect_gct, "gct");
 
-    // Jobs and log
+    // Jobs and log; a job is in the queue's table from the cycle it shows at the port
+    if (vref_job_valid && !job_port_held) begin
+      dispatched_amount[amount_key(key_of(int'(vref_job.bank), int'(vref_job.row)),
+                                   vref_job.epoch)] += int'(vref_job.count);
+    end
+    job_port_held = vref_job_valid && !vref_job_ready;
     if (vref_job_valid && vref_job_ready) accept_job(vref_job);
     if (quar_job_valid) fail("quarantine job with the hook taking none");
     if (log_valid) log_expect.push_back(log_evt);
@@ -858,6 +882,7 @@ module tb_rhm_mitq;
     for (int s = 0; s < 4; s++) begin
       send_count(0, seeds[s], t_h);
       tracking[key_of(0, seeds[s])]   = 1;
+      tracking_since[key_of(0, seeds[s])] = cycle;
       acts_after[key_of(0, seeds[s])] = 0;
     end
     settle(40);
@@ -939,6 +964,9 @@ module tb_rhm_mitq;
     dec_expect_gct.delete();
     pending_decs.delete();
     tracking.delete();
+    tracking_since.delete();
+    dispatched_amount.delete();
+    job_port_held = 0;
     pending_acts.delete();
     last_ready.delete();
     count.delete();
