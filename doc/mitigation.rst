@@ -13,7 +13,7 @@ Queue
 
 Each bank has ``QUEUE_ENTRIES`` (5) queue slots and ``OVERFLOW_ENTRIES`` (16)
 overflow slots, all in flops. A slot holds a row, its count, the epoch of that
-count, the table-row flag, a due flag and an arrival stamp. A slot is due when
+count, the table-row flag, a due flag and an age. A slot is due when
 its count was at or above the threshold of its epoch when it was written, and
 a due slot is pinned: it leaves only by dispatch or by a later count of the
 same epoch below the threshold. Only due rows live in overflow slots. Every
@@ -67,7 +67,11 @@ Dispatch
 Every cycle each bank registers an offer: its highest slot by the key (due,
 count, age), where age is the number of due arrivals in the bank since the
 slot became due. So due rows go first, the highest count first, and among
-equal counts the oldest. In a fail-safe chain this serves the inner victims
+equal counts the oldest. The choice takes two registers. Each part of 8 slots
+registers its best slot and key, and the best part then selects the offer,
+whose fields are read from the slot in that cycle. The offer therefore shows
+the order of two cycles earlier and the contents of one cycle earlier, and a
+slot freed in between leaves the bank without an offer for a cycle. In a fail-safe chain this serves the inner victims
 first, because ``rhm_vref`` refreshes them first and their count events arrive
 first.
 
@@ -344,10 +348,9 @@ Limitations
   covers it, and the seed bound assumes no metadata ACT makes a new seed
   after the seed hold.
 * Each bank has its own update logic for 21 slots, so the per-bank compare
-  and offer tree are replicated 64 times in the full size. The offer tree is a
-  five-level comparison of 15-bit keys in one stage.
-* The age stamps wrap after 256 due arrivals in a bank, which can reorder two
-  due rows of equal count.
+  and offer tree are replicated 64 times in the full size.
+* Ages saturate at 255 due arrivals, after which rows of equal count and age
+  go in slot order.
 * The throttle is conservative: ``since`` restarts only when the bank has
   nothing pending, and any second seed between idle points holds the bank.
 

@@ -628,7 +628,7 @@ module rhm_mitq
           if (pro_age_q[bank] != 2'd3) begin
             pro_age_q[bank] <= pro_age_q[bank] + 2'd1;
           end
-          if (pro_age_q[bank] >= 2'd2 && bank_free[bank] && !eligible_pro[bank] &&
+          if (pro_age_q[bank] == 2'd3 && bank_free[bank] && !eligible_pro[bank] &&
               !(offer_valid[bank] && offer[bank].due)) begin
             pro_request_q[bank] <= 1'b0;
           end

@@ -68,13 +68,16 @@ module rhm_mitq_bank
     output logic                      pending_o
 );
 
-  localparam int unsigned STAMP_W = 8;
+  localparam int unsigned AGE_W = 8;
   localparam int unsigned LEAVES = 1 << $clog2(CAPACITY);
-  localparam int unsigned KEY_W = 1 + COUNT_W + STAMP_W;
+  localparam int unsigned PART_LEAVES = LEAVES < 8 ? LEAVES : 8;
+  localparam int unsigned PARTS = LEAVES / PART_LEAVES;
+  localparam int unsigned KEY_W = 1 + COUNT_W + AGE_W;
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
   typedef logic [INDEX_W-1:0] slot_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [AGE_W-1:0] age_t;
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [ACC_W-1:0] acc_t;
 
@@ -85,11 +88,10 @@ module rhm_mitq_bank
     count_t count;
     epoch_t epoch;
     logic   table_row;
-    stamp_t stamp;
+    age_t   age;
   } slot_entry_t;
 
   slot_entry_t [CAPACITY-1:0] slot_d, slot_q;
-  stamp_t stamp_d, stamp_q;
 
   // Removal of the dispatched slot
   slot_entry_t [CAPACITY-1:0] kept;
@@ -255,14 +257,21 @@ module rhm_mitq_bank
 
   always_comb begin
     slot_d      = kept;
-    stamp_d     = stamp_q;
     due_arrival = write && due && !(match_any && kept[match_slot].due);
 
     if (clear_match) begin
       slot_d[match_slot].valid = 1'b0;
     end
 
-    // Only due arrivals advance the stamp, so ages stay short
+    // Ages count due arrivals only, so they grow slowly and saturate rather than wrap
+    if (due_arrival) begin
+      for (int slot = 0; slot < CAPACITY; slot++) begin
+        if (kept[slot].age != AGE_MAX) begin
+          slot_d[slot].age = kept[slot].age + age_t'(1);
+        end
+      end
+    end
+
     if (write) begin
       slot_d[write_slot].valid     = 1'b1;
       slot_d[write_slot].due       = due;
@@ -271,10 +280,7 @@ module rhm_mitq_bank
       slot_d[write_slot].epoch     = evt_epoch_i;
       slot_d[write_slot].table_row = evt_table_i;
       if (!match_any || due_arrival) begin
-        slot_d[write_slot].stamp = stamp_q;
-      end
-      if (due_arrival) begin
-        stamp_d = stamp_q + stamp_t'(1);
+        slot_d[write_slot].age = age_t'(due_arrival);
       end
     end
 
@@ -290,11 +296,9 @@ module rhm_mitq_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q  <= '0;
-      stamp_q <= '0;
+      slot_q <= '0;
     end else begin
-      slot_q  <= slot_d;
-      stamp_q <= stamp_d;
+      slot_q <= slot_d;
     end
   end
 
@@ -303,40 +307,81 @@ module rhm_mitq_bank
     assign slot_due_o[slot] = slot_q[slot].valid && slot_q[slot].due;
   end
 
-  // Offer: due first, then highest count, then oldest
-  logic [2*LEAVES-1:1] node_valid;
-  key_t [2*LEAVES-1:1] node_key;
-  slot_t [2*LEAVES-1:1] node_slot;
-  logic offer_any;
-  slot_t offer_slot;
+  // Offer: due first, then highest count, then oldest. The tournament is split
+  // into two registered halves to fit the cycle: each part of PART_LEAVES slots
+  // registers its winner, and the final compare reads the winner's fields from
+  // the slots of the next cycle. A slot freed in between drops the offer for a
+  // cycle. Ties go to the lower slot throughout.
+  key_t [CAPACITY-1:0] leaf_key;
+  logic [PARTS-1:0] part_valid_d, part_valid_q;
+  key_t [PARTS-1:0] part_key_d, part_key_q;
+  slot_t [PARTS-1:0] part_slot_d, part_slot_q;
 
-  // Tournament tree, ties to the lower slot
+  for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_leaf_key
+    assign leaf_key[slot] = {slot_q[slot].due, slot_q[slot].count, slot_q[slot].age};
+  end
+
+  for (genvar part = 0; part < PARTS; part++) begin : g_part
+    logic [2*PART_LEAVES-1:1] node_valid;
+    key_t [2*PART_LEAVES-1:1] node_key;
+    slot_t [2*PART_LEAVES-1:1] node_slot;
+
+    always_comb begin
+      for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
+        node_valid[PART_LEAVES+leaf] = 1'b0;
+        node_key[PART_LEAVES+leaf]   = '0;
+        node_slot[PART_LEAVES+leaf]  = slot_t'(part * PART_LEAVES + leaf);
+        if (part * PART_LEAVES + leaf < CAPACITY) begin
+          node_valid[PART_LEAVES+leaf] = slot_q[part*PART_LEAVES+leaf].valid;
+          node_key[PART_LEAVES+leaf]   = leaf_key[part*PART_LEAVES+leaf];
+        end
+      end
+      for (int node = PART_LEAVES - 1; node >= 1; node--) begin
+        if (node_valid[2*node+1] &&
+            (!node_valid[2*node] || node_key[2*node+1] > node_key[2*node])) begin
+          node_valid[node] = 1'b1;
+          node_key[node]   = node_key[2*node+1];
+          node_slot[node]  = node_slot[2*node+1];
+        end else begin
+          node_valid[node] = node_valid[2*node];
+          node_key[node]   = node_key[2*node];
+          node_slot[node]  = node_slot[2*node];
+        end
+      end
+      part_valid_d[part] = node_valid[1];
+      part_key_d[part]   = node_key[1];
+      part_slot_d[part]  = node_slot[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_valid_q <= '0;
+      part_key_q   <= '0;
+      part_slot_q  <= '0;
+    end else begin
+      part_valid_q <= part_valid_d;
+      part_key_q   <= part_key_d;
+      part_slot_q  <= part_slot_d;
+    end
+  end
+
+  // Final compare across the parts
+  logic  best_valid;
+  key_t  best_key;
+  slot_t best_slot;
+
   always_comb begin
-    for (int leaf = 0; leaf < LEAVES; leaf++) begin
-      node_valid[LEAVES+leaf] = 1'b0;
-      node_key[LEAVES+leaf]   = '0;
-      node_slot[LEAVES+leaf]  = slot_t'(leaf);
-      if (leaf < CAPACITY) begin
-        node_valid[LEAVES+leaf] = slot_q[leaf].valid;
-        node_key[LEAVES+leaf] = {
-          slot_q[leaf].due, slot_q[leaf].count, stamp_q - slot_q[leaf].stamp
-        };
+    best_valid = part_valid_q[0];
+    best_key   = part_key_q[0];
+    best_slot  = part_slot_q[0];
+    for (int part = 1; part < PARTS; part++) begin
+      if (part_valid_q[part] && (!best_valid || part_key_q[part] > best_key)) begin
+        best_valid = 1'b1;
+        best_key   = part_key_q[part];
+        best_slot  = part_slot_q[part];
       end
     end
-    for (int node = LEAVES - 1; node >= 1; node--) begin
-      if (node_valid[2*node+1] && (!node_valid[2*node] || node_key[2*node+1] > node_key[2*node]))
-      begin
-        node_valid[node] = 1'b1;
-        node_key[node]   = node_key[2*node+1];
-        node_slot[node]  = node_slot[2*node+1];
-      end else begin
-        node_valid[node] = node_valid[2*node];
-        node_key[node]   = node_key[2*node];
-        node_slot[node]  = node_slot[2*node];
-      end
-    end
-    offer_any  = node_valid[1];
-    offer_slot = node_slot[1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,13 +394,13 @@ module rhm_mitq_bank
       offer_epoch_o <= '0;
       offer_table_o <= 1'b0;
     end else begin
-      offer_valid_o <= offer_any;
-      offer_due_o   <= slot_q[offer_slot].due;
-      offer_slot_o  <= offer_slot;
-      offer_row_o   <= slot_q[offer_slot].row;
-      offer_count_o <= slot_q[offer_slot].count;
-      offer_epoch_o <= slot_q[offer_slot].epoch;
-      offer_table_o <= slot_q[offer_slot].table_row;
+      offer_valid_o <= best_valid && best_slot < slot_t'(CAPACITY) && slot_q[best_slot].valid;
+      offer_due_o   <= slot_q[best_slot].due;
+      offer_slot_o  <= best_slot;
+      offer_row_o   <= slot_q[best_slot].row;
+      offer_count_o <= slot_q[best_slot].count;
+      offer_epoch_o <= slot_q[best_slot].epoch;
+      offer_table_o <= slot_q[best_slot].table_row;
     end
   end
 
