@@ -17,6 +17,15 @@ One request is granted per cycle, chosen by round robin among the clients
 whose head is ready. A head that has to wait holds back only the later
 requests of its own client.
 
+Two inputs arrive too late in the cycle to steer the choice: the answer to
+the due query (``due_hit_i``) and the FIFO level (``fifo_meta_i``). The
+round robin therefore picks a head as if the answer were 0 and the FIFO
+level were that of the previous cycle, and a wrong guess vetoes the grant in
+the same cycle. The vetoed client still loses its turn, so a head in a due
+row that is picked every cycle cannot starve the other clients. The veto
+only costs a cycle, and the credit rule below holds with the current FIFO
+level.
+
 Ports
 -----
 
@@ -139,7 +148,9 @@ Credits
 The credit count of a rank rises when a row-opening request to it is granted
 and falls when its tag is freed, so a request still in the output register
 already counts. A timed-out request keeps its credit until its tag is freed,
-because its ACT may still be in the tracker's FIFO.
+because its ACT may still be in the tracker's FIFO. The room left under
+``META_CREDITS`` is held in a register next to the count, so ``fifo_meta_i``
+meets only one short compare.
 
 Responses
 ---------
@@ -181,8 +192,15 @@ Each tag records the cycle it was granted. A scan visits one tag per cycle
 and completes a tag whose age has reached ``cfg.meta_timeout`` as
 ``CRSP_TIMEOUT``, so a time-out is reported between ``meta_timeout`` and
 ``meta_timeout + META_TAGS + 3`` cycles after the grant, later only when the
-client's response register is busy at that moment. ``meta_timeout = 0``
+client's response register is full at that moment. ``meta_timeout = 0``
 disables time-outs.
+
+The scan has four stages: it reads the entry, takes its age, compares it and
+then completes the tag. The age is taken one cycle after the read, which
+makes up for one of the extra stages. A freed tag stays invalid for at least
+one cycle before it is granted again, so the scan drops a tag that it finds
+invalid in any stage, and a tag that stays valid still holds the request
+that was read.
 
 A timed-out request keeps its tag and its line. We call it a zombie. While a
 zombie exists, rhm_meta grants nothing, and no request can reach the zombie's
@@ -190,9 +208,12 @@ line. The zombie ends in one of two ways:
 
 - its late response arrives. It is dropped, ``ERR_META_TAG`` pulses and the
   tag is freed;
-- issue has paused, nothing has left the output register for two cycles and
-  ``meta_idle_i`` is high. The front end then holds nothing of ours, so the
-  zombie can never be answered, and the scan frees every zombie it passes.
+- issue has paused, nothing has left the output register for two cycles,
+  ``meta_idle_i`` is high and the response input register is empty. The
+  front end then holds nothing of ours, so the zombie can never be answered,
+  and the scan frees every zombie it passes. The response register must be
+  empty too, because a late response waiting there would otherwise meet the
+  tag after it is granted again.
 
 This closes the case of a count write that lands late. Say the RCC writes
 count 5 for row Y, and the write times out. The RCC then treats the line as

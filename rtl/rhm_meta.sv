@@ -51,7 +51,8 @@ module rhm_meta
   localparam int unsigned STAMP_W = 17;
   localparam int unsigned BOUND_W = ROW_W + 1;
   localparam int unsigned OPEN_W = META_TAG_W + 1;
-  localparam int unsigned SUM_W = (OPEN_W > EVT_CNT_W ? OPEN_W : EVT_CNT_W) + 1;
+  localparam int unsigned ROOM_W = clog2_min1(META_CREDITS + 1);
+  localparam int unsigned CMP_W = (ROOM_W > EVT_CNT_W ? ROOM_W : EVT_CNT_W);
   localparam int unsigned RANGES = 2;
   localparam int unsigned QUIET_W = 2;
   localparam logic [QUIET_W-1:0] QUIET_CYCLES = 2'd2;
@@ -61,7 +62,8 @@ module rhm_meta
   typedef logic [STAMP_W-1:0] stamp_t;
   typedef logic [BOUND_W-1:0] bound_t;
   typedef logic [OPEN_W-1:0] open_cnt_t;
-  typedef logic [SUM_W-1:0] credit_sum_t;
+  typedef logic [ROOM_W-1:0] room_t;
+  typedef logic [CMP_W-1:0] cmp_t;
 
   typedef struct packed {
     line_addr_t line;
@@ -70,6 +72,26 @@ module rhm_meta
     stamp_t stamp;
     logic opens;
   } entry_t;
+
+  // One tag on its way through the time-out scan
+  typedef struct packed {
+    logic same;
+    tag_t tag;
+    client_t client;
+    logic [META_CTAG_W-1:0] ctag;
+    rank_t rank;
+    logic opens;
+    stamp_t age;
+    logic expired;
+  } scan_t;
+
+  // Credits left on a rank with a given number of requests in flight
+  function automatic room_t credit_room(open_cnt_t count);
+    if (count >= open_cnt_t'(META_CREDITS)) begin
+      return '0;
+    end
+    return room_t'(open_cnt_t'(META_CREDITS) - count);
+  endfunction
 
   function automatic bound_t offset_row(row_t base, bound_t offset);
     return bound_t'(base) + offset;
@@ -114,19 +136,25 @@ module rhm_meta
     end
   end
 
-  // Region bounds, one register stage after the static configuration
+  // Region bounds and time-out, one register stage after the static configuration
   bound_t [NC-1:0][RANGES-1:0] region_lo_q;
   bound_t [NC-1:0][RANGES-1:0] region_hi_q;
   bound_t table_lo_q;
   bound_t table_hi_q;
+  stamp_t timeout_q;
+  logic timeout_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_lo_q <= '0;
-      region_hi_q <= '0;
-      table_lo_q  <= '0;
-      table_hi_q  <= '0;
+      region_lo_q  <= '0;
+      region_hi_q  <= '0;
+      table_lo_q   <= '0;
+      table_hi_q   <= '0;
+      timeout_q    <= '0;
+      timeout_en_q <= 1'b0;
     end else begin
+      timeout_q <= stamp_t'(cfg_i.meta_timeout);
+      timeout_en_q <= cfg_i.meta_timeout != '0;
       table_lo_q <= bound_t'(cfg_i.table_base);
       table_hi_q <= offset_row(cfg_i.table_base, bound_t'(TABLE_ROWS));
 
@@ -164,6 +192,8 @@ module rhm_meta
   tag_t free_tag_q;
   logic free_avail_q;
   open_cnt_t [NUM_RANKS-1:0] open_cnt_q;
+  room_t [NUM_RANKS-1:0] room_q;
+  logic [NUM_RANKS-1:0] credit_hint_q;
   stamp_t now_q;
 
   // Issue control
@@ -202,16 +232,21 @@ module rhm_meta
   logic [NC-1:0] conflict_d;
   logic [NC-1:0] conflict_now;
   logic [NC-1:0] lock_blocked;
-  logic [NC-1:0] due_ok;
+  logic [NC-1:0] due_maybe;
+  logic [NC-1:0] due_relies;
   logic [NC-1:0] due_answer;
-  logic [NC-1:0] credit_ok;
+  logic [NC-1:0] credit_maybe;
+  logic [NC-1:0] credit_short;
   logic [NC-1:0] grant_request;
+  logic [NC-1:0] pick;
+  logic [NC-1:0] veto;
   logic [NC-1:0] grant;
   logic [NC-1:0] refuse;
   logic [NC-1:0] due_need;
   logic [NC-1:0] due_pick;
   logic [NUM_RANKS-1:0] rank_credit;
   logic can_issue;
+  logic picked;
   logic granted;
   client_t grant_client;
   meta_creq_t grant_req;
@@ -235,11 +270,11 @@ module rhm_meta
 
   // Time-out scan
   tag_t scan_tag_q;
-  tag_t scan2_tag_q;
-  logic scan2_live_q;
-  stamp_t scan2_age_q;
-  entry_t scan2_entry;
-  logic scan2_same_rsp;
+  scan_t scan1_q;
+  scan_t scan2_q;
+  scan_t scan3_q;
+  logic scan_now;
+  logic scan_same_rsp;
   logic timeout_fire;
   logic drain_free;
 
@@ -252,11 +287,10 @@ module rhm_meta
   stat_vec_t stat_d;
   stat_vec_t stat_q;
 
-  // Credits per rank
+  // Credits per rank. The room left by the requests in flight is kept in a
+  // register, so the FIFO level meets only one short compare.
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit
-    credit_sum_t credit_sum;
-    assign credit_sum = credit_sum_t'(open_cnt_q[rank]) + credit_sum_t'(fifo_meta_i[rank]);
-    assign rank_credit[rank] = credit_sum < credit_sum_t'(META_CREDITS);
+    assign rank_credit[rank] = cmp_t'(fifo_meta_i[rank]) < cmp_t'(room_q[rank]);
   end
 
   // Per-client input, head and checks
@@ -306,14 +340,18 @@ module rhm_meta
     end
     assign lock_blocked[client] = |lock_hit;
 
+    // The due answer and the FIFO level arrive late, so the pick assumes a
+    // clear answer and last cycle's level, and a wrong guess vetoes the grant
     assign due_answer[client] = due_asked_q && (due_client_q == client_t'(client));
-    assign due_ok[client] = continues[client] || !table_row_q[client] || due_clear_q[client] ||
-        (due_answer[client] && !due_hit_i);
-    assign credit_ok[client] = continues[client] || rank_credit[line.rank];
+    assign due_relies[client] = !continues[client] && table_row_q[client] && !due_clear_q[client];
+    assign due_maybe[client] = !due_relies[client] || due_answer[client];
+    assign credit_maybe[client] = continues[client] || credit_hint_q[line.rank];
+    assign credit_short[client] = !continues[client] && !rank_credit[line.rank];
+    assign veto[client] = (due_relies[client] && due_hit_i) || credit_short[client];
 
     assign grant_request[client] = head_valid_q[client] && checked_q[client] &&
-        region_ok_q[client] && !conflict_now[client] && due_ok[client] && credit_ok[client] &&
-        !lock_blocked[client];
+        region_ok_q[client] && !conflict_now[client] && due_maybe[client] &&
+        credit_maybe[client] && !lock_blocked[client];
 
     assign due_need[client] = head_valid_q[client] && !continues[client] &&
         (!checked_q[client] || (region_ok_q[client] && table_row_q[client]));
@@ -395,9 +433,11 @@ module rhm_meta
   // Grant and refusal
   assign pause = startup_q || zombie_any_q;
   assign can_issue = run_q && !pause && free_avail_q && issue_ready;
-  assign grant = can_issue ? round_robin(grant_request, grant_ptr_q) : '0;
+  assign pick = can_issue ? round_robin(grant_request, grant_ptr_q) : '0;
+  assign picked = |pick;
+  assign grant = pick & ~veto;
   assign granted = |grant;
-  assign grant_client = client_index(grant);
+  assign grant_client = client_index(pick);
   assign grant_req = head_q[grant_client];
 
   // One refusal per cycle, so that every refusal gets its own report pulse
@@ -405,11 +445,13 @@ module rhm_meta
 
   assign refuse = round_robin(refuse_ready, grant_ptr_q);
 
+  // Refusals and time-outs wait for an empty response register rather than
+  // look at crsp_ready_i, which arrives late
   for (genvar client = 0; client < NC; client++) begin : g_refuse
     assign refuse_ready[client] = head_valid_q[client] && checked_q[client] &&
-        !region_ok_q[client] && out_free[client] &&
-        !(rsp_deliver && (rsp_entry.client == client_t'(client))) &&
-        !(timeout_fire && (scan2_entry.client == client_t'(client)));
+        !region_ok_q[client] && !crsp_valid_q[client] &&
+        !(rsp_live && (rsp_entry.client == client_t'(client))) &&
+        !(timeout_fire && (scan3_q.client == client_t'(client)));
   end
 
   assign head_pop = grant | refuse;
@@ -446,7 +488,10 @@ module rhm_meta
       alloc_line_q  <= '0;
     end else begin
       alloc_valid_q <= granted;
-      if (granted) begin
+
+      // A vetoed client also loses its turn, so a due head that is picked
+      // first every cycle cannot starve the others
+      if (picked) begin
         grant_ptr_q  <= grant_client + 1'b1;
         alloc_line_q <= grant_req.addr;
       end
@@ -482,28 +527,46 @@ module rhm_meta
   assign rsp_ready = rsp_deliver || rsp_drop;
   assign rsp_free = rsp_valid && rsp_known && rsp_ready;
 
-  // Time-out scan, one entry per cycle in two stages
-  assign scan2_entry = ent_q[scan2_tag_q];
-  assign scan2_same_rsp = rsp_free && (rsp_tag == scan2_tag_q);
-  assign timeout_fire = scan2_live_q && ent_valid_q[scan2_tag_q] && !ent_zombie_q[scan2_tag_q] &&
-      (cfg_i.meta_timeout != '0) && (scan2_age_q >= stamp_t'(cfg_i.meta_timeout)) &&
-      !scan2_same_rsp && out_free[scan2_entry.client] &&
-      !(rsp_deliver && (rsp_entry.client == scan2_entry.client));
-  assign drain_free = drain_q && ent_zombie_q[scan2_tag_q] && !scan2_same_rsp;
+  // Time-out scan, one tag per cycle in four stages: read the entry, take its
+  // age, compare, then fire. A freed tag stays invalid for at least one cycle
+  // before it is granted again, so a tag found valid in every stage still
+  // holds the entry that was read.
+  assign scan_now = scan3_q.same && ent_valid_q[scan3_q.tag];
+  assign scan_same_rsp = rsp_free && (rsp_tag == scan3_q.tag);
+  assign timeout_fire = scan_now && scan3_q.expired && !ent_zombie_q[scan3_q.tag] &&
+      !scan_same_rsp && !crsp_valid_q[scan3_q.client] &&
+      !(rsp_live && (rsp_entry.client == scan3_q.client));
+  assign drain_free = drain_q && scan_now && ent_zombie_q[scan3_q.tag] && !scan_same_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_tag_q   <= '0;
-      scan2_tag_q  <= '0;
-      scan2_live_q <= 1'b0;
-      scan2_age_q  <= '0;
-      now_q        <= '0;
+      scan_tag_q <= '0;
+      scan1_q    <= '0;
+      scan2_q    <= '0;
+      scan3_q    <= '0;
+      now_q      <= '0;
     end else begin
-      now_q        <= now_q + 1'b1;
-      scan_tag_q   <= scan_tag_q + 1'b1;
-      scan2_tag_q  <= scan_tag_q;
-      scan2_live_q <= ent_valid_q[scan_tag_q] && !ent_zombie_q[scan_tag_q];
-      scan2_age_q  <= now_q - ent_q[scan_tag_q].stamp;
+      now_q <= now_q + 1'b1;
+      scan_tag_q <= scan_tag_q + 1'b1;
+
+      scan1_q <= '{
+          same: ent_valid_q[scan_tag_q],
+          tag: scan_tag_q,
+          client: ent_q[scan_tag_q].client,
+          ctag: ent_q[scan_tag_q].ctag,
+          rank: ent_q[scan_tag_q].line.rank,
+          opens: ent_q[scan_tag_q].opens,
+          age: ent_q[scan_tag_q].stamp,
+          expired: 1'b0
+      };
+
+      scan2_q <= scan1_q;
+      scan2_q.same <= scan1_q.same && ent_valid_q[scan1_q.tag];
+      scan2_q.age <= now_q - scan1_q.age;
+
+      scan3_q <= scan2_q;
+      scan3_q.same <= scan2_q.same && ent_valid_q[scan2_q.tag];
+      scan3_q.expired <= timeout_en_q && (scan2_q.age >= timeout_q);
     end
   end
 
@@ -513,28 +576,54 @@ module rhm_meta
   logic [META_TAGS-1:0] free_mask;
   tag_t free_tag_d;
   open_cnt_t [NUM_RANKS-1:0] open_cnt_d;
+  room_t [NUM_RANKS-1:0] room_d;
+  logic [NUM_RANKS-1:0] credit_hint_d;
+
+  // Requests in flight per rank. Every candidate count, its room and the
+  // credit it leaves are formed from registers, and the late grant and
+  // response only pick one.
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_open
+    logic open_inc;
+    logic rsp_dec;
+    logic drain_dec;
+    logic [1:0] pick_step;
+    open_cnt_t [3:0] count;
+    room_t [3:0] room;
+    logic [3:0] hint;
+
+    assign open_inc = granted && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank));
+    assign rsp_dec = rsp_free && rsp_entry.opens && (rsp_entry.line.rank == rank_t'(rank));
+    assign drain_dec = drain_free && scan3_q.opens && (scan3_q.rank == rank_t'(rank));
+
+    for (genvar step = 0; step < 4; step++) begin : g_step
+      assign count[step] = open_cnt_q[rank] + open_cnt_t'(step) - open_cnt_t'(2);
+      assign room[step]  = credit_room(count[step]);
+      assign hint[step]  = cmp_t'(fifo_meta_i[rank]) < cmp_t'(room[step]);
+    end
+
+    assign pick_step = 2'd2 + 2'(open_inc) - 2'(rsp_dec) - 2'(drain_dec);
+    assign open_cnt_d[rank] = count[pick_step];
+    assign room_d[rank] = room[pick_step];
+    assign credit_hint_d[rank] = hint[pick_step];
+  end
 
   always_comb begin
     ent_valid_d  = ent_valid_q;
     ent_zombie_d = ent_zombie_q;
-    open_cnt_d   = open_cnt_q;
 
     if (rsp_free) begin
       ent_valid_d[rsp_tag]  = 1'b0;
       ent_zombie_d[rsp_tag] = 1'b0;
-      open_cnt_d[rsp_entry.line.rank] -= open_cnt_t'(rsp_entry.opens);
     end
     if (drain_free) begin
-      ent_valid_d[scan2_tag_q]  = 1'b0;
-      ent_zombie_d[scan2_tag_q] = 1'b0;
-      open_cnt_d[scan2_entry.line.rank] -= open_cnt_t'(scan2_entry.opens);
+      ent_valid_d[scan3_q.tag]  = 1'b0;
+      ent_zombie_d[scan3_q.tag] = 1'b0;
     end
     if (timeout_fire) begin
-      ent_zombie_d[scan2_tag_q] = 1'b1;
+      ent_zombie_d[scan3_q.tag] = 1'b1;
     end
     if (granted) begin
       ent_valid_d[free_tag_q] = 1'b1;
-      open_cnt_d[grant_req.addr.rank] += open_cnt_t'(!continues[grant_client]);
     end
 
     // The tag offered this cycle is left out, because it may be taken now
@@ -550,24 +639,30 @@ module rhm_meta
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q  <= '0;
-      ent_zombie_q <= '0;
-      free_tag_q   <= '0;
-      free_avail_q <= 1'b0;
-      open_cnt_q   <= '0;
-      zombie_any_q <= 1'b0;
+      ent_valid_q   <= '0;
+      ent_zombie_q  <= '0;
+      free_tag_q    <= '0;
+      free_avail_q  <= 1'b0;
+      open_cnt_q    <= '0;
+      room_q        <= '0;
+      credit_hint_q <= '0;
+      zombie_any_q  <= 1'b0;
     end else begin
-      ent_valid_q  <= ent_valid_d;
-      ent_zombie_q <= ent_zombie_d;
-      free_tag_q   <= free_tag_d;
-      free_avail_q <= |free_mask;
-      open_cnt_q   <= open_cnt_d;
-      zombie_any_q <= |ent_zombie_d;
+      ent_valid_q   <= ent_valid_d;
+      ent_zombie_q  <= ent_zombie_d;
+      free_tag_q    <= free_tag_d;
+      free_avail_q  <= |free_mask;
+      open_cnt_q    <= open_cnt_d;
+      room_q        <= room_d;
+      credit_hint_q <= credit_hint_d;
+      zombie_any_q  <= |ent_zombie_d;
     end
   end
 
+  // A vetoed pick also writes its entry, which is harmless because the tag
+  // stays free, and keeps the late veto off the entry's write enables
   always_ff @(posedge clk_i) begin
-    if (granted) begin
+    if (picked) begin
       ent_q[free_tag_q] <= '{
           line: grant_req.addr,
           client: grant_client,
@@ -600,7 +695,7 @@ module rhm_meta
       if (!(|ent_zombie_d)) begin
         drain_q <= 1'b0;
       end else if (zombie_any_q && !granted && !meta_req_valid_o && (quiet_q == QUIET_CYCLES) &&
-                   meta_idle_i) begin
+                   meta_idle_i && !rsp_valid) begin
         drain_q <= 1'b1;
       end
     end
@@ -613,7 +708,7 @@ module rhm_meta
         crsp_valid_q[client] <= 1'b0;
       end else if (rsp_deliver && (rsp_entry.client == client_t'(client))) begin
         crsp_valid_q[client] <= 1'b1;
-      end else if (timeout_fire && (scan2_entry.client == client_t'(client))) begin
+      end else if (timeout_fire && (scan3_q.client == client_t'(client))) begin
         crsp_valid_q[client] <= 1'b1;
       end else if (refuse[client]) begin
         crsp_valid_q[client] <= 1'b1;
@@ -629,8 +724,8 @@ module rhm_meta
             data: rsp.data,
             status: crsp_status_e'({1'b0, rsp.status})
         };
-      end else if (timeout_fire && (scan2_entry.client == client_t'(client))) begin
-        crsp_q[client] <= '{ctag: scan2_entry.ctag, data: '0, status: CRSP_TIMEOUT};
+      end else if (timeout_fire && (scan3_q.client == client_t'(client))) begin
+        crsp_q[client] <= '{ctag: scan3_q.ctag, data: '0, status: CRSP_TIMEOUT};
       end else if (refuse[client]) begin
         crsp_q[client] <= '{ctag: head_q[client].ctag, data: '0, status: CRSP_REFUSED};
       end
@@ -673,8 +768,7 @@ module rhm_meta
   // Fields read by other units only
   logic unused_ok;
 
-  assign unused_ok = ^{cfg_i, rsp_entry.stamp, scan2_entry.stamp, scan2_entry.line,
-                       scan2_entry.ctag, due_line.col};
+  assign unused_ok = ^{cfg_i, rsp_entry.stamp, scan3_q.age, due_line.col};
 
   // Assertions
 `ifndef RHM_NO_ASSERT
@@ -693,7 +787,7 @@ module rhm_meta
     `RHM_ASSERT(OpenCountMatches, open_cnt_q[rank] == open_cnt_t'($countones(open_match[rank])))
     `RHM_ASSERT_IMPLY(CreditOnOpen,
                       granted && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank)),
-                      g_credit[rank].credit_sum < credit_sum_t'(META_CREDITS))
+                      (int'(open_cnt_q[rank]) + int'(fifo_meta_i[rank])) < int'(META_CREDITS))
   end
 
   for (genvar client = 0; client < NC; client++) begin : g_client_check
