@@ -116,7 +116,8 @@ A checked head is granted when all of the following hold:
   granted and not yet answered plus ``fifo_meta_i[rank]`` are below
   ``META_CREDITS``;
 - no other client holds a burst on its bank;
-- a tag is free, issue is not paused, and the output register can take it.
+- a tag is free, the start-up period after reset is over, and the output
+  register can take it.
 
 Requests of one client leave in the order the client sent them. Requests of
 different clients to one line leave one at a time, and their order is free.
@@ -203,17 +204,24 @@ invalid in any stage, and a tag that stays valid still holds the request
 that was read.
 
 A timed-out request keeps its tag and its line. We call it a zombie. While a
-zombie exists, rhm_meta grants nothing, and no request can reach the zombie's
-line. The zombie ends in one of two ways:
+zombie exists, no request can reach its line, because the line check counts
+it like any outstanding request. Requests to other lines keep issuing. The
+zombie ends in one of two ways:
 
 - its late response arrives. It is dropped, ``ERR_META_TAG`` pulses and the
   tag is freed;
-- issue has paused, nothing has left the output register for two cycles,
-  ``meta_idle_i`` is high and the response input register is empty. The
-  front end then holds nothing of ours, so the zombie can never be answered,
-  and the scan frees every zombie it passes. The response register must be
-  empty too, because a late response waiting there would otherwise meet the
-  tag after it is granted again.
+- nothing has left the output register for two cycles, ``meta_idle_i`` is
+  high and the response input register is empty. The front end then holds
+  nothing of ours, so no zombie of that moment can ever be answered. Those
+  zombies are marked dead, and the scan frees each one it passes. The
+  response register must be empty too, because a late response waiting there
+  would otherwise meet the tag after it is granted again. A zombie made
+  later waits for the next such moment.
+
+Under steady traffic the port is rarely quiet, so a zombie whose answer is
+lost can hold its tag and a credit of its rank for a long time. Each such
+zombie takes one of the ``META_TAGS`` tags. The line stays blocked, which
+the late-write rule needs.
 
 This closes the case of a count write that lands late. Say the RCC writes
 count 5 for row Y, and the write times out. The RCC then treats the line as
@@ -236,7 +244,7 @@ Requirements on the front end
 - ``meta_idle_i`` is high only when every request accepted at least two
   cycles earlier has been answered or dropped and no response is offered.
 - The front end must not hold back responses of a burst until its
-  ``BURST_LAST`` arrives, because issue can pause inside a burst.
+  ``BURST_LAST`` arrives, because issue can stall inside a burst.
 
 Reports
 -------
@@ -282,7 +290,9 @@ every report pulse.
    * - ``meta_errors``
      - late and lost responses, every response class, unknown tags
    * - ``meta_late_write``
-     - the late-write case above, with a late and with a lost write
+     - the late-write case above, with a late and with a lost write, and a
+       zombie that blocks only its own line while requests of every client
+       to other lines complete
    * - ``meta_reset``
      - resets in mid-traffic, requests in the first cycle after reset,
        responses from before a reset whose tags are reused

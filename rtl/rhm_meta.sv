@@ -6,8 +6,9 @@
 // free, its table row is not due, its rank has a credit, a tag is free and no
 // other client holds a burst on its bank. Responses come back out of order by
 // tag and go to the owning client. A request that times out keeps its tag and
-// line as a zombie, and issue pauses, until its late response arrives or the
-// front end reports idle, so a late write can never land after a newer one.
+// line as a zombie until its late response arrives or the front end is known
+// to hold nothing of ours, so a late write can never land after a newer one.
+// Only the zombie's own line waits, and other lines keep issuing.
 `include "rhm_assert.svh"
 
 module rhm_meta
@@ -198,10 +199,9 @@ module rhm_meta
 
   // Issue control
   logic startup_q;
-  logic zombie_any_q;
-  logic drain_q;
+  logic [META_TAGS-1:0] dead_q;
   logic [QUIET_W-1:0] quiet_q;
-  logic pause;
+  logic port_quiet;
 
   // Client heads
   logic [NC-1:0] in_valid_q;
@@ -431,8 +431,7 @@ module rhm_meta
   end
 
   // Grant and refusal
-  assign pause = startup_q || zombie_any_q;
-  assign can_issue = run_q && !pause && free_avail_q && issue_ready;
+  assign can_issue = run_q && !startup_q && free_avail_q && issue_ready;
   assign pick = can_issue ? round_robin(grant_request, grant_ptr_q) : '0;
   assign picked = |pick;
   assign grant = pick & ~veto;
@@ -536,7 +535,7 @@ module rhm_meta
   assign timeout_fire = scan_now && scan3_q.expired && !ent_zombie_q[scan3_q.tag] &&
       !scan_same_rsp && !crsp_valid_q[scan3_q.client] &&
       !(rsp_live && (rsp_entry.client == scan3_q.client));
-  assign drain_free = drain_q && scan_now && ent_zombie_q[scan3_q.tag] && !scan_same_rsp;
+  assign drain_free = scan_now && dead_q[scan3_q.tag] && !scan_same_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -646,7 +645,6 @@ module rhm_meta
       open_cnt_q    <= '0;
       room_q        <= '0;
       credit_hint_q <= '0;
-      zombie_any_q  <= 1'b0;
     end else begin
       ent_valid_q   <= ent_valid_d;
       ent_zombie_q  <= ent_zombie_d;
@@ -655,7 +653,6 @@ module rhm_meta
       open_cnt_q    <= open_cnt_d;
       room_q        <= room_d;
       credit_hint_q <= credit_hint_d;
-      zombie_any_q  <= |ent_zombie_d;
     end
   end
 
@@ -673,14 +670,18 @@ module rhm_meta
     end
   end
 
-  // Start-up and drain. A drain starts once issue has paused, the issue slice
-  // has been empty for QUIET_CYCLES and the front end reports idle. It then
-  // frees every zombie as the scan passes it.
+  // Start-up and dead zombies. Once nothing has left the issue slice for
+  // QUIET_CYCLES, the front end reports idle and no response waits in our
+  // input register, every zombie of that moment can never be answered. Those
+  // are marked dead and freed as the scan passes them. Zombies made later
+  // wait for the next such moment.
+  assign port_quiet = !meta_req_valid_o && (quiet_q == QUIET_CYCLES) && meta_idle_i && !rsp_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       startup_q <= 1'b1;
-      drain_q   <= 1'b0;
       quiet_q   <= '0;
+      dead_q    <= '0;
     end else begin
       if (meta_idle_i) begin
         startup_q <= 1'b0;
@@ -692,12 +693,7 @@ module rhm_meta
         quiet_q <= quiet_q + 1'b1;
       end
 
-      if (!(|ent_zombie_d)) begin
-        drain_q <= 1'b0;
-      end else if (zombie_any_q && !granted && !meta_req_valid_o && (quiet_q == QUIET_CYCLES) &&
-                   meta_idle_i && !rsp_valid) begin
-        drain_q <= 1'b1;
-      end
+      dead_q <= (port_quiet ? ent_zombie_q : dead_q) & ent_zombie_d;
     end
   end
 
@@ -811,8 +807,7 @@ module rhm_meta
   `RHM_ASSERT_IMPLY(TagFree, granted, !ent_valid_q[free_tag_q])
   `RHM_ASSERT_IMPLY(OneRequestPerLine, granted, !(|grant_line_match))
   `RHM_ASSERT(ZombieIsValid, (ent_zombie_q & ~ent_valid_q) == '0)
-  `RHM_ASSERT_IMPLY(NoIssueWhilePaused, granted, !zombie_any_q)
-  `RHM_ASSERT_IMPLY(DrainOnlyPaused, drain_q, !meta_req_valid_o)
+  `RHM_ASSERT(DeadIsZombie, (dead_q & ~ent_zombie_q) == '0)
 `endif
 
 endmodule

@@ -711,10 +711,10 @@ module tb_rhm_meta;
                recs[serial].req.addr.row, recs[serial].req.burst, recs[serial].sent);
     end
     $display(
-        "dut head %b in %b checked %b region %b conflict %b due_clear %b lock %b startup %b zombie %b drain %b valid %h zombies %h free %b open %p fifo %p idle %b",
+        "dut head %b in %b checked %b region %b conflict %b due_clear %b lock %b startup %b valid %h zombies %h dead %h free %b open %p fifo %p idle %b",
         dut.head_valid_q, dut.in_valid_q, dut.checked_q, dut.region_ok_q, dut.conflict_q,
-        dut.due_clear_q, dut.lock_valid_q, dut.startup_q, dut.zombie_any_q, dut.drain_q,
-        dut.ent_valid_q, dut.ent_zombie_q, dut.free_avail_q, dut.open_cnt_q, fifo_meta, meta_idle);
+        dut.due_clear_q, dut.lock_valid_q, dut.startup_q, dut.ent_valid_q, dut.ent_zombie_q,
+        dut.dead_q, dut.free_avail_q, dut.open_cnt_q, fifo_meta, meta_idle);
     fail($sformatf("no progress: %0d requests open, %0d held", recs.size(), held.size()));
   endtask
 
@@ -792,6 +792,70 @@ module tb_rhm_meta;
            ));
     end
     if (exp_err[ERR_META_TIMEOUT] != timeouts_before + 1) fail("expected exactly one time-out");
+  endtask
+
+  function automatic bit late_held(int unsigned serial);
+    foreach (held[index]) begin
+      if (held[index].serial == serial && held[index].kind == FE_LATE) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Directed: while a timed-out write waits for its late answer, requests of
+  // every client to other lines complete, and one more to its line waits
+  task automatic zombie_lines();
+    meta_creq_t  req;
+    line_addr_t  line;
+    int unsigned late_serial;
+    int unsigned same_serial;
+    int unsigned other_serials[$];
+    int unsigned waited;
+    gen_enable = 1'b0;
+    p_due = 0;
+    random_fifo = 1'b0;
+    fifo_meta = '0;
+    wait_quiet(4000);
+
+    req = make_req(CLIENT_RCC, 1'b1);
+    req.op = META_WR;
+    line = req.addr;
+    late_serial = next_serial;
+    force_kind.push_back(FE_LATE);
+    force_latency = 3000;
+    enqueue(CLIENT_RCC, req);
+    while (!(recs.exists(late_serial) && recs[late_serial].state == REC_ISSUED)) @(negedge clk);
+    while (recs.exists(late_serial)) @(negedge clk);
+    if (!late_held(late_serial)) fail("late write answered before its time-out was seen");
+
+    for (int unsigned client = 0; client < NC; client++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        req = make_req(client, 1'b1);
+        while (req.addr == line) req = make_req(client, 1'b1);
+        other_serials.push_back(next_serial);
+        enqueue(client, req);
+      end
+    end
+    req = make_req(CLIENT_INIT, 1'b1);
+    req.addr = line;
+    same_serial = next_serial;
+    enqueue(CLIENT_INIT, req);
+
+    waited = 0;
+    while (waited < 2000) begin
+      bit open;
+      open = 1'b0;
+      foreach (other_serials[index]) if (recs.exists(other_serials[index])) open = 1'b1;
+      if (!open) break;
+      @(negedge clk);
+      waited++;
+    end
+    if (waited == 2000) fail("requests to other lines did not complete while a zombie waited");
+    if (!late_held(late_serial)) fail("the late answer came before the other lines were done");
+    if (recs.exists(same_serial) && recs[same_serial].state != REC_SENT) begin
+      fail("a request reached the line of a zombie");
+    end
+    wait_quiet(8000);
+    force_latency = 600;
   endtask
 
   // Directed: responses with tags nobody has outstanding
@@ -987,6 +1051,7 @@ module tb_rhm_meta;
       "late_write": begin
         late_write(FE_LATE);
         late_write(FE_LOST);
+        zombie_lines();
         check_reports();
         run_random(3000);
       end
