@@ -563,13 +563,22 @@ module rhm_regs
   // Statistics, saturating. A clear wins over an event in the same cycle.
   // The counter to clear is chosen in the decode cycle, to keep the address
   // compare off the incrementer path. A counter write fails only when
-  // unaligned, so the clear does not wait for the value checks.
+  // unaligned, so the clear does not wait for the value checks. Each counter
+  // counts in two halves, and flags mark the top of the low half and of the
+  // whole counter, so no carry chain runs through all 32 bits.
+  localparam int unsigned HALF_W = DATA_W / 2;
+
   stat_vec_t stat_clear_q;
+  stat_vec_t stat_low_full_q;
+  stat_vec_t stat_full_q;
+  logic dropped_clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stat_clear_q <= '0;
+      dropped_clear_q <= 1'b0;
     end else if (decode) begin
+      dropped_clear_q <= write_q && aligned_q && any_strobe && (addr_q == A_LOG_DROPPED);
       for (int unsigned index = 0; index < NUM_STAT; index++) begin
         stat_clear_q[index] <= write_q && aligned_q && any_strobe &&
             (addr_q == A_STAT + word_addr_t'(index));
@@ -581,23 +590,37 @@ module rhm_regs
     if (!rst_ni) begin
       stat_q <= '0;
       stat_count_q <= '0;
+      stat_low_full_q <= '0;
+      stat_full_q <= '0;
     end else begin
       stat_q <= stat_i;
       for (int unsigned index = 0; index < NUM_STAT; index++) begin
         if (complete && stat_clear_q[index]) begin
           stat_count_q[index] <= '0;
-        end else if (stat_q[index] && (stat_count_q[index] != '1)) begin
-          stat_count_q[index] <= stat_count_q[index] + 1'b1;
+          stat_low_full_q[index] <= 1'b0;
+          stat_full_q[index] <= 1'b0;
+        end else if (stat_q[index] && !stat_full_q[index]) begin
+          stat_count_q[index][HALF_W-1:0] <= stat_count_q[index][HALF_W-1:0] + 1'b1;
+          if (stat_low_full_q[index]) begin
+            stat_count_q[index][DATA_W-1:HALF_W] <= stat_count_q[index][DATA_W-1:HALF_W] + 1'b1;
+          end
+          stat_low_full_q[index] <= stat_count_q[index][HALF_W-1:0] == {{(HALF_W - 1) {1'b1}}, 1'b0};
+          stat_full_q[index] <= stat_count_q[index] == {{(DATA_W - 1) {1'b1}}, 1'b0};
         end
       end
     end
   end
 
-  // Event log. An event that finds the log full is counted and dropped.
+  // Event log. An event that finds the log full is counted and dropped. The
+  // drop counter is built like the statistics counters.
   logic log_push;
+  logic log_drop;
+  logic dropped_low_full_q;
+  logic dropped_full_q;
 
   assign log_pop  = complete && log_pop_valid_q;
   assign log_push = log_valid_i && log_in_ready;
+  assign log_drop = log_valid_i && !log_in_ready;
 
   rhm_fifo #(
       .WIDTH($bits(log_evt_t)),
@@ -620,16 +643,25 @@ module rhm_regs
       log_row_q <= '0;
       log_row_valid_q <= 1'b0;
       log_dropped_q <= '0;
+      dropped_low_full_q <= 1'b0;
+      dropped_full_q <= 1'b0;
     end else begin
       if (complete && !write_q && !error_q && (addr_q == A_LOG_POP)) begin
         log_row_valid_q <= log_pop_valid_q;
         log_row_q <= log_pop_valid_q ? log_head.row : '0;
       end
 
-      if (commit && any_strobe && (addr_q == A_LOG_DROPPED)) begin
+      if (complete && dropped_clear_q) begin
         log_dropped_q <= '0;
-      end else if (log_valid_i && !log_in_ready && (log_dropped_q != '1)) begin
-        log_dropped_q <= log_dropped_q + 1'b1;
+        dropped_low_full_q <= 1'b0;
+        dropped_full_q <= 1'b0;
+      end else if (log_drop && !dropped_full_q) begin
+        log_dropped_q[HALF_W-1:0] <= log_dropped_q[HALF_W-1:0] + 1'b1;
+        if (dropped_low_full_q) begin
+          log_dropped_q[DATA_W-1:HALF_W] <= log_dropped_q[DATA_W-1:HALF_W] + 1'b1;
+        end
+        dropped_low_full_q <= log_dropped_q[HALF_W-1:0] == {{(HALF_W - 1) {1'b1}}, 1'b0};
+        dropped_full_q <= log_dropped_q == {{(DATA_W - 1) {1'b1}}, 1'b0};
       end
     end
   end
@@ -661,6 +693,13 @@ module rhm_regs
   `RHM_ASSERT(OneWaitState, decode |=> (!(psel_i && penable_i) || pready_o))
   `RHM_ASSERT_IMPLY(HeldToCompletion, phase_q != PHASE_IDLE, psel_i && penable_i)
   `RHM_ASSERT_KNOWN(PhaseKnown, phase_q)
+  for (genvar index = 0; index < NUM_STAT; index++) begin : g_stat_check
+    `RHM_ASSERT(StatFullFlag, stat_full_q[index] == (stat_count_q[index] == '1))
+    `RHM_ASSERT(StatLowFullFlag, stat_low_full_q[index] == (stat_count_q[index][HALF_W-1:0] == '1))
+  end
   `RHM_ASSERT_IMPLY(StatClearCommits, complete && (stat_clear_q != '0), commit)
+  `RHM_ASSERT_IMPLY(DroppedClearCommits, complete && dropped_clear_q, commit)
+  `RHM_ASSERT(DroppedFullFlag, dropped_full_q == (log_dropped_q == '1))
+  `RHM_ASSERT(DroppedLowFullFlag, dropped_low_full_q == (log_dropped_q[HALF_W-1:0] == '1))
 
 endmodule

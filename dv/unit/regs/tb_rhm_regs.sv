@@ -693,22 +693,47 @@ module tb_rhm_regs;
         for (int unsigned index = 0; index < NUM_STAT; index++) read('h200 + 4 * index);
       end
       "saturate": begin
-        // Start the counters just below the top, then count through it
-        p_stat = 60;
-        @(negedge clk);
-        for (int unsigned index = 0; index < NUM_STAT; index++) begin
-          dut.stat_count_q[index] = 32'hFFFF_FFF0 + index[3:0];
-          m_stat[index] = 32'hFFFF_FFF0 + index[3:0];
-        end
-        @(posedge clk);
-        for (int unsigned round = 0; round < 6; round++) begin
-          for (int unsigned index = 0; index < NUM_STAT; index++) read('h200 + 4 * index);
-        end
-        p_stat = 0;
-        idle(4);
-        for (int unsigned index = 0; index < NUM_STAT; index++) begin
-          read('h200 + 4 * index);
-          if (m_stat[index] != '1) fail($sformatf("counter %0d did not reach the top", index));
+        // Start the counters and the drop count just below a carry into the
+        // upper half, and then just below the top, and count through each
+        for (int unsigned phase = 0; phase < 2; phase++) begin
+          logic [31:0] dropped_start;
+          p_stat = 60;
+          p_log  = 90;
+          @(negedge clk);
+          dropped_start = (phase == 0) ? 32'h0000_FFF8 : 32'hFFFF_FFF8;
+          dut.log_dropped_q = dropped_start;
+          dut.dropped_low_full_q = 1'b0;
+          dut.dropped_full_q = 1'b0;
+          m_dropped = dropped_start;
+          for (int unsigned index = 0; index < NUM_STAT; index++) begin
+            logic [31:0] start;
+            start = (phase == 0) ? {16'(index * 'h0111), 16'hFFF0 + 16'(index[3:0])} :
+                32'hFFFF_FFF0 + index[3:0];
+            dut.stat_count_q[index] = start;
+            dut.stat_low_full_q[index] = start[15:0] == '1;
+            dut.stat_full_q[index] = start == '1;
+            m_stat[index] = start;
+          end
+          @(posedge clk);
+          for (int unsigned round = 0; round < 6; round++) begin
+            for (int unsigned index = 0; index < NUM_STAT; index++) read('h200 + 4 * index);
+            read('h308);
+          end
+          p_stat = 0;
+          p_log  = 0;
+          idle(4);
+          read('h308);
+          if (phase == 0 && m_dropped[31:16] == '0) fail("drop count did not carry");
+          if (phase == 1 && m_dropped != '1) fail("drop count did not reach the top");
+          for (int unsigned index = 0; index < NUM_STAT; index++) begin
+            read('h200 + 4 * index);
+            if (phase == 0 && m_stat[index][31:16] == 16'(index * 'h0111)) begin
+              fail($sformatf("counter %0d did not carry into its upper half", index));
+            end
+            if (phase == 1 && m_stat[index] != '1) begin
+              fail($sformatf("counter %0d did not reach the top", index));
+            end
+          end
         end
       end
       "log": begin
