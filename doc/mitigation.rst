@@ -21,8 +21,8 @@ row appears in at most one slot of its bank.
 
 Count events arrive on ``NUM_CNT_SRC`` valid/ready inputs, which are served
 round robin, one event per cycle. An event passes two registers. In the first
-it gets its threshold (``t_h`` for the current epoch, otherwise the ``t_h`` in
-force before the last boundary). In the second it is reduced against the jobs
+it gets the ``t_h`` of its epoch (the active one for the current epoch,
+otherwise the one in force before the last boundary). In the second it is reduced against the jobs
 in flight (see below), and then it updates its bank in the same cycle. The
 rules, applied in order, are:
 
@@ -51,13 +51,15 @@ rules, applied in order, are:
        count is higher, else dropped
 
 A dropped row comes back with its next count event, as in QPRAC (HPCA 2025),
-Section 4. Ties for the lowest slot go to the lower slot index. A due row that
-finds no slot stalls the event input; this is asserted never to happen
+Section 4. Ties for the lowest slot go to the lower slot index. A due event
+for a bank in which every slot is due stalls the event input, even when it
+would only update its own slot. This is asserted never to happen
 (``overflow_never_full``), and the sizing below shows why.
 
 At an epoch boundary (the cycle in which ``epoch_i.boundary`` is high) every
-slot that is not due and whose epoch differs from the new one is freed,
-because the tracker has reset that count. Due slots of the earlier epoch stay
+slot that is not due is freed, because the tracker has reset that count. No
+slot or event in the two registers can hold the new epoch in that cycle, and
+this is asserted. Due slots of the earlier epoch stay
 and are dispatched normally, with their own epoch. Their decrement is then
 dropped by the tracker.
 
@@ -81,18 +83,20 @@ bank of its rank, REFsb for bank ``ba`` of every bank group of its rank) sets
 a proactive request for each bank it covers. A bank with a proactive request
 and no due offer is eligible for proactive dispatch when its top slot's count
 is at least ``max(n_pro, slack)``. The lower limit ``slack`` keeps the reduction
-rule below exact. The request is cleared by the next dispatch from the bank, or
+rule below exact. This limit is registered, so no proactive dispatch is made
+in the cycle after a boundary, in which it may still be the old one. The request is cleared by the next dispatch from the bank, or
 when the bank is free and its offer, which reflects the state after the REF, is
 not eligible.
 
 The choice is a registered tree. The first level picks one eligible bank in
 each group of 8 banks, due before proactive, round robin from the bank after
-the group's last dispatch, and registers it. The second level picks among the
-groups, any due candidate before any proactive one, round robin from the group
-after the last dispatch. A candidate is dispatched only if its bank is still
-free and its current offer still names the same slot and row, and only when a
-job id is free (``JOB_SLOTS``, lowest free id), the job register is free and
-the decrement register of its class is free.
+the group's last dispatch, and registers it. The second level first checks
+every group's candidate against its bank, which must still be free and whose
+current offer must still name the same slot and row. It then picks among the
+candidates that pass, any due candidate before any proactive one, round robin
+from the group after the last dispatch. The pick is dispatched when a job id
+is free (``JOB_SLOTS``, lowest free id), the job register is free and the
+decrement register of its class is free.
 
 A dispatch, in one clock edge:
 
@@ -105,8 +109,9 @@ A dispatch, in one clock edge:
 * pulses ``log_valid_o`` in the next cycle (``LOG_MIT_PRO`` or
   ``LOG_MIT_VREF``) and ``STAT_MIT_PRO`` or ``STAT_MIT_VREF``.
 
-A job leaves the table when ``vref_done_valid_i`` (or ``quar_done_valid_i``)
-names its id. The quarantine hook gets a due job, instead of ``rhm_vref``, only
+A job leaves the table in the cycle after ``vref_done_valid_i`` (or
+``quar_done_valid_i``) names its id, because retirements are registered on
+arrival. The bank counts as busy for that cycle too. The quarantine hook gets a due job, instead of ``rhm_vref``, only
 when ``quar_job_ready_i`` and ``quar_job_take_i`` are both 1, the row is not a
 table row and fail-safe is off. In this build ``take`` is 0.
 
@@ -135,10 +140,13 @@ Throttle
 
 ``act_allow_o[b]`` is registered and is low during reset. For each bank we keep:
 
-* ``since``: while the bank has a due slot or a job in flight, the ACTs of any
-  source seen on ``obs_i`` for the bank, starting from
-  ``count - threshold + 1`` of each due count written (the largest one wins),
-  and from 1 for a proactive dispatch; 0 when nothing is pending,
+* ``since``: while the bank has a due slot, a due event arriving or a job in
+  flight, the ACTs of any source seen on ``obs_i`` for the bank, starting from
+  ``count - threshold + 1`` of each due event that reaches the bank (the
+  largest one wins), and from 1 for a proactive dispatch; 0 when nothing is
+  pending. The start value is taken before the event is reduced, and a due
+  slot keeps the bank pending until the cycle after it leaves, so ``since``
+  can only be higher than the exact count,
 * ``floor``: the same start value for due events of the bank still in the two
   event registers,
 * ``U = unres_gct_i[b] + unres_rcc_i[b]``,
@@ -160,6 +168,9 @@ act_allow falls in the next cycle when any of these holds:
      - the overflow bound (below)
    * - ``fifo_hold_i`` of the bank's rank, or ``prac_hold_i[b]``
      - tracker FIFO reserve, PRAC back-off
+   * - the limit on ``thr_i`` differs from its registered copy
+     - the banks compare with the registered limit, which follows a new slack
+       or blast radius one cycle late
    * - ``epoch_i.failsafe`` and the bank is not idle
      - in fail-safe mode every ACT can make a row due, so demand waits while
        the bank has anything in flight

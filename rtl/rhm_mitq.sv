@@ -132,10 +132,23 @@ module rhm_mitq
   count_t threshold_prev_q;
   count_t n_pro;
   logic signed [LIMIT_W-1:0] limit;
+  logic signed [LIMIT_W-1:0] limit_q;
+  logic limit_change;
   logic [3:0] blast_acts;
 
-  assign n_pro = (thr_i.n_pro > count_t'(thr_i.slack)) ? thr_i.n_pro : count_t'(thr_i.slack);
+  // The proactive limit is registered off the input, so it is one cycle late
+  // after a boundary; proactive dispatch waits out that cycle.
+  count_t n_pro_q;
+  logic   boundary_q;
+  epoch_t epoch_q;
+
+  assign n_pro = n_pro_q;
   assign blast_acts = thr_i.blast2 ? 4'd4 : 4'd2;
+
+  // The limit is registered off the input. It changes only in the cycle after
+  // a boundary, and every bank holds in that cycle, when the banks still
+  // compare against the old value.
+  assign limit_change = limit != limit_q;
   assign limit = $signed(
       {3'b000, thr_i.slack}
   ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
@@ -147,6 +160,20 @@ module rhm_mitq
       threshold_prev_q <= '0;
     end else if (epoch_i.boundary) begin
       threshold_prev_q <= thr_i.t_h;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      n_pro_q    <= '0;
+      boundary_q <= 1'b0;
+      epoch_q    <= '0;
+      limit_q    <= '0;
+    end else begin
+      n_pro_q    <= (thr_i.n_pro > count_t'(thr_i.slack)) ? thr_i.n_pro : count_t'(thr_i.slack);
+      boundary_q <= epoch_i.boundary;
+      epoch_q    <= epoch_i.epoch;
+      limit_q    <= limit;
     end
   end
 
@@ -192,17 +219,35 @@ module rhm_mitq
   assign cnt_ready_o = grant;
   assign picked = cnt_i[intake_src];
 
+  // Threshold and start value of every source, ahead of the arbiter. The
+  // epoch is compared with the registered one, which differs from the input
+  // only in a boundary cycle: then an event of the epoch just ended still
+  // takes the threshold on thr_i, which changes in the next cycle.
+  count_t [NUM_CNT_SRC-1:0] src_threshold;
+  acc_t [NUM_CNT_SRC-1:0] src_floor;
+  epoch_t epoch_next;
+
+  assign epoch_next = epoch_q + epoch_t'(1);
+
+  always_comb begin
+    for (int src = 0; src < NUM_CNT_SRC; src++) begin
+      src_threshold[src] = (cnt_i[src].epoch == epoch_q || cnt_i[src].epoch == epoch_next) ?
+          thr_i.t_h : threshold_prev_q;
+      src_floor[src] = '0;
+      if (cnt_i[src].count >= src_threshold[src]) begin
+        src_floor[src] = acc_t'(cnt_i[src].count - src_threshold[src]) + acc_t'(1);
+      end
+    end
+  end
+
   always_comb begin
     intake.bank = picked.bank;
     intake.row = picked.row;
     intake.count = picked.count;
     intake.epoch = picked.epoch;
     intake.table_row = picked.table_row;
-    intake.threshold = (picked.epoch == epoch_i.epoch) ? thr_i.t_h : threshold_prev_q;
-    intake.floor = '0;
-    if (picked.count >= intake.threshold) begin
-      intake.floor = acc_t'(picked.count - intake.threshold) + acc_t'(1);
-    end
+    intake.threshold = src_threshold[intake_src];
+    intake.floor = src_floor[intake_src];
   end
 
   // Reduction against jobs in flight, between the two stages
@@ -210,18 +255,26 @@ module rhm_mitq
   stage_evt_t reduced;
   logic reduced_drop;
 
+  // Every job's difference is formed beside its compare, and at most one job
+  // matches, so the result is an OR of the hits
+  logic [JOB_SLOTS-1:0] job_hit;
+  logic [JOB_SLOTS-1:0][COUNT_W:0] job_left;
+
   always_comb begin
     reduced = stage0_q;
+    reduced.count = '0;
     reduced_drop = 1'b0;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-      if (job_q[slot].valid && job_q[slot].bank == stage0_q.bank &&
-          job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch) begin
-        if (stage0_q.count >= job_q[slot].count) begin
-          reduced.count = stage0_q.count - job_q[slot].count;
-        end else begin
-          reduced_drop = 1'b1;
-        end
+      job_hit[slot] = job_q[slot].valid && job_q[slot].bank == stage0_q.bank &&
+          job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch;
+      job_left[slot] = {1'b0, stage0_q.count} - {1'b0, job_q[slot].count};
+      if (job_hit[slot]) begin
+        reduced.count = reduced.count | job_left[slot][COUNT_W-1:0];
+        reduced_drop  = reduced_drop | job_left[slot][COUNT_W];
       end
+    end
+    if (job_hit == '0) begin
+      reduced.count = stage0_q.count;
     end
   end
 
@@ -318,6 +371,7 @@ module rhm_mitq
         .evt_epoch_i    (stage1_q.epoch),
         .evt_table_i    (stage1_q.table_row),
         .evt_threshold_i(stage1_q.threshold),
+        .evt_floor_i    (stage1_q.floor),
         .evt_stall_o    (bank_stall[bank]),
         .remove_valid_i (remove_valid_q && remove_q.bank == bank_t'(bank)),
         .remove_slot_i  (remove_q.slot),
@@ -325,7 +379,7 @@ module rhm_mitq
         .remove_count_i (remove_q.count),
         .remove_epoch_i (remove_q.epoch),
         .boundary_i     (epoch_i.boundary),
-        .epoch_i        (epoch_i.epoch),
+        .epoch_i        (epoch_q),
         .offer_valid_o  (offer_valid[bank]),
         .offer_due_o    (offer[bank].due),
         .offer_slot_o   (offer[bank].slot),
@@ -342,9 +396,9 @@ module rhm_mitq
         .pipe_busy_i    (pipe_busy[bank]),
         .jobs_busy_i    (jobs_q[bank] != '0),
         .job_start_i    (job_start[bank]),
-        .limit_i        (limit),
+        .limit_i        (limit_q),
         .seed_limit_i   (4'(SEED_LIMIT)),
-        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank]),
+        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || limit_change),
         .failsafe_i     (epoch_i.failsafe),
         .act_allow_o    (allow[bank]),
         .pending_o      (pending[bank])
@@ -366,7 +420,7 @@ module rhm_mitq
       bank_free[bank] = jobs_q[bank] < jobs_t'(JOBS_PER_BANK);
       eligible_due[bank] = offer_valid[bank] && offer[bank].due && bank_free[bank];
       eligible_pro[bank] = offer_valid[bank] && !offer[bank].due && pro_request_q[bank] &&
-          offer[bank].count >= n_pro && bank_free[bank];
+          offer[bank].count >= n_pro && bank_free[bank] && !boundary_q;
     end
   end
 
@@ -375,27 +429,27 @@ module rhm_mitq
   candidate_t [GROUPS-1:0] group_q;
   logic [GROUPS-1:0][MEMBER_W-1:0] group_pointer_q;
 
+  // One round robin per group, over the due banks if there are any
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
-    logic pick_due;
-    logic pick_pro;
-    logic [MEMBER_W-1:0] due_index;
-    logic [MEMBER_W-1:0] pro_index;
+    logic [GROUP_BANKS-1:0] due_banks;
+    logic [GROUP_BANKS-1:0] pro_banks;
+    logic [GROUP_BANKS-1:0] candidates;
+    logic member_any;
+    logic [MEMBER_W-1:0] member_index;
+
+    assign due_banks = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
+    assign pro_banks = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
+    assign candidates = (due_banks != '0) ? due_banks : pro_banks;
 
     always_comb begin
-      pick_due  = 1'b0;
-      pick_pro  = 1'b0;
-      due_index = '0;
-      pro_index = '0;
+      member_any   = 1'b0;
+      member_index = '0;
       for (int step = GROUP_BANKS - 1; step >= 0; step--) begin
         logic [MEMBER_W-1:0] member;
         member = MEMBER_W'((32'(group_pointer_q[group]) + step) % GROUP_BANKS);
-        if (eligible_due[group*GROUP_BANKS+32'(member)]) begin
-          pick_due  = 1'b1;
-          due_index = member;
-        end
-        if (eligible_pro[group*GROUP_BANKS+32'(member)]) begin
-          pick_pro  = 1'b1;
-          pro_index = member;
+        if (candidates[member]) begin
+          member_any   = 1'b1;
+          member_index = member;
         end
       end
     end
@@ -405,9 +459,8 @@ module rhm_mitq
         group_valid_q[group] <= 1'b0;
         group_q[group]       <= '0;
       end else begin
-        group_valid_q[group] <= pick_due || pick_pro;
-        group_q[group]       <= pick_due ? offer[group*GROUP_BANKS+32'(due_index)] :
-                                           offer[group*GROUP_BANKS+32'(pro_index)];
+        group_valid_q[group] <= member_any;
+        group_q[group]       <= offer[group*GROUP_BANKS+32'(member_index)];
       end
     end
   end
@@ -437,6 +490,25 @@ module rhm_mitq
   logic dec_gct_valid_q;
   dec_t dec_gct_q;
 
+  // Each group's candidate is checked against its bank's current offer before
+  // the round robin, so that the checks run in parallel
+  logic [GROUPS-1:0] group_live;
+  logic [GROUPS-1:0] group_due;
+  candidate_t [GROUPS-1:0] group_offer;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_live
+    bank_index_t member;
+
+    assign member = bank_index_t'(group * GROUP_BANKS) +
+        bank_index_t'(32'(group_q[group].bank) % GROUP_BANKS);
+    assign group_offer[group] = offer[member];
+    assign group_live[group] = group_valid_q[group] && offer_valid[member] &&
+        offer[member].slot == group_q[group].slot && offer[member].row == group_q[group].row &&
+        offer[member].due == group_q[group].due && bank_free[member] &&
+        (group_q[group].due || pro_request_q[member]);
+    assign group_due[group] = group_live[group] && group_q[group].due;
+  end
+
   always_comb begin
     pick_any    = 1'b0;
     pick_is_due = 1'b0;
@@ -444,7 +516,7 @@ module rhm_mitq
     for (int step = GROUPS - 1; step >= 0; step--) begin
       group_t member;
       member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_valid_q[member]) begin
+      if (group_live[member]) begin
         pick_any   = 1'b1;
         pick_group = member;
       end
@@ -453,17 +525,14 @@ module rhm_mitq
     for (int step = GROUPS - 1; step >= 0; step--) begin
       group_t member;
       member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_valid_q[member] && group_q[member].due) begin
+      if (group_due[member]) begin
         pick_group  = member;
         pick_is_due = 1'b1;
       end
     end
     pick = group_q[pick_group];
-
-    current_offer = offer[bank_index_t'(pick.bank)];
-    pick_still_offered = offer_valid[bank_index_t'(pick.bank)] && current_offer.slot == pick.slot &&
-        current_offer.row == pick.row && current_offer.due == pick.due &&
-        bank_free[bank_index_t'(pick.bank)] && (pick.due || pro_request_q[bank_index_t'(pick.bank)]);
+    current_offer = group_offer[pick_group];
+    pick_still_offered = pick_any;
 
     id_free_any = 1'b0;
     id_free = '0;
@@ -570,21 +639,56 @@ module rhm_mitq
   assign dec_gct_valid_o = dec_gct_valid_q;
   assign dec_gct_o = dec_gct_q;
 
-  // Jobs in flight and retirement
+  // Jobs in flight and retirement. Retirements are registered on arrival and
+  // applied one cycle later, which keeps a job pending for that cycle.
   job_entry_t [JOB_SLOTS-1:0] job_d;
   jobs_t [NUM_BANKS-1:0] jobs_d;
+  logic vref_done_valid_q;
+  job_id_t vref_done_id_q;
+  bank_t vref_done_bank_q;
+  logic quar_done_valid_q;
+  job_id_t quar_done_id_q;
+  bank_t quar_done_bank_q;
+  logic [NUM_BANKS-1:0] vref_retire;
+  logic [NUM_BANKS-1:0] quar_retire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vref_done_valid_q <= 1'b0;
+      vref_done_id_q    <= '0;
+      vref_done_bank_q  <= '0;
+      quar_done_valid_q <= 1'b0;
+      quar_done_id_q    <= '0;
+      quar_done_bank_q  <= '0;
+    end else begin
+      vref_done_valid_q <= vref_done_valid_i && job_q[vref_done_id_i].valid;
+      vref_done_id_q    <= vref_done_id_i;
+      vref_done_bank_q  <= job_q[vref_done_id_i].bank;
+      quar_done_valid_q <= quar_done_valid_i && job_q[quar_done_id_i].valid;
+      quar_done_id_q    <= quar_done_id_i;
+      quar_done_bank_q  <= job_q[quar_done_id_i].bank;
+    end
+  end
 
   always_comb begin
-    job_d  = job_q;
-    jobs_d = jobs_q;
-
-    if (vref_done_valid_i && job_q[vref_done_id_i].valid) begin
-      job_d[vref_done_id_i].valid = 1'b0;
-      jobs_d[bank_index_t'(job_q[vref_done_id_i].bank)] = jobs_d[bank_index_t'(job_q[vref_done_id_i].bank)] - jobs_t'(1);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      vref_retire[bank] = vref_done_valid_q && vref_done_bank_q == bank_t'(bank);
+      quar_retire[bank] = quar_done_valid_q && quar_done_bank_q == bank_t'(bank);
     end
-    if (quar_done_valid_i && job_q[quar_done_id_i].valid) begin
-      job_d[quar_done_id_i].valid = 1'b0;
-      jobs_d[bank_index_t'(job_q[quar_done_id_i].bank)] = jobs_d[bank_index_t'(job_q[quar_done_id_i].bank)] - jobs_t'(1);
+  end
+
+  always_comb begin
+    job_d = job_q;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      jobs_d[bank] = jobs_q[bank] - jobs_t'(vref_retire[bank]) - jobs_t'(quar_retire[bank]) +
+          jobs_t'(job_start[bank]);
+    end
+
+    if (vref_done_valid_q) begin
+      job_d[vref_done_id_q].valid = 1'b0;
+    end
+    if (quar_done_valid_q) begin
+      job_d[quar_done_id_q].valid = 1'b0;
     end
 
     if (dispatch) begin
@@ -597,7 +701,6 @@ module rhm_mitq
           epoch: job.epoch,
           table_row: job.table_row
       };
-      jobs_d[bank_index_t'(job.bank)] = jobs_d[bank_index_t'(job.bank)] + jobs_t'(1);
     end
   end
 
@@ -628,7 +731,7 @@ module rhm_mitq
           if (pro_age_q[bank] != 2'd3) begin
             pro_age_q[bank] <= pro_age_q[bank] + 2'd1;
           end
-          if (pro_age_q[bank] == 2'd3 && bank_free[bank] && !eligible_pro[bank] &&
+          if (pro_age_q[bank] == 2'd3 && bank_free[bank] && !eligible_pro[bank] && !boundary_q &&
               !(offer_valid[bank] && offer[bank].due)) begin
             pro_request_q[bank] <= 1'b0;
           end
@@ -721,6 +824,16 @@ module rhm_mitq
                     jobs_q[bank_index_t'(job.bank)] < jobs_t'(JOBS_PER_BANK))
   `RHM_ASSERT_IMPLY(dispatch_due_first, dispatch && job.proactive, !pick_is_due)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
+
+  // The banks compare epochs with the registered number and free every slot
+  // that is not due at a boundary, which needs the new epoch to be absent
+  `RHM_ASSERT_IMPLY(epoch_steps_by_one, epoch_i.boundary && out_of_reset_q,
+                    epoch_i.epoch == epoch_next)
+  `RHM_ASSERT_IMPLY(epoch_stable, !epoch_i.boundary && out_of_reset_q, epoch_i.epoch == epoch_q)
+  `RHM_ASSERT_IMPLY(stage0_no_new_epoch, epoch_i.boundary && stage0_valid_q,
+                    stage0_q.epoch != epoch_i.epoch)
+  `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_valid_q,
+                    stage1_q.epoch != epoch_i.epoch)
   `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check

@@ -26,6 +26,7 @@ module rhm_mitq_bank
     input  epoch_t evt_epoch_i,
     input  logic   evt_table_i,
     input  count_t evt_threshold_i,
+    input  logic   [ACC_W-1:0] evt_floor_i,
     output logic   evt_stall_o,
 
     // Dispatched slot, removed one cycle after the dispatch
@@ -35,7 +36,7 @@ module rhm_mitq_bank
     input count_t               remove_count_i,
     input epoch_t               remove_epoch_i,
 
-    // Epoch
+    // Epoch: the number of the previous cycle, and the boundary pulse
     input logic   boundary_i,
     input epoch_t epoch_i,
 
@@ -197,33 +198,71 @@ module rhm_mitq_bank
     end
   end
 
+  // Fields of the matching slot, from the one-hot match so that they do not
+  // wait for its index
+  logic match_same_epoch;
+  logic match_current;
+  logic match_due;
+  logic match_overflow;
+
+  always_comb begin
+    match_same_epoch = 1'b0;
+    match_current    = 1'b0;
+    match_due        = 1'b0;
+    match_overflow   = 1'b0;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      match_same_epoch = match_same_epoch || (match[slot] && slot_q[slot].epoch == evt_epoch_i);
+      match_current    = match_current || (match[slot] && slot_q[slot].epoch == epoch_i);
+    end
+    match_current = match_current && !boundary_i;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      match_due        = match_due || (match[slot] && slot_q[slot].due);
+      if (slot >= QUEUE_ENTRIES) begin
+        match_overflow = match_overflow || match[slot];
+      end
+    end
+  end
+
+  // A due event stalls while every slot of the bank is pinned. This is judged
+  // on the slots before the removal and the event before its reduction, which
+  // only stalls more often, so that the ready path stays short. The sizing
+  // makes it never happen.
+  logic bank_full;
+
+  always_comb begin
+    bank_full = 1'b1;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      bank_full = bank_full && slot_q[slot].valid && slot_q[slot].due;
+    end
+  end
+
+  assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && bank_full;
+
   // Event placement
   logic  current;
   logic  write;
   slot_t write_slot;
   logic  clear_match;
-  logic  stall;
 
   always_comb begin
-    current     = evt_epoch_i == epoch_i;
+    current     = evt_epoch_i == epoch_i && !boundary_i;
     write       = 1'b0;
     write_slot  = match_slot;
     clear_match = 1'b0;
-    stall       = 1'b0;
 
-    if (!evt_valid_i || stale_drop) begin
+    if (!evt_valid_i || stale_drop || evt_stall_o) begin
       write = 1'b0;
     end else if (match_any) begin
-      if (kept[match_slot].epoch == evt_epoch_i) begin
-        if (count == '0 || (!due && (!current || match_slot >= slot_t'(QUEUE_ENTRIES)))) begin
+      if (match_same_epoch) begin
+        if (count == '0 || (!due && (!current || match_overflow))) begin
           clear_match = 1'b1;
         end else begin
           write = 1'b1;
         end
-      end else if (kept[match_slot].epoch == epoch_i) begin
+      end else if (match_current) begin
         // An event older than its slot is late and carries nothing new
         write = 1'b0;
-      end else if (!kept[match_slot].due || due) begin
+      end else if (!match_due || due) begin
         write = 1'b1;
       end
     end else if (count == '0 || (!due && !current)) begin
@@ -238,8 +277,6 @@ module rhm_mitq_bank
       end else if (overflow_free_any) begin
         write      = 1'b1;
         write_slot = overflow_free_slot;
-      end else begin
-        stall = 1'b1;
       end
     end else if (queue_free_any) begin
       write      = 1'b1;
@@ -250,14 +287,25 @@ module rhm_mitq_bank
     end
   end
 
-  assign evt_stall_o = stall;
-
-  // Next slot state
+  // Next slot state. Counts of an earlier epoch were reset by the tracker, so
+  // at a boundary every slot that is not due is freed, the written one too. No
+  // slot or event can hold the new epoch yet in that cycle, which the top
+  // asserts, and the epoch compare stays off this path.
   logic due_arrival;
+  logic write_kept;
 
   always_comb begin
     slot_d      = kept;
-    due_arrival = write && due && !(match_any && kept[match_slot].due);
+    due_arrival = write && due && !match_due;
+    write_kept  = !(boundary_i && !due);
+
+    if (boundary_i) begin
+      for (int slot = 0; slot < CAPACITY; slot++) begin
+        if (!kept[slot].due) begin
+          slot_d[slot].valid = 1'b0;
+        end
+      end
+    end
 
     if (clear_match) begin
       slot_d[match_slot].valid = 1'b0;
@@ -273,7 +321,7 @@ module rhm_mitq_bank
     end
 
     if (write) begin
-      slot_d[write_slot].valid     = 1'b1;
+      slot_d[write_slot].valid     = write_kept;
       slot_d[write_slot].due       = due;
       slot_d[write_slot].row       = evt_row_i;
       slot_d[write_slot].count     = count;
@@ -281,15 +329,6 @@ module rhm_mitq_bank
       slot_d[write_slot].table_row = evt_table_i;
       if (!match_any || due_arrival) begin
         slot_d[write_slot].age = age_t'(due_arrival);
-      end
-    end
-
-    // Counts of an earlier epoch were reset by the tracker; pending rows stay
-    if (boundary_i) begin
-      for (int slot = 0; slot < CAPACITY; slot++) begin
-        if (!slot_d[slot].due && slot_d[slot].epoch != epoch_i) begin
-          slot_d[slot].valid = 1'b0;
-        end
       end
     end
   end
@@ -404,50 +443,59 @@ module rhm_mitq_bank
     end
   end
 
-  // Throttle: ACTs since the oldest pending mitigation, and possible seeds
+  // Throttle: ACTs since the oldest pending mitigation, and possible seeds.
+  // The start value of an event is taken from its unreduced count, and a due
+  // slot is seen from the cycle after it is written, so that the throttle
+  // stays off the placement path. Both err towards holding. A dispatch comes
+  // late in the cycle and selects between two precomputed values.
   acc_t since_d, since_q;
   logic pending_d, pending_q;
   logic [3:0] seeds_d, seeds_q;
-  acc_t floor;
   acc_t base;
+  acc_t base_job;
+  acc_t base_next;
+  acc_t base_job_next;
+  acc_t since_other;
+  acc_t since_job;
+  logic pending_other;
   acc_t bound_floor;
   logic idle;
   logic [ACC_W+1:0] exposure;
+  logic [ACC_W+1:0] exposure_pipe;
   logic hold_bound;
   logic hold_seed;
   logic allow_d, allow_q;
 
   always_comb begin
-    pending_d = jobs_busy_i || job_start_i;
+    pending_other = jobs_busy_i || (evt_valid_i && evt_floor_i != '0);
     for (int slot = 0; slot < CAPACITY; slot++) begin
-      pending_d = pending_d || (slot_d[slot].valid && slot_d[slot].due);
-    end
-
-    floor = '0;
-    if (write && due) begin
-      floor = acc_t'(count - evt_threshold_i) + acc_t'(1);
-    end else if (job_start_i) begin
-      floor = acc_t'(1);
+      pending_other = pending_other || (slot_q[slot].valid && slot_q[slot].due);
     end
 
     base = pending_q ? since_q : '0;
-    if (floor > base) begin
-      base = floor;
+    if (evt_valid_i && evt_floor_i > base) begin
+      base = evt_floor_i;
     end
-    if (!pending_d) begin
-      since_d = '0;
-    end else if (obs_act_i && base != ACC_MAX) begin
-      since_d = base + acc_t'(1);
-    end else begin
-      since_d = base;
-    end
+    base_job = (base == '0) ? acc_t'(1) : base;
 
-    bound_floor = pending_q ? since_q : '0;
-    if (pipe_floor_i > bound_floor) begin
-      bound_floor = pipe_floor_i;
+    base_next     = (base != ACC_MAX) ? base + acc_t'(1) : base;
+    base_job_next = (base_job != ACC_MAX) ? base_job + acc_t'(1) : base_job;
+
+    since_other = '0;
+    if (pending_other) begin
+      since_other = obs_act_i ? base_next : base;
     end
+    since_job = obs_act_i ? base_job_next : base_job;
+
+    since_d   = job_start_i ? since_job : since_other;
+    pending_d = job_start_i || pending_other;
+
+    // max(since, floor) + U against the limit, as two sums side by side
+    bound_floor = pending_q ? since_q : '0;
     exposure = (ACC_W + 2)'(bound_floor) + (ACC_W + 2)'(unres_i);
-    hold_bound = $signed({1'b0, exposure}) >= limit_i;
+    exposure_pipe = (ACC_W + 2)'(pipe_floor_i) + (ACC_W + 2)'(unres_i);
+    hold_bound = $signed({1'b0, exposure}) >= limit_i ||
+        $signed({1'b0, exposure_pipe}) >= limit_i;
 
     idle = !pending_q && unres_i == '0 && !pipe_busy_i;
     if (idle) begin
@@ -493,7 +541,7 @@ module rhm_mitq_bank
   end
 
   `RHM_ASSERT(no_duplicate_row, duplicate == '0)
-  `RHM_ASSERT(overflow_never_full, !stall)
+  `RHM_ASSERT(overflow_never_full, !evt_stall_o)
   `RHM_ASSERT_ONEHOT0(one_match, match)
   `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
 
