@@ -147,6 +147,7 @@ module tb_rhm_rcc;
     longint seq;
     longint at;
     int epoch;
+    bit failed_repair;
   endclass
   tb_req outstanding[$];
   logic [LINE_BITS-1:0] mem[longint];
@@ -162,6 +163,13 @@ module tb_rhm_rcc;
   int stray_pct;
   bit fast_rsp;
   logic [META_CTAG_W-1:0] stray_tags[$];
+  int fail_writes[longint];
+  int loss_expected;
+  int repair_losses;
+  bit cold_ok;
+  int decs_current;
+  bit rsp_ready_seen;
+  bit rsp_ready_reported;
   longint last_rsp_cycle;
   crsp_status_e last_rsp_status;
   longint reset_end;
@@ -348,6 +356,11 @@ module tb_rhm_rcc;
       mark_unresolved(rows[key], key);
     end else begin
       incs_accepted++;
+      if (!rows.exists(key) && cold_ok) begin
+        // No line of this epoch holds the row, so its count comes from the RCT
+        rows[key] = new_row(cycle);
+        rows[key].steps[0].vals.push_back(mem_count(key));
+      end
       if (!rows.exists(key)) begin
         fail($sformatf("testbench sent RCC_INC to row %h outside a hot group", key));
         return;
@@ -365,6 +378,7 @@ module tb_rhm_rcc;
                   int'(value.row));
     decs_accepted++;
     if (int'(value.epoch) != cur_epoch) return;
+    decs_current++;
     if (!rows.exists(key)) begin
       fail($sformatf("testbench sent a decrement to row %h with no count", key));
       return;
@@ -721,6 +735,12 @@ module tb_rhm_rcc;
     write = req.req.op == META_WR;
     // A repair that failed would lose the line (LOSS_RCC), so lines being
     // repaired see no further errors until a multi-byte write lands
+    // A multi-byte write to a line with a failure pending is its repair
+    if (write && fail_writes.exists(req.key) && $countones(req.req.mask) > 1) begin
+      if (--fail_writes[req.key] == 0) fail_writes.delete(req.key);
+      req.failed_repair = repairing.exists(req.key);
+      return CRSP_UNCORR;
+    end
     if (repairing.exists(req.key)) begin
       if (write && $countones(req.req.mask) > 1) repairing.delete(req.key);
       return CRSP_OK;
@@ -771,6 +791,13 @@ module tb_rhm_rcc;
     if (req.epoch != cur_epoch) return;
     first = line_first_row(req.req.addr);
     if (first < 0) return;
+    // A repair that fails loses the line and is not sent again
+    if (req.failed_repair) begin
+      values.push_back(int'(thr.t_h) - 1);
+      loss_expected++;
+      model_line_loss(first, values, MERGE_FILL);
+      return;
+    end
     // A failed write is repaired with max(t_h - 1, its value)
     if (req.req.op == META_WR && int'(req.req.data[7:0]) > int'(thr.t_h) - 1) begin
       values.push_back(int'(req.req.data[7:0]));
@@ -843,6 +870,12 @@ module tb_rhm_rcc;
              ));
       end
       if (mrsp_ready) rsp_taken = cycle;
+      if (cycle == reset_end) rsp_ready_seen = 1'b0;
+      if (mrsp_ready) rsp_ready_seen = 1'b1;
+      if (!rsp_ready_reported && cycle - reset_end == 2 && !rsp_ready_seen) begin
+        rsp_ready_reported = 1'b1;
+        fail("meta_rsp_ready_o still low in the third cycle after reset");
+      end
 
       // Output handshakes held
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -888,7 +921,11 @@ module tb_rhm_rcc;
       end
       if ((loss & ~(loss_vec_t'(1) << LOSS_RCC)) != '0)
         fail($sformatf("loss_o bit outside the RCC's: %b", loss));
-      if (err[ERR_RCC_PARITY] != loss[LOSS_RCC]) begin
+      // LOSS_RCC without a parity error only for a failed repair
+      if (loss[LOSS_RCC] && !err[ERR_RCC_PARITY] && loss_expected > 0) begin
+        loss_expected--;
+        repair_losses++;
+      end else if (err[ERR_RCC_PARITY] != loss[LOSS_RCC]) begin
         fail($sformatf(
              "ERR_RCC_PARITY %b and LOSS_RCC %b in one cycle differ",
              err[ERR_RCC_PARITY],
@@ -1226,7 +1263,8 @@ module tb_rhm_rcc;
     if (ram_inject_used == 0 && parity_pulses != 0) fail("ERR_RCC_PARITY without injection");
     if (ram_inject_used > 0 && parity_pulses == 0)
       fail($sformatf("no ERR_RCC_PARITY after %0d injections", ram_inject_used));
-    if (ram_inject_used == 0 && loss_pulses != 0) fail("LOSS_RCC without injection");
+    if (ram_inject_used == 0 && loss_pulses != repair_losses) fail("LOSS_RCC without injection");
+    if (loss_expected != 0) fail($sformatf("%0d failed repairs without LOSS_RCC", loss_expected));
     $display(
         "tb_rhm_rcc %s seed %0d: %0d ops (%0d dropped, %0d INC), %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d losses, %0d probes",
         test_name, seed, ops_accepted, ops_dropped, incs_accepted, decs_accepted, events_accepted,
@@ -1661,6 +1699,329 @@ module tb_rhm_rcc;
     end
   endtask
 
+  // Directed helpers for the added cases
+
+  function automatic void set_byte(longint key, int value);
+    logic [LINE_BITS-1:0] line;
+    line = mem_line(line_key_of(key));
+    line[(key_row(key)%ROWS_LINE)*8+:8] = 8'(value);
+    mem[line_key_of(key)] = line;
+  endfunction
+
+  task automatic send_dec(longint key, int amount);
+    dec_t value;
+    value.bank = bank_t'(key_bank(key));
+    value.row = row_t'(key_row(key));
+    value.amount = count_t'(amount);
+    value.epoch = epoch_t'(cur_epoch);
+    dec_queue.push_back(value);
+    while (dec_queue.size() > 0) @(negedge clk);
+  endtask
+
+  task automatic wait_read(longint line, longint prior);
+    while (!reads_of_line.exists(line) || reads_of_line[line] == prior) @(negedge clk);
+  endtask
+
+  function automatic longint reads_of(longint line);
+    return reads_of_line.exists(line) ? reads_of_line[line] : 0;
+  endfunction
+
+  // A row of the same group in the group's other line
+  function automatic int other_line_row(int row);
+    return (row / GROUP_ROWS) * GROUP_ROWS + ((row % GROUP_ROWS) + ROWS_LINE) % GROUP_ROWS;
+  endfunction
+
+  // INC without an INIT in this epoch reads whatever the RCT holds, and an
+  // entry left from two epochs back must not alias the row
+  task automatic test_inc_without_init();
+    longint keys[$];
+    int groups[$];
+    cold_ok = 1'b1;
+    while (keys.size() < 12) begin
+      int rank;
+      int rbank;
+      int row;
+      rank  = keys.size() % NUM_RANKS;
+      rbank = $urandom_range(BANKS_PER_RANK - 1);
+      row   = random_group_row(rank, rbank);
+      if (in_list(groups, int'(group_key(row_key(rank, rbank, row))))) continue;
+      groups.push_back(int'(group_key(row_key(rank, rbank, row))));
+      keys.push_back(row_key(rank, rbank, row));
+    end
+    foreach (keys[i]) if (i % 3 == 0) set_byte(keys[i], COUNT_MAX - $urandom_range(2));
+    for (int round = 0; round < 4; round++) begin
+      int stored[$];
+      int count[$];
+      foreach (keys[i]) begin
+        stored.push_back(mem_count(keys[i]));
+        count.push_back($urandom_range(3, 1));
+        repeat (count[i]) push_op(key_rank(keys[i]), RCC_INC, keys[i], 0, 1'b0);
+      end
+      wait_ops();
+      drain();
+      foreach (keys[i]) begin
+        expect_last_count(keys[i], sat_add(stored[i], count[i]), $sformatf(
+                          "rcc_inc_without_init round %0d", round));
+      end
+      flip_epoch(1'b0);
+      run(RCC_SETS + 50);
+    end
+  endtask
+
+  // A second INIT of a hot group: cached rows keep their counts, the others
+  // take the new value, and the op's own row reports it
+  task automatic test_init_keeps_cached();
+    careful_pct = 0;
+    for (int round = 0; round < 4; round++) begin
+      int rbank;
+      int first;
+      int a, b, c;
+      int value;
+      longint akey, bkey, ckey;
+      rbank = $urandom_range(BANKS_PER_RANK - 1);
+      first = (random_group_row(0, rbank) / GROUP_ROWS) * GROUP_ROWS;
+      a = first + $urandom_range(GROUP_ROWS - 1);
+      do b = first + $urandom_range(GROUP_ROWS - 1); while (b == a);
+      do c = first + $urandom_range(GROUP_ROWS - 1); while (c == a || c == b);
+      akey = row_key(0, rbank, a);
+      bkey = row_key(0, rbank, b);
+      ckey = row_key(0, rbank, c);
+      repeat (4) settle(akey);
+      repeat (2) settle(bkey);
+      drain();
+      expect_last_count(akey, int'(thr.t_g) + 3, "rcc_init_keeps_cached before");
+      expect_last_count(bkey, int'(thr.t_g) + 2, "rcc_init_keeps_cached before");
+      value = int'(thr.t_h) - 1 - round;
+      push_op(0, RCC_INIT, akey, value, 1'b1);
+      wait_ops();
+      drain();
+      expect_last_count(akey, value, "rcc_init_keeps_cached own row");
+      settle(bkey);
+      settle(ckey);
+      drain();
+      expect_last_count(bkey, int'(thr.t_g) + 3, "rcc_init_keeps_cached cached row");
+      expect_last_count(ckey, value + 1, "rcc_init_keeps_cached uncached row");
+      flip_epoch(1'b0);
+      run(RCC_SETS + 50);
+    end
+  endtask
+
+  // rcc_failed_read_merged_dec: a failed read under merged increments and a
+  // decrement fills t_h - 1 plus the increments
+  task automatic test_failed_read_merged_dec();
+    crsp_status_e classes[4] = '{CRSP_UNCORR, CRSP_POISONED, CRSP_TIMEOUT, CRSP_REFUSED};
+    careful_pct = 0;
+    foreach (classes[round]) begin
+      int r;
+      int pulses;
+      longint rkey;
+      longint rline;
+      longint reads_prior;
+      r = random_group_row(0, 1);
+      rkey = row_key(0, 1, r);
+      rline = line_of_key(rkey);
+      settle(row_key(0, 1, other_line_row(r)));
+      drain();
+      hold_read[rline] = 1'b1;
+      reads_prior = reads_of(rline);
+      settle(rkey);
+      wait_read(rline, reads_prior);
+      send_dec(rkey, $urandom_range(40, 1));
+      settle(rkey);
+      run(10);
+      pulses = line_pulses;
+      force_rd.push_back(classes[round]);
+      hold_read.delete(rline);
+      drain();
+      expect_last_count(rkey, int'(thr.t_h) + 1, $sformatf(
+                        "rcc_failed_read_merged_dec %s", classes[round].name()));
+      if (line_pulses - pulses != 1)
+        fail($sformatf("rcc_failed_read_merged_dec: %0d ERR_RCT_LINE pulses", line_pulses - pulses));
+      reads_of_line.delete(rline);
+      flip_epoch(1'b0);
+      run(RCC_SETS + 50);
+    end
+  endtask
+
+  // A miss on a line whose repair waits for a write slot is served from
+  // t_h - 1 without a read
+  task automatic test_repair_serves_miss();
+    int groups[$];
+    int spare[$];
+    int set;
+    int r, r2;
+    longint rkey, r2key;
+    longint rline;
+    longint reads_prior;
+    int errs;
+    careful_pct = 0;
+    set = $urandom_range(RCC_SETS - 1);
+    fill_set(1, set, SLOTS_PER_RANK, groups, spare);
+    do r = random_group_row(0, 1);
+    while (in_list(groups, r / GROUP_ROWS) || set_of(1, r) == set);
+    do r2 = (r / ROWS_LINE) * ROWS_LINE + $urandom_range(ROWS_LINE - 1);
+    while (r2 == r || set_of(1, r2) == set);
+    rkey  = row_key(0, 1, r);
+    r2key = row_key(0, 1, r2);
+    rline = line_of_key(rkey);
+    settle(row_key(0, 1, other_line_row(r)));
+    drain();
+    hold_read[rline] = 1'b1;
+    settle(rkey);
+    run(20);
+    hold_all_writes = 1'b1;
+    foreach (spare[i]) act(row_key(0, 1, spare[i]));
+    wait_ops();
+    run(300);
+    errs = rd_errors;
+    force_rd.push_back(CRSP_UNCORR);
+    hold_read.delete(rline);
+    while (rd_errors == errs) @(negedge clk);
+    run(20);
+    reads_prior = reads_of(rline);
+    act(r2key);
+    run(200);
+    hold_all_writes = 1'b0;
+    drain();
+    expect_last_count(rkey, int'(thr.t_h), "rcc_repair_serves_miss failed row");
+    expect_last_count(r2key, int'(thr.t_h), "rcc_repair_serves_miss served row");
+    if (reads_of(rline) != reads_prior)
+      fail("rcc_repair_serves_miss: the line was read while its repair was pending");
+  endtask
+
+  // A repair that fails pulses LOSS_RCC, is not sent again, and frees its
+  // slot. Even rounds repair a failed read, odd rounds a failed INIT write.
+  task automatic test_repair_fails();
+    careful_pct = 0;
+    for (int round = 0; round <= 2 * SLOTS_PER_RANK; round++) begin
+      int r;
+      int pulses;
+      int losses;
+      int writes_seen;
+      longint rkey;
+      longint rline;
+      longint reads_prior;
+      longint start;
+      r = random_group_row(0, 2);
+      rkey = row_key(0, 2, r);
+      rline = line_of_key(rkey);
+      pulses = line_pulses;
+      losses = repair_losses;
+      start = cycle;
+      if (round % 2 == 0) begin
+        settle(row_key(0, 2, other_line_row(r)));
+        drain();
+        hold_read[rline] = 1'b1;
+        reads_prior = reads_of(rline);
+        settle(rkey);
+        wait_read(rline, reads_prior);
+        pulses = line_pulses;
+        start = cycle;
+        force_rd.push_back(CRSP_UNCORR);
+        fail_writes[rline] = 1;
+        hold_read.delete(rline);
+      end else begin
+        fail_writes[rline] = 2;
+        settle(row_key(0, 2, other_line_row(r)));
+      end
+      drain();
+      if (round % 2 == 0) expect_last_count(rkey, int'(thr.t_h), "rcc_repair_fails");
+      if (fail_writes.exists(rline)) begin
+        fail($sformatf("rcc_repair_fails round %0d: %0d expected writes of the line never came",
+                       round, fail_writes[rline]));
+        fail_writes.delete(rline);
+      end
+      if (repair_losses - losses != 1)
+        fail($sformatf("rcc_repair_fails round %0d: %0d LOSS_RCC pulses", round,
+                       repair_losses - losses));
+      if (line_pulses - pulses != 2)
+        fail($sformatf("rcc_repair_fails round %0d: %0d ERR_RCT_LINE pulses", round,
+                       line_pulses - pulses));
+      writes_seen = 0;
+      foreach (write_log[i]) begin
+        if (write_log[i].key == rline && write_log[i].at >= start &&
+            $countones(write_log[i].req.mask) > 1) begin
+          writes_seen++;
+        end
+      end
+      // The repair alone, or the INIT write and its repair
+      if (writes_seen != 1 + round % 2)
+        fail($sformatf("rcc_repair_fails round %0d: %0d multi-byte writes of the line, expected %0d",
+                       round, writes_seen, 1 + round % 2));
+      flip_epoch(1'b0);
+      run(RCC_SETS + 50);
+    end
+  endtask
+
+  // STAT_RCC_HIT and STAT_RCC_MISS, one rank alone so that no pulses merge
+  task automatic test_stats();
+    longint key;
+    longint cold;
+    int hits_before;
+    int misses_before;
+    pool_random(16, 8);
+    pool[1].delete();
+    dec_pct = 30;
+    gen_on = 1'b1;
+    run(20000);
+    gen_on = 1'b0;
+    drain();
+    if (hits + misses != incs_accepted + decs_current) begin
+      fail($sformatf(
+           "%0d hit and %0d miss pulses for %0d increments and %0d decrements",
+           hits,
+           misses,
+           incs_accepted,
+           decs_current
+           ));
+    end
+    key = pool[0][0];
+    settle(key);
+    drain();
+    hits_before   = hits;
+    misses_before = misses;
+    settle(key);
+    drain();
+    if (hits - hits_before != 1 || misses - misses_before != 0)
+      fail($sformatf(
+           "INC of a cached row: %0d hit and %0d miss pulses", hits - hits_before, misses - misses_before
+           ));
+    do cold = (key / GROUP_ROWS) * GROUP_ROWS + $urandom_range(GROUP_ROWS - 1);
+    while (pool[0].find_first_index(k) with (k == cold).size() > 0);
+    hits_before   = hits;
+    misses_before = misses;
+    settle(cold);
+    drain();
+    if (hits - hits_before != 0 || misses - misses_before != 1)
+      fail($sformatf(
+           "INC of an uncached row: %0d hit and %0d miss pulses", hits - hits_before, misses - misses_before
+           ));
+  endtask
+
+  // Responses to requests lost in a reset come back afterwards with their
+  // old tags, before the unit issues anything, and must be dropped
+  task automatic test_reset_stray();
+    pool_sets(4, 64);
+    rd_lat_min = 50;
+    rd_lat_max = 300;
+    gen_on = 1'b1;
+    for (int i = 0; i < 5; i++) begin
+      logic [META_CTAG_W-1:0] tags[$];
+      run($urandom_range(3000, 1000));
+      foreach (outstanding[j]) tags.push_back(outstanding[j].req.ctag);
+      if (rsp_req != null) tags.push_back(rsp_req.req.ctag);
+      if (tags.size() == 0) fail("rcc_reset_stray: no request outstanding at the reset");
+      gen_on = 1'b0;
+      apply_reset($urandom_range(5, 1), 1'b0);
+      // The unit issues nothing during its set sweep, which these fit in
+      tags.shuffle();
+      foreach (tags[j]) if (j < RCC_SETS / 4) stray_tags.push_back(tags[j]);
+      while (stray_tags.size() > 0 || mrsp_valid) @(negedge clk);
+      gen_on = 1'b1;
+    end
+    run(4000);
+  endtask
+
   task automatic test_dec_race();
     pool_sets(4, 64);
     dec_pct = 70;
@@ -1830,6 +2191,13 @@ module tb_rhm_rcc;
       "backpressure": test_backpressure();
       "reset": test_reset();
       "full_rate": test_full_rate();
+      "inc_without_init": test_inc_without_init();
+      "init_keeps_cached": test_init_keeps_cached();
+      "failed_read_merged_dec": test_failed_read_merged_dec();
+      "repair_serves_miss": test_repair_serves_miss();
+      "repair_fails": test_repair_fails();
+      "stats": test_stats();
+      "reset_stray": test_reset_stray();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
