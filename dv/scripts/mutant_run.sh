@@ -22,6 +22,7 @@ if [[ ${1:-} == --one ]]; then
   mkdir -p "$dir"
   cp -r "$repo/rtl" "$dir/rtl"
   ln -s "$repo/dv" "$dir/dv"
+  ln -s "$repo/syn" "$dir/syn"
   outcome() { echo "$1" >"$dir/outcome"; }
 
   # Plant at the recorded line, or at the one line that still holds the text

@@ -74,7 +74,7 @@ if ((run_verilator)); then
   fi
   key=$({
     echo "$top ${define_args[*]}"
-    find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \
+    find rtl dv syn/models -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \
       -o -name '*.h' -o -name '*.vlt' \) -print0 | sort -z | xargs -0 cat
   } | sha1sum | cut -c1-16)
   model=$build/models/$top-$key
