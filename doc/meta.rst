@@ -147,11 +147,12 @@ Credits
 -------
 
 The credit count of a rank rises when a row-opening request to it is granted
-and falls when its tag is freed, so a request still in the output register
-already counts. A timed-out request keeps its credit until its tag is freed,
-because its ACT may still be in the tracker's FIFO. The room left under
-``META_CREDITS`` is held in a register next to the count, so ``fifo_meta_i``
-meets only one short compare.
+and falls one cycle after its tag is freed, so a request still in the output
+register already counts. The cycle of delay keeps ``crsp_ready_i``, which
+decides whether a response is taken, away from the count. A timed-out
+request keeps its credit until its tag is freed, because its ACT may still be
+in the tracker's FIFO. The room left under ``META_CREDITS`` is held in a
+register next to the count, so ``fifo_meta_i`` meets only one short compare.
 
 Responses
 ---------

@@ -84,6 +84,8 @@ module rhm_meta
     logic opens;
     stamp_t age;
     logic expired;
+    logic zombie;
+    logic dead;
   } scan_t;
 
   // Credits left on a rank with a given number of requests in flight
@@ -247,6 +249,7 @@ module rhm_meta
   logic [NUM_RANKS-1:0] rank_credit;
   logic can_issue;
   logic picked;
+  logic pick_vetoed;
   logic granted;
   client_t grant_client;
   meta_creq_t grant_req;
@@ -434,6 +437,7 @@ module rhm_meta
   assign can_issue = run_q && !startup_q && free_avail_q && issue_ready;
   assign pick = can_issue ? round_robin(grant_request, grant_ptr_q) : '0;
   assign picked = |pick;
+  assign pick_vetoed = |(pick & veto);
   assign grant = pick & ~veto;
   assign granted = |grant;
   assign grant_client = client_index(pick);
@@ -529,13 +533,14 @@ module rhm_meta
   // Time-out scan, one tag per cycle in four stages: read the entry, take its
   // age, compare, then fire. A freed tag stays invalid for at least one cycle
   // before it is granted again, so a tag found valid in every stage still
-  // holds the entry that was read.
-  assign scan_now = scan3_q.same && ent_valid_q[scan3_q.tag];
-  assign scan_same_rsp = rsp_free && (rsp_tag == scan3_q.tag);
-  assign timeout_fire = scan_now && scan3_q.expired && !ent_zombie_q[scan3_q.tag] &&
-      !scan_same_rsp && !crsp_valid_q[scan3_q.client] &&
-      !(rsp_live && (rsp_entry.client == scan3_q.client));
-  assign drain_free = scan_now && dead_q[scan3_q.tag] && !scan_same_rsp;
+  // holds the entry that was read. Only a response can free a tag outside
+  // the scan, so a tag that meets no response in the third and last stages
+  // is still valid when it fires.
+  assign scan_now = scan3_q.same;
+  assign scan_same_rsp = rsp_valid && (rsp_tag == scan3_q.tag);
+  assign timeout_fire = scan_now && scan3_q.expired && !scan3_q.zombie && !scan_same_rsp &&
+      !crsp_valid_q[scan3_q.client] && !(rsp_live && (rsp_entry.client == scan3_q.client));
+  assign drain_free = scan_now && scan3_q.dead && !scan_same_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -556,7 +561,9 @@ module rhm_meta
           rank: ent_q[scan_tag_q].line.rank,
           opens: ent_q[scan_tag_q].opens,
           age: ent_q[scan_tag_q].stamp,
-          expired: 1'b0
+          expired: 1'b0,
+          zombie: 1'b0,
+          dead: 1'b0
       };
 
       scan2_q <= scan1_q;
@@ -564,7 +571,10 @@ module rhm_meta
       scan2_q.age <= now_q - scan1_q.age;
 
       scan3_q <= scan2_q;
-      scan3_q.same <= scan2_q.same && ent_valid_q[scan2_q.tag];
+      scan3_q.same <= scan2_q.same && ent_valid_q[scan2_q.tag] &&
+          !(rsp_valid && (rsp_tag == scan2_q.tag));
+      scan3_q.zombie <= ent_zombie_q[scan2_q.tag];
+      scan3_q.dead <= dead_q[scan2_q.tag];
       scan3_q.expired <= timeout_en_q && (scan2_q.age >= timeout_q);
     end
   end
@@ -582,15 +592,19 @@ module rhm_meta
   // credit it leaves are formed from registers, and the late grant and
   // response only pick one.
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_open
-    logic open_inc;
+    logic pick_here;
+    logic grant_here;
     logic rsp_dec;
+    logic rsp_dec_q;
     logic drain_dec;
-    logic [1:0] pick_step;
+    logic [1:0] keep_step;
+    logic [1:0] grow_step;
     open_cnt_t [3:0] count;
     room_t [3:0] room;
     logic [3:0] hint;
 
-    assign open_inc = granted && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank));
+    assign pick_here = picked && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank));
+    assign grant_here = pick_here && !pick_vetoed;
     assign rsp_dec = rsp_free && rsp_entry.opens && (rsp_entry.line.rank == rank_t'(rank));
     assign drain_dec = drain_free && scan3_q.opens && (scan3_q.rank == rank_t'(rank));
 
@@ -600,10 +614,22 @@ module rhm_meta
       assign hint[step]  = cmp_t'(fifo_meta_i[rank]) < cmp_t'(room[step]);
     end
 
-    assign pick_step = 2'd2 + 2'(open_inc) - 2'(rsp_dec) - 2'(drain_dec);
-    assign open_cnt_d[rank] = count[pick_step];
-    assign room_d[rank] = room[pick_step];
-    assign credit_hint_d[rank] = hint[pick_step];
+    // A response takes its credit back one cycle late, because crsp_ready_i
+    // arrives late and is too far from these registers
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_dec_q <= 1'b0;
+      end else begin
+        rsp_dec_q <= rsp_dec;
+      end
+    end
+
+    // The veto comes last, as the select between the two candidates
+    assign keep_step = 2'd2 - 2'(rsp_dec_q) - 2'(drain_dec);
+    assign grow_step = keep_step + 2'd1;
+    assign open_cnt_d[rank] = grant_here ? count[grow_step] : count[keep_step];
+    assign room_d[rank] = grant_here ? room[grow_step] : room[keep_step];
+    assign credit_hint_d[rank] = grant_here ? hint[grow_step] : hint[keep_step];
   end
 
   always_comb begin
@@ -780,7 +806,8 @@ module rhm_meta
   end
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit_check
-    `RHM_ASSERT(OpenCountMatches, open_cnt_q[rank] == open_cnt_t'($countones(open_match[rank])))
+    `RHM_ASSERT(OpenCountMatches, open_cnt_q[rank] == open_cnt_t'($countones(open_match[rank]
+                )) + open_cnt_t'(g_open[rank].rsp_dec_q))
     `RHM_ASSERT_IMPLY(CreditOnOpen,
                       granted && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank)),
                       (int'(open_cnt_q[rank]) + int'(fifo_meta_i[rank])) < int'(META_CREDITS))
@@ -808,6 +835,9 @@ module rhm_meta
   `RHM_ASSERT_IMPLY(OneRequestPerLine, granted, !(|grant_line_match))
   `RHM_ASSERT(ZombieIsValid, (ent_zombie_q & ~ent_valid_q) == '0)
   `RHM_ASSERT(DeadIsZombie, (dead_q & ~ent_zombie_q) == '0)
+  `RHM_ASSERT_IMPLY(TimeoutIsLive, timeout_fire,
+                    ent_valid_q[scan3_q.tag] && !ent_zombie_q[scan3_q.tag])
+  `RHM_ASSERT_IMPLY(DrainIsDead, drain_free, ent_valid_q[scan3_q.tag] && dead_q[scan3_q.tag])
 `endif
 
 endmodule

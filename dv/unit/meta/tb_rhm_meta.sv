@@ -794,6 +794,15 @@ module tb_rhm_meta;
     if (exp_err[ERR_META_TIMEOUT] != timeouts_before + 1) fail("expected exactly one time-out");
   endtask
 
+  // Queued at a client or sent and not yet answered
+  function automatic bit serial_open(int unsigned serial);
+    if (recs.exists(serial)) return 1'b1;
+    for (int unsigned client = 0; client < NC; client++) begin
+      foreach (queue_serial[client][index]) if (queue_serial[client][index] == serial) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit late_held(int unsigned serial);
     foreach (held[index]) begin
       if (held[index].serial == serial && held[index].kind == FE_LATE) return 1'b1;
@@ -844,7 +853,7 @@ module tb_rhm_meta;
     while (waited < 2000) begin
       bit open;
       open = 1'b0;
-      foreach (other_serials[index]) if (recs.exists(other_serials[index])) open = 1'b1;
+      foreach (other_serials[index]) if (serial_open(other_serials[index])) open = 1'b1;
       if (!open) break;
       @(negedge clk);
       waited++;
