@@ -1295,6 +1295,26 @@ module tb_rhm_rcc;
     end
   endfunction
 
+  // Rows of random groups that the pool did not hold
+  function automatic void pool_fresh(int groups, int rows_per_group);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      longint old[$];
+      old = pool[r];
+      pool[r].delete();
+      while (pool[r].size() < groups * rows_per_group) begin
+        int rbank;
+        int base;
+        longint first;
+        rbank = $urandom_range(BANKS_PER_RANK - 1);
+        base  = (random_group_row(r, rbank) / GROUP_ROWS) * GROUP_ROWS;
+        first = row_key(r, rbank, base);
+        if (old.find_first_index(k) with (group_key(k) == group_key(first)).size() > 0) continue;
+        if (pool[r].find_first_index(k) with (group_key(k) == group_key(first)).size() > 0) continue;
+        for (int i = 0; i < rows_per_group; i++) pool[r].push_back(first + $urandom_range(GROUP_ROWS - 1));
+      end
+    end
+  endfunction
+
   // Rows of many groups that fall in a few sets
   function automatic void pool_sets(int sets, int count);
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -2022,6 +2042,64 @@ module tb_rhm_rcc;
     run(4000);
   endtask
 
+  // After a boundary the scrub may starve under traffic, but RCC_SETS free S0
+  // cycles later it must be done, or the next boundary pulses LOSS_RCC
+  task automatic test_scrub_gap();
+    pool_random(8, 8);
+    gap_pct = 0;
+    burst_pct = 10;
+    cnt_ready_pct = 100;
+    mreq_ready_pct = 100;
+    rd_lat_min = 4;
+    rd_lat_max = 8;
+    wr_lat_min = 4;
+    wr_lat_max = 8;
+    queue_max = 8;
+    foreach (gap_min[r]) gap_min[r] = 1;
+    for (int i = 0; i < 12; i++) begin
+      gen_on = 1'b1;
+      run($urandom_range(400, 50));
+      flip_epoch(1'b0);
+      run($urandom_range(300, 10));
+      gen_on = 1'b0;
+      while (busy()) @(negedge clk);
+      run(RCC_SETS + 8);
+    end
+
+    // A boundary before the scrub is done pulses LOSS_RCC. Entries two epochs
+    // old may then alias, so the two epochs around it use other groups than
+    // the epoch before. The assertion on that boundary is off for it.
+    for (int i = 0; i < 4; i++) begin
+      int expected;
+      gen_on = 1'b1;
+      run($urandom_range(400, 100));
+      gen_on = 1'b0;
+      while (busy()) @(negedge clk);
+      run(RCC_SETS + 8);
+      pool_fresh(8, 8);
+      flip_epoch(1'b0);
+      gen_on = 1'b1;
+      run($urandom_range(RCC_SETS / 4, 2));
+      expected = loss_expected;
+      loss_expected++;
+      $assertoff(0, dut);
+      flip_epoch(1'b0);
+      run(4);
+      $asserton(0, dut);
+      if (loss_expected != expected) begin
+        fail("no LOSS_RCC at a boundary before the scrub was done");
+        loss_expected = expected;
+      end
+      run($urandom_range(400, 100));
+      gen_on = 1'b0;
+      while (busy()) @(negedge clk);
+      run(RCC_SETS + 8);
+      flip_epoch(1'b0);
+    end
+    gen_on = 1'b1;
+    run(1000);
+  endtask
+
   task automatic test_dec_race();
     pool_sets(4, 64);
     dec_pct = 70;
@@ -2198,6 +2276,7 @@ module tb_rhm_rcc;
       "repair_fails": test_repair_fails();
       "stats": test_stats();
       "reset_stray": test_reset_stray();
+      "scrub_gap": test_scrub_gap();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
