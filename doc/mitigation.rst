@@ -56,10 +56,11 @@ for a bank in which every slot is due stalls the event input, even when it
 would only update its own slot. This is asserted never to happen
 (``overflow_never_full``), and the sizing below shows why.
 
-At an epoch boundary (the cycle in which ``epoch_i.boundary`` is high) every
+The banks see an epoch boundary (the cycle in which ``epoch_i.boundary`` is
+high) one cycle late, together with the new epoch number. In that cycle every
 slot that is not due is freed, because the tracker has reset that count. No
-slot or event in the two registers can hold the new epoch in that cycle, and
-this is asserted. Due slots of the earlier epoch stay
+slot or event in the two registers can hold the new epoch by then, and this is
+asserted. Due slots of the earlier epoch stay
 and are dispatched normally, with their own epoch. Their decrement is then
 dropped by the tracker.
 
@@ -69,11 +70,12 @@ Dispatch
 Every cycle each bank registers an offer: its highest slot by the key (due,
 count, age), where age is the number of due arrivals in the bank since the
 slot became due. So due rows go first, the highest count first, and among
-equal counts the oldest. The choice takes two registers. Each part of 8 slots
-registers its best slot and key, and the best part then selects the offer,
-whose fields are read from the slot in that cycle. The offer therefore shows
-the order of two cycles earlier and the contents of one cycle earlier, and a
-slot freed in between leaves the bank without an offer for a cycle. In a fail-safe chain this serves the inner victims
+equal counts the oldest. The choice takes three registers. Each part of 4
+slots registers its best slot and key, each group of 4 parts registers the
+best of those, and the best group then selects the offer, whose fields are
+read from the slot in that cycle. The offer therefore shows the order of three
+cycles earlier and the contents of one cycle earlier, and a slot freed in
+between leaves the bank without an offer for a cycle. In a fail-safe chain this serves the inner victims
 first, because ``rhm_vref`` refreshes them first and their count events arrive
 first.
 
@@ -168,8 +170,8 @@ act_allow falls in the next cycle when any of these holds:
      - the overflow bound (below)
    * - ``fifo_hold_i`` of the bank's rank, or ``prac_hold_i[b]``
      - tracker FIFO reserve, PRAC back-off
-   * - the limit on ``thr_i`` differs from its registered copy
-     - the banks compare with the registered limit, which follows a new slack
+   * - the cycle after a boundary
+     - the banks compare with a registered limit, which follows a new slack
        or blast radius one cycle late
    * - ``epoch_i.failsafe`` and the bank is not idle
      - in fail-safe mode every ACT can make a row due, so demand waits while

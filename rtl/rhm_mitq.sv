@@ -133,7 +133,6 @@ module rhm_mitq
   count_t n_pro;
   logic signed [LIMIT_W-1:0] limit;
   logic signed [LIMIT_W-1:0] limit_q;
-  logic limit_change;
   logic [3:0] blast_acts;
 
   // The proactive limit is registered off the input, so it is one cycle late
@@ -145,10 +144,9 @@ module rhm_mitq
   assign n_pro = n_pro_q;
   assign blast_acts = thr_i.blast2 ? 4'd4 : 4'd2;
 
-  // The limit is registered off the input. It changes only in the cycle after
-  // a boundary, and every bank holds in that cycle, when the banks still
-  // compare against the old value.
-  assign limit_change = limit != limit_q;
+  // The limit is registered off the input. A new value shows on thr_i in the
+  // cycle after a boundary, so every bank holds in that cycle, in which the
+  // banks still compare against the old one.
   assign limit = $signed(
       {3'b000, thr_i.slack}
   ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
@@ -219,12 +217,12 @@ module rhm_mitq
   assign cnt_ready_o = grant;
   assign picked = cnt_i[intake_src];
 
-  // Threshold and start value of every source, ahead of the arbiter. The
-  // epoch is compared with the registered one, which differs from the input
-  // only in a boundary cycle: then an event of the epoch just ended still
-  // takes the threshold on thr_i, which changes in the next cycle.
+  // Threshold of every source, ahead of the arbiter. The epoch is compared
+  // with the registered one, which differs from the input only in a boundary
+  // cycle: then an event of the epoch just ended still takes the threshold on
+  // thr_i, which changes in the next cycle. The start value is formed in the
+  // first register, to keep the subtract off the input path.
   count_t [NUM_CNT_SRC-1:0] src_threshold;
-  acc_t [NUM_CNT_SRC-1:0] src_floor;
   epoch_t epoch_next;
 
   assign epoch_next = epoch_q + epoch_t'(1);
@@ -233,10 +231,6 @@ module rhm_mitq
     for (int src = 0; src < NUM_CNT_SRC; src++) begin
       src_threshold[src] = (cnt_i[src].epoch == epoch_q || cnt_i[src].epoch == epoch_next) ?
           thr_i.t_h : threshold_prev_q;
-      src_floor[src] = '0;
-      if (cnt_i[src].count >= src_threshold[src]) begin
-        src_floor[src] = acc_t'(cnt_i[src].count - src_threshold[src]) + acc_t'(1);
-      end
     end
   end
 
@@ -247,7 +241,17 @@ module rhm_mitq
     intake.epoch = picked.epoch;
     intake.table_row = picked.table_row;
     intake.threshold = src_threshold[intake_src];
-    intake.floor = src_floor[intake_src];
+    intake.floor = '0;
+  end
+
+  // Start value of the event in the first register
+  acc_t stage0_floor;
+
+  always_comb begin
+    stage0_floor = '0;
+    if (stage0_q.count >= stage0_q.threshold) begin
+      stage0_floor = acc_t'(stage0_q.count - stage0_q.threshold) + acc_t'(1);
+    end
   end
 
   // Reduction against jobs in flight, between the two stages
@@ -262,6 +266,7 @@ module rhm_mitq
 
   always_comb begin
     reduced = stage0_q;
+    reduced.floor = stage0_floor;
     reduced.count = '0;
     reduced_drop = 1'b0;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
@@ -308,7 +313,8 @@ module rhm_mitq
   logic [NUM_BANKS-1:0] obs_seed;
   logic [NUM_BANKS-1:0] refresh_hit;
   logic [NUM_BANKS-1:0] pipe_busy;
-  acc_t [NUM_BANKS-1:0] pipe_floor;
+  acc_t [NUM_BANKS-1:0] stage0_bank_floor;
+  acc_t [NUM_BANKS-1:0] stage1_bank_floor;
   bank_t obs_bank;
 
   assign obs_bank = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
@@ -321,13 +327,10 @@ module rhm_mitq
         pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
       end
 
-      pipe_floor[bank] = '0;
-      if (stage0_valid_q && stage0_q.bank == bank_t'(bank)) begin
-        pipe_floor[bank] = stage0_q.floor;
-      end
-      if (stage1_valid_q && stage1_q.bank == bank_t'(bank) && stage1_q.floor > pipe_floor[bank]) begin
-        pipe_floor[bank] = stage1_q.floor;
-      end
+      stage0_bank_floor[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ?
+          stage0_floor : '0;
+      stage1_bank_floor[bank] = (stage1_valid_q && stage1_q.bank == bank_t'(bank)) ?
+          stage1_q.floor : '0;
     end
   end
 
@@ -378,7 +381,7 @@ module rhm_mitq
         .remove_row_i   (remove_q.row),
         .remove_count_i (remove_q.count),
         .remove_epoch_i (remove_q.epoch),
-        .boundary_i     (epoch_i.boundary),
+        .boundary_i     (boundary_q),
         .epoch_i        (epoch_q),
         .offer_valid_o  (offer_valid[bank]),
         .offer_due_o    (offer[bank].due),
@@ -392,13 +395,14 @@ module rhm_mitq
         .obs_act_i      (obs_act[bank]),
         .obs_seed_i     (obs_seed[bank]),
         .unres_i        (unres),
-        .pipe_floor_i   (pipe_floor[bank]),
+        .stage0_floor_i (stage0_bank_floor[bank]),
+        .stage1_floor_i (stage1_bank_floor[bank]),
         .pipe_busy_i    (pipe_busy[bank]),
         .jobs_busy_i    (jobs_q[bank] != '0),
         .job_start_i    (job_start[bank]),
         .limit_i        (limit_q),
         .seed_limit_i   (4'(SEED_LIMIT)),
-        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || limit_change),
+        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || boundary_q),
         .failsafe_i     (epoch_i.failsafe),
         .act_allow_o    (allow[bank]),
         .pending_o      (pending[bank])
@@ -410,7 +414,7 @@ module rhm_mitq
 
   // Eligibility: a due slot, or the top slot after a REF
   logic [NUM_BANKS-1:0] pro_request_q;
-  logic [NUM_BANKS-1:0][1:0] pro_age_q;
+  logic [NUM_BANKS-1:0][2:0] pro_age_q;
   logic [NUM_BANKS-1:0] eligible_due;
   logic [NUM_BANKS-1:0] eligible_pro;
   logic [NUM_BANKS-1:0] bank_free;
@@ -728,10 +732,10 @@ module rhm_mitq
         end else if (job_start[bank]) begin
           pro_request_q[bank] <= 1'b0;
         end else if (pro_request_q[bank]) begin
-          if (pro_age_q[bank] != 2'd3) begin
-            pro_age_q[bank] <= pro_age_q[bank] + 2'd1;
+          if (pro_age_q[bank] != 3'd7) begin
+            pro_age_q[bank] <= pro_age_q[bank] + 3'd1;
           end
-          if (pro_age_q[bank] == 2'd3 && bank_free[bank] && !eligible_pro[bank] && !boundary_q &&
+          if (pro_age_q[bank] >= 3'd4 && bank_free[bank] && !eligible_pro[bank] && !boundary_q &&
               !(offer_valid[bank] && offer[bank].due)) begin
             pro_request_q[bank] <= 1'b0;
           end
@@ -756,7 +760,7 @@ module rhm_mitq
       due_hit_d = due_hit_d || (job_q[slot].valid && job_q[slot].bank == query_bank &&
           job_q[slot].row == due_query_i.row);
     end
-    due_hit_d = due_hit_d || (stage0_valid_q && stage0_q.floor != '0 &&
+    due_hit_d = due_hit_d || (stage0_valid_q && stage0_floor != '0 &&
         stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
     due_hit_d = due_hit_d || (stage1_valid_q && stage1_q.floor != '0 &&
         stage1_q.bank == query_bank && stage1_q.row == due_query_i.row);
@@ -834,6 +838,7 @@ module rhm_mitq
                     stage0_q.epoch != epoch_i.epoch)
   `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_valid_q,
                     stage1_q.epoch != epoch_i.epoch)
+  `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_valid_q, stage1_q.epoch != epoch_q)
   `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check

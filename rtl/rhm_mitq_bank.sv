@@ -36,7 +36,7 @@ module rhm_mitq_bank
     input count_t               remove_count_i,
     input epoch_t               remove_epoch_i,
 
-    // Epoch: the number of the previous cycle, and the boundary pulse
+    // Epoch number and boundary pulse, both one cycle late
     input logic   boundary_i,
     input epoch_t epoch_i,
 
@@ -57,7 +57,8 @@ module rhm_mitq_bank
     input  logic                      obs_act_i,
     input  logic                      obs_seed_i,
     input  logic        [  UNRES_W:0] unres_i,
-    input  logic        [  ACC_W-1:0] pipe_floor_i,
+    input  logic        [  ACC_W-1:0] stage0_floor_i,
+    input  logic        [  ACC_W-1:0] stage1_floor_i,
     input  logic                      pipe_busy_i,
     input  logic                      jobs_busy_i,
     input  logic                      job_start_i,
@@ -71,8 +72,10 @@ module rhm_mitq_bank
 
   localparam int unsigned AGE_W = 8;
   localparam int unsigned LEAVES = 1 << $clog2(CAPACITY);
-  localparam int unsigned PART_LEAVES = LEAVES < 8 ? LEAVES : 8;
+  localparam int unsigned PART_LEAVES = LEAVES < 4 ? LEAVES : 4;
   localparam int unsigned PARTS = LEAVES / PART_LEAVES;
+  localparam int unsigned MID_PARTS = PARTS < 4 ? PARTS : 4;
+  localparam int unsigned MIDS = PARTS / MID_PARTS;
   localparam int unsigned KEY_W = 1 + COUNT_W + AGE_W;
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
@@ -347,14 +350,18 @@ module rhm_mitq_bank
   end
 
   // Offer: due first, then highest count, then oldest. The tournament is split
-  // into two registered halves to fit the cycle: each part of PART_LEAVES slots
-  // registers its winner, and the final compare reads the winner's fields from
-  // the slots of the next cycle. A slot freed in between drops the offer for a
-  // cycle. Ties go to the lower slot throughout.
+  // over three registers to fit the cycle: each part of PART_LEAVES slots
+  // registers its winner, then each group of MID_PARTS parts, and the final
+  // compare reads the winner's fields from the slots of that cycle. A slot
+  // freed in between drops the offer for a cycle. Ties go to the lower slot
+  // throughout.
   key_t [CAPACITY-1:0] leaf_key;
   logic [PARTS-1:0] part_valid_d, part_valid_q;
   key_t [PARTS-1:0] part_key_d, part_key_q;
   slot_t [PARTS-1:0] part_slot_d, part_slot_q;
+  logic [MIDS-1:0] mid_valid_d, mid_valid_q;
+  key_t [MIDS-1:0] mid_key_d, mid_key_q;
+  slot_t [MIDS-1:0] mid_slot_d, mid_slot_q;
 
   for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_leaf_key
     assign leaf_key[slot] = {slot_q[slot].due, slot_q[slot].count, slot_q[slot].age};
@@ -393,32 +400,67 @@ module rhm_mitq_bank
     end
   end
 
+  for (genvar mid = 0; mid < MIDS; mid++) begin : g_mid
+    logic [2*MID_PARTS-1:1] node_valid;
+    key_t [2*MID_PARTS-1:1] node_key;
+    slot_t [2*MID_PARTS-1:1] node_slot;
+
+    always_comb begin
+      for (int leaf = 0; leaf < MID_PARTS; leaf++) begin
+        node_valid[MID_PARTS+leaf] = part_valid_q[mid*MID_PARTS+leaf];
+        node_key[MID_PARTS+leaf]   = part_key_q[mid*MID_PARTS+leaf];
+        node_slot[MID_PARTS+leaf]  = part_slot_q[mid*MID_PARTS+leaf];
+      end
+      for (int node = MID_PARTS - 1; node >= 1; node--) begin
+        if (node_valid[2*node+1] &&
+            (!node_valid[2*node] || node_key[2*node+1] > node_key[2*node])) begin
+          node_valid[node] = 1'b1;
+          node_key[node]   = node_key[2*node+1];
+          node_slot[node]  = node_slot[2*node+1];
+        end else begin
+          node_valid[node] = node_valid[2*node];
+          node_key[node]   = node_key[2*node];
+          node_slot[node]  = node_slot[2*node];
+        end
+      end
+      mid_valid_d[mid] = node_valid[1];
+      mid_key_d[mid]   = node_key[1];
+      mid_slot_d[mid]  = node_slot[1];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_valid_q <= '0;
       part_key_q   <= '0;
       part_slot_q  <= '0;
+      mid_valid_q  <= '0;
+      mid_key_q    <= '0;
+      mid_slot_q   <= '0;
     end else begin
       part_valid_q <= part_valid_d;
       part_key_q   <= part_key_d;
       part_slot_q  <= part_slot_d;
+      mid_valid_q  <= mid_valid_d;
+      mid_key_q    <= mid_key_d;
+      mid_slot_q   <= mid_slot_d;
     end
   end
 
-  // Final compare across the parts
+  // Final compare across the groups of parts
   logic  best_valid;
   key_t  best_key;
   slot_t best_slot;
 
   always_comb begin
-    best_valid = part_valid_q[0];
-    best_key   = part_key_q[0];
-    best_slot  = part_slot_q[0];
-    for (int part = 1; part < PARTS; part++) begin
-      if (part_valid_q[part] && (!best_valid || part_key_q[part] > best_key)) begin
+    best_valid = mid_valid_q[0];
+    best_key   = mid_key_q[0];
+    best_slot  = mid_slot_q[0];
+    for (int mid = 1; mid < MIDS; mid++) begin
+      if (mid_valid_q[mid] && (!best_valid || mid_key_q[mid] > best_key)) begin
         best_valid = 1'b1;
-        best_key   = part_key_q[part];
-        best_slot  = part_slot_q[part];
+        best_key   = mid_key_q[mid];
+        best_slot  = mid_slot_q[mid];
       end
     end
   end
@@ -461,7 +503,8 @@ module rhm_mitq_bank
   acc_t bound_floor;
   logic idle;
   logic [ACC_W+1:0] exposure;
-  logic [ACC_W+1:0] exposure_pipe;
+  logic [ACC_W+1:0] exposure_stage0;
+  logic [ACC_W+1:0] exposure_stage1;
   logic hold_bound;
   logic hold_seed;
   logic allow_d, allow_q;
@@ -490,12 +533,13 @@ module rhm_mitq_bank
     since_d   = job_start_i ? since_job : since_other;
     pending_d = job_start_i || pending_other;
 
-    // max(since, floor) + U against the limit, as two sums side by side
+    // max(since, floor) + U against the limit, as one sum for each term
     bound_floor = pending_q ? since_q : '0;
     exposure = (ACC_W + 2)'(bound_floor) + (ACC_W + 2)'(unres_i);
-    exposure_pipe = (ACC_W + 2)'(pipe_floor_i) + (ACC_W + 2)'(unres_i);
+    exposure_stage0 = (ACC_W + 2)'(stage0_floor_i) + (ACC_W + 2)'(unres_i);
+    exposure_stage1 = (ACC_W + 2)'(stage1_floor_i) + (ACC_W + 2)'(unres_i);
     hold_bound = $signed({1'b0, exposure}) >= limit_i ||
-        $signed({1'b0, exposure_pipe}) >= limit_i;
+        $signed({1'b0, exposure_stage0}) >= limit_i || $signed({1'b0, exposure_stage1}) >= limit_i;
 
     idle = !pending_q && unres_i == '0 && !pipe_busy_i;
     if (idle) begin
