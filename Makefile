@@ -20,7 +20,7 @@ TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF {pri
 MODELS := $(wildcard model/*.m)
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 
-.PHONY: help ci lint test elab mutants model synth format clean check-tools FORCE
+.PHONY: help ci lint test elab mutants model synth format clean check-tools coverage FORCE
 
 help:
 	@echo "targets: lint test elab mutants model synth format ci clean"
@@ -82,6 +82,10 @@ model:
 	  if [ $$status -eq 124 ]; then echo "error: $$model ran past 5 minutes"; exit 1; fi; \
 	  if [ $$status -ne 0 ]; then echo "error: $$model failed, see $$name.log"; exit 1; fi; \
 	done
+
+# Line and branch coverage of the top-level tests, outside CI
+coverage:
+	@BUILD=$(BUILD) dv/scripts/coverage.sh
 
 # Full-size synthesis and timing at the slow corner, outside CI
 SYNTH_BUILD ?= rtl/rhm_base.f
