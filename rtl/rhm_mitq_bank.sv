@@ -356,6 +356,27 @@ module rhm_mitq_bank
   // freed in between drops the offer for a cycle. Ties go to the lower slot
   // throughout.
   key_t [CAPACITY-1:0] leaf_key;
+
+  // Greater-than from nibble compares side by side, so that a compare is not
+  // mapped as one long ripple
+  localparam int unsigned NIBBLES = (KEY_W + 3) / 4;
+
+  function automatic logic key_above(input key_t above, input key_t below);
+    logic [4*NIBBLES-1:0] wide_above;
+    logic [4*NIBBLES-1:0] wide_below;
+    logic result;
+    wide_above = (4 * NIBBLES)'(above);
+    wide_below = (4 * NIBBLES)'(below);
+    result = 1'b0;
+    for (int nibble = 0; nibble < NIBBLES; nibble++) begin
+      if (wide_above[4*nibble+:4] > wide_below[4*nibble+:4]) begin
+        result = 1'b1;
+      end else if (wide_above[4*nibble+:4] != wide_below[4*nibble+:4]) begin
+        result = 1'b0;
+      end
+    end
+    return result;
+  endfunction
   logic [PARTS-1:0] part_valid_d, part_valid_q;
   key_t [PARTS-1:0] part_key_d, part_key_q;
   slot_t [PARTS-1:0] part_slot_d, part_slot_q;
@@ -384,7 +405,7 @@ module rhm_mitq_bank
       end
       for (int node = PART_LEAVES - 1; node >= 1; node--) begin
         if (node_valid[2*node+1] &&
-            (!node_valid[2*node] || node_key[2*node+1] > node_key[2*node])) begin
+            (!node_valid[2*node] || key_above(node_key[2*node+1], node_key[2*node]))) begin
           node_valid[node] = 1'b1;
           node_key[node]   = node_key[2*node+1];
           node_slot[node]  = node_slot[2*node+1];
@@ -413,7 +434,7 @@ module rhm_mitq_bank
       end
       for (int node = MID_PARTS - 1; node >= 1; node--) begin
         if (node_valid[2*node+1] &&
-            (!node_valid[2*node] || node_key[2*node+1] > node_key[2*node])) begin
+            (!node_valid[2*node] || key_above(node_key[2*node+1], node_key[2*node]))) begin
           node_valid[node] = 1'b1;
           node_key[node]   = node_key[2*node+1];
           node_slot[node]  = node_slot[2*node+1];
@@ -457,7 +478,7 @@ module rhm_mitq_bank
     best_key   = mid_key_q[0];
     best_slot  = mid_slot_q[0];
     for (int mid = 1; mid < MIDS; mid++) begin
-      if (mid_valid_q[mid] && (!best_valid || mid_key_q[mid] > best_key)) begin
+      if (mid_valid_q[mid] && (!best_valid || key_above(mid_key_q[mid], best_key))) begin
         best_valid = 1'b1;
         best_key   = mid_key_q[mid];
         best_slot  = mid_slot_q[mid];
