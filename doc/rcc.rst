@@ -4,11 +4,11 @@ Row-count cache
 ``rhm_rcc`` keeps the per-row counts of hot groups. The counts live in the
 row-count table (RCT) in DRAM, one byte per row, and the cache holds the ones
 in use. Each rank has its own cache, pipeline, miss entries and write slots, so
-the two ranks never wait on each other except for the one metadata request
-register and the one response register that they share. A row's count is
-touched by three kinds of operation: an increment for an ACT (``RCC_INC``), the
-initialization of its group (``RCC_INIT``), and a decrement from dispatch. Every
-count that an operation produces is sent to ``rhm_mitq`` as a count event.
+the two ranks never wait on each other except for the metadata request queue
+and the response register that they share. A row's count is touched by three
+kinds of operation: an increment for an ACT (``RCC_INC``), the initialization
+of its group (``RCC_INIT``), and a decrement from dispatch. Every count that an
+operation produces is sent to ``rhm_mitq`` as a count event.
 
 Sizes
 -----
@@ -109,8 +109,13 @@ Ports
        ``STAT_RCC_MISS``, ``LOSS_RCC``; every other bit is 0
 
 All handshakes are valid/ready. ``op_ready_o`` and ``dec_ready_o`` depend on the
-valid of the same port in the same cycle. ``meta_req_valid_o`` and
-``meta_rsp_ready_o`` come from flops.
+valid and data of the same port in the same cycle. ``cnt_valid_o``,
+``meta_req_valid_o`` and ``meta_rsp_ready_o`` come from flops.
+
+The cache sees ``epoch_i`` and ``thr_i`` through a register, one cycle late.
+This is safe because the GCT counts an ACT of the new epoch before it hands
+it over, so no operation of the new epoch can reach the last stage in that
+cycle. Below, "the epoch" is this registered copy.
 
 Reset
 -----
@@ -218,6 +223,12 @@ Each rank's pipeline has three stages. S0 picks an operation and reads the set
 from every way. S1 compares the tags, and looks the row up in the miss entries
 and the line in the write slots. S2 computes the count with one add or
 subtract, writes the way and creates write-backs, miss entries and events.
+The ways are read in every cycle, and S1 uses the read only for an operation
+that needs it, so the late pick in S0 reaches only the read address. S0 is
+``rhm_rcc_issue`` and S1 is ``rhm_rcc_lookup``. S2, the way RAMs and the
+scrub stay in ``rhm_rcc_rank``, which also holds the miss entries
+(``rhm_rcc_miss``), the write slots (``rhm_rcc_wbuf``) and the event FIFO with
+the unresolved counts (``rhm_rcc_count``).
 
 * Two operations on the same RCT line are never in S1 and S2 together. S0 holds
   back an operation whose line is in S1. Operations on other lines of the same
@@ -239,7 +250,9 @@ subtract, writes the way and creates write-backs, miss entries and events.
   write waits while another write to its line is outstanding or an older one
   is queued. Reads are not held by writes created after the miss, so a read
   and a write-back of another byte of the line can be outstanding together.
-  Reads and writes of the two ranks take turns for the request register.
+  Reads and writes of the two ranks take turns for a two-entry request queue,
+  whose ready comes from a flop so that ``meta_req_ready_i`` does not reach the
+  miss entries and write slots.
 
 Count events
 ------------
@@ -255,8 +268,10 @@ accepted.
 
 ``unres_o`` of a bank goes up by one for each accepted GCT operation (an
 ``RCC_INIT`` counts once) and down by the ACTs that each accepted event
-reports, or when a dropped operation or miss entry takes its ACTs away. It
-saturates at 63, which an assertion forbids.
+reports, or when a dropped operation or miss entry takes its ACTs away. A
+dropped miss entry or an accepted event is taken off one cycle later, which
+keeps the late ready and accept signals off the count. It saturates at 63,
+which an assertion forbids.
 
 ``STAT_RCC_HIT`` pulses for each increment or decrement of this epoch that
 hits, ``STAT_RCC_MISS`` for each one that misses. The two ranks share each
@@ -303,9 +318,10 @@ Errors
 ------
 
 A read response with status ``CRSP_UNCORR``, ``CRSP_POISONED``,
-``CRSP_TIMEOUT`` or ``CRSP_REFUSED`` pulses ``ERR_RCT_LINE``, and every entry
-waiting on it takes t_h - 1 as its base. The owner entry then stays behind its
-fill until a write slot is free and places a repair: t_h - 1 in every byte of
+``CRSP_TIMEOUT`` or ``CRSP_REFUSED`` pulses ``ERR_RCT_LINE`` in the cycle after
+it is taken, and every entry waiting on it takes t_h - 1 as its base. The owner
+entry then stays behind its fill until a write slot is free and places a
+repair: t_h - 1 in every byte of
 the line except the bytes of write-backs of that line already in the write
 slots. The response is never held for that slot, because write
 acknowledgements that free slots may be queued behind it. A failed read of an
@@ -323,6 +339,26 @@ cycle its operation is in S2, and the entry is rewritten as valid, dirty and of
 this epoch, with its tag as read and count t_h - 1. If its tag matches the
 operation's row, the operation uses t_h - 1 as c. ``LOSS_RCC`` is raised because
 the flipped bit may be in the tag, and then some other row's count is gone.
+
+Throughput
+----------
+
+S0 takes a GCT operation in every cycle unless its line is in S1, so on hits
+the cache keeps up with the fastest ACT stream of a rank (one ACT every two
+cycles). An operation adds to ``unres_o`` of its bank from the cycle after it
+is accepted until the second cycle after its event is taken, 4 cycles for a
+hit whose event is taken at once.
+
+``rhm_mitq`` holds a bank once a second ACT arrives before the bank was idle,
+and a bank is idle only when the GCT, this cache and the queue's own event
+stages hold nothing of it. In the ``top_dr11`` test, where every hot row hits
+and a bank may see an ACT every 8 cycles, that hold is the only one that
+lowers act_allow, because an ACT keeps its bank busy for about 10 cycles
+(about 4 in the GCT, 3 until its event leaves this cache and 2 in the queue's
+event stages), and the test reaches 0.58 demand ACTs per cycle. Offering an
+event from S2 when the FIFO is empty saves one of those cycles, and in a trial
+raised the rate to 0.60, which is not enough, so the cache keeps its 3-cycle
+event latency.
 
 Model
 -----

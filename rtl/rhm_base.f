@@ -16,6 +16,9 @@ rtl/rhm_gct_rank.sv
 rtl/rhm_gct.sv
 rtl/rhm_rcc_miss.sv
 rtl/rhm_rcc_wbuf.sv
+rtl/rhm_rcc_lookup.sv
+rtl/rhm_rcc_count.sv
+rtl/rhm_rcc_issue.sv
 rtl/rhm_rcc_rank.sv
 rtl/rhm_rcc.sv
 rtl/rhm_meta.sv

@@ -12,43 +12,43 @@ module rhm_rcc
   import rhm_pkg::*;
   import rhm_rcc_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input epoch_info_t epoch_i,
-  input thr_t        thr_i,
-  input static_cfg_t cfg_i,
+    input epoch_info_t epoch_i,
+    input thr_t        thr_i,
+    input static_cfg_t cfg_i,
 
-  // GCT ops, one stream per rank
-  input  logic    [NUM_RANKS-1:0] op_valid_i,
-  output logic    [NUM_RANKS-1:0] op_ready_o,
-  input  rcc_op_t [NUM_RANKS-1:0] op_i,
+    // GCT ops, one stream per rank
+    input  logic    [NUM_RANKS-1:0] op_valid_i,
+    output logic    [NUM_RANKS-1:0] op_ready_o,
+    input  rcc_op_t [NUM_RANKS-1:0] op_i,
 
-  // Count events, one stream per rank
-  output logic     [NUM_RANKS-1:0] cnt_valid_o,
-  input  logic     [NUM_RANKS-1:0] cnt_ready_i,
-  output cnt_evt_t [NUM_RANKS-1:0] cnt_o,
+    // Count events, one stream per rank
+    output logic     [NUM_RANKS-1:0] cnt_valid_o,
+    input  logic     [NUM_RANKS-1:0] cnt_ready_i,
+    output cnt_evt_t [NUM_RANKS-1:0] cnt_o,
 
-  // Decrements
-  input  logic dec_valid_i,
-  output logic dec_ready_o,
-  input  dec_t dec_i,
+    // Decrements
+    input  logic dec_valid_i,
+    output logic dec_ready_o,
+    input  dec_t dec_i,
 
-  // Metadata client port
-  output logic       meta_req_valid_o,
-  input  logic       meta_req_ready_i,
-  output meta_creq_t meta_req_o,
-  input  logic       meta_rsp_valid_i,
-  output logic       meta_rsp_ready_o,
-  input  meta_crsp_t meta_rsp_i,
+    // Metadata client port
+    output logic       meta_req_valid_o,
+    input  logic       meta_req_ready_i,
+    output meta_creq_t meta_req_o,
+    input  logic       meta_rsp_valid_i,
+    output logic       meta_rsp_ready_o,
+    input  meta_crsp_t meta_rsp_i,
 
-  // Unresolved ACTs per bank
-  output unres_t [NUM_BANKS-1:0] unres_o,
+    // Unresolved ACTs per bank
+    output unres_t [NUM_BANKS-1:0] unres_o,
 
-  input  ram_inject_t ram_inject_i,
-  output loss_vec_t   loss_o,
-  output err_vec_t    err_o,
-  output stat_vec_t   stat_o
+    input  ram_inject_t ram_inject_i,
+    output loss_vec_t   loss_o,
+    output err_vec_t    err_o,
+    output stat_vec_t   stat_o
 );
 
   localparam int unsigned NUM_SRC = 2 * NUM_RANKS;
@@ -78,6 +78,22 @@ module rhm_rcc
   // Only the table base and the cache's own injection bit are used here
   logic unused_inputs;
   assign unused_inputs = ^{cfg_i, ram_inject_i};
+
+  // The cache sees the epoch and the thresholds one cycle late, which keeps
+  // the boundary off its longest paths. No operation of the new epoch can
+  // reach S2 in that cycle, because the GCT counts its ACT first.
+  epoch_info_t epoch_q;
+  thr_t thr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+      thr_q   <= '0;
+    end else begin
+      epoch_q <= epoch_i;
+      thr_q   <= thr_i;
+    end
+  end
 
   // Decrements go to the rank in the bank index
   rank_t dec_rank;
@@ -123,10 +139,10 @@ module rhm_rcc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_wait_q <= 1'b0;
+      offer_wait_q  <= 1'b0;
       offer_known_q <= 1'b0;
     end else begin
-      offer_wait_q <= meta_rsp_valid_i && !meta_rsp_ready_o;
+      offer_wait_q  <= meta_rsp_valid_i && !meta_rsp_ready_o;
       offer_known_q <= rsp_known_d;
     end
   end
@@ -154,6 +170,17 @@ module rhm_rcc
     end
   end
 
+  // The line error pulses in the first cycle a failed response is held
+  logic rsp_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_first_q <= 1'b0;
+    end else begin
+      rsp_first_q <= rsp_take;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -175,49 +202,57 @@ module rhm_rcc
   // Rank pipelines
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     rhm_rcc_rank #(
-      .RANK(r)
+        .RANK(r)
     ) u_rank (
-      .clk_i,
-      .rst_ni,
-      .epoch_i,
-      .thr_i,
-      .ram_inject_i(ram_inject_i[RAMI_RCC]),
-      .op_valid_i  (op_valid_i[r]),
-      .op_ready_o  (op_ready_o[r]),
-      .op_i        (op_i[r]),
-      .dec_valid_i (dec_valid[r]),
-      .dec_ready_o (dec_ready[r]),
-      .dec_i,
-      .cnt_valid_o (cnt_valid_o[r]),
-      .cnt_ready_i (cnt_ready_i[r]),
-      .cnt_o       (cnt_o[r]),
-      .rd_valid_o  (rd_valid[r]),
-      .rd_idx_o    (rd_idx[r]),
-      .rd_line_o   (rd_line[r]),
-      .rd_take_i   (rd_take[r]),
-      .wr_valid_o  (wr_valid[r]),
-      .wr_idx_o    (wr_idx[r]),
-      .wr_line_o   (wr_line[r]),
-      .wr_data_o   (wr_data[r]),
-      .wr_mask_o   (wr_mask[r]),
-      .wr_take_i   (wr_take[r]),
-      .rsp_valid_i (rsp_valid[r]),
-      .rsp_write_i (rsp_write),
-      .rsp_idx_i   (rsp_idx),
-      .rsp_bad_i   (rsp_bad),
-      .rsp_data_i  (rsp_q.data),
-      .rsp_done_o  (rsp_done[r]),
-      .unres_o     (unres_o[r*BANKS_PER_RANK+:BANKS_PER_RANK]),
-      .stat_hit_o  (stat_hit[r]),
-      .stat_miss_o (stat_miss[r]),
-      .err_parity_o(err_parity[r]),
-      .loss_o      (loss[r])
+        .clk_i,
+        .rst_ni,
+        .epoch_i     (epoch_q),
+        .thr_i       (thr_q),
+        .ram_inject_i(ram_inject_i[RAMI_RCC]),
+        .op_valid_i  (op_valid_i[r]),
+        .op_ready_o  (op_ready_o[r]),
+        .op_i        (op_i[r]),
+        .dec_valid_i (dec_valid[r]),
+        .dec_ready_o (dec_ready[r]),
+        .dec_i,
+        .cnt_valid_o (cnt_valid_o[r]),
+        .cnt_ready_i (cnt_ready_i[r]),
+        .cnt_o       (cnt_o[r]),
+        .rd_valid_o  (rd_valid[r]),
+        .rd_idx_o    (rd_idx[r]),
+        .rd_line_o   (rd_line[r]),
+        .rd_take_i   (rd_take[r]),
+        .wr_valid_o  (wr_valid[r]),
+        .wr_idx_o    (wr_idx[r]),
+        .wr_line_o   (wr_line[r]),
+        .wr_data_o   (wr_data[r]),
+        .wr_mask_o   (wr_mask[r]),
+        .wr_take_i   (wr_take[r]),
+        .rsp_valid_i (rsp_valid[r]),
+        .rsp_write_i (rsp_write),
+        .rsp_idx_i   (rsp_idx),
+        .rsp_bad_i   (rsp_bad),
+        .rsp_data_i  (rsp_q.data),
+        .rsp_done_o  (rsp_done[r]),
+        .unres_o     (unres_o[r*BANKS_PER_RANK+:BANKS_PER_RANK]),
+        .stat_hit_o  (stat_hit[r]),
+        .stat_miss_o (stat_miss[r]),
+        .err_parity_o(err_parity[r]),
+        .loss_o      (loss[r])
     );
   end
 
-  // Request register: reads and writes of both ranks in round-robin order
-  logic req_valid_q;
-  meta_creq_t req_q;
+  // Request queue: reads and writes of both ranks in round-robin order. Two
+  // entries with a registered ready keep meta_req_ready_i away from the miss
+  // entries and write slots that a pick frees.
+  localparam int unsigned REQ_DEPTH = 2;
+
+  logic req_room;
+  logic req_send;
+  logic [1:0] req_used;
+  logic unused_req_used;
+
+  assign unused_req_used = ^req_used;
   logic [SRC_W-1:0] next_src_q;
   logic [NUM_SRC-1:0] src_valid;
   logic [SRC_W-1:0] pick;
@@ -231,25 +266,25 @@ module rhm_rcc
   // Source 2r is the reads of rank r, 2r+1 its writes
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      src_valid[2*r] = rd_valid[r];
+      src_valid[2*r]   = rd_valid[r];
       src_valid[2*r+1] = wr_valid[r];
     end
     pick_valid = src_valid != '0;
     pick = next_src_q;
     for (int k = NUM_SRC - 1; k >= 0; k--) begin
-      if (src_valid[(32'(next_src_q) + k) % NUM_SRC]) begin
+      if (src_valid[(32'(next_src_q)+k)%NUM_SRC]) begin
         pick = SRC_W'((32'(next_src_q) + k) % NUM_SRC);
       end
     end
   end
 
-  assign req_load = pick_valid && (!req_valid_q || meta_req_ready_i);
-  assign pick_rank = rank_t'(32'(pick) >> 1);
+  assign req_load   = pick_valid && req_room;
+  assign pick_rank  = rank_t'(32'(pick) >> 1);
   assign pick_write = pick[0];
 
   always_comb begin
-    rd_take = '0;
-    wr_take = '0;
+    rd_take   = '0;
+    wr_take   = '0;
     pick_line = pick_write ? wr_line[pick_rank] : rd_line[pick_rank];
     if (req_load) begin
       rd_take[pick_rank] = !pick_write;
@@ -275,20 +310,34 @@ module rhm_rcc
     pick_req.ctag[CTAG_IDX_W+RANK_W] = pick_write;
   end
 
+  rhm_fifo #(
+      .WIDTH($bits(meta_creq_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req (
+      .clk_i,
+      .rst_ni,
+      .flush_i    (1'b0),
+      .in_valid_i (req_load),
+      .in_ready_o (req_room),
+      .in_data_i  (pick_req),
+      .out_valid_o(meta_req_valid_o),
+      .out_ready_i(meta_req_ready_i),
+      .out_data_o (meta_req_o),
+      .count_o    (req_used)
+  );
+
+  assign req_send = meta_req_valid_o && meta_req_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req_valid_q <= 1'b0;
       next_src_q <= '0;
       outstanding_q <= '0;
     end else begin
       if (req_load) begin
-        req_valid_q <= 1'b1;
         next_src_q <= (32'(pick) == NUM_SRC - 1) ? '0 : pick + 1'b1;
-      end else if (meta_req_ready_i) begin
-        req_valid_q <= 1'b0;
       end
-      if (req_valid_q && meta_req_ready_i) begin
-        outstanding_q[req_q.ctag] <= 1'b1;
+      if (req_send) begin
+        outstanding_q[meta_req_o.ctag] <= 1'b1;
       end
       if (rsp_take && rsp_known_d) begin
         outstanding_q[meta_rsp_i.ctag] <= 1'b0;
@@ -296,23 +345,13 @@ module rhm_rcc
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (req_load) begin
-      req_q <= pick_req;
-    end
-  end
-
-  assign meta_req_valid_o = req_valid_q;
-  assign meta_req_o = req_q;
-
   // Reports
   always_comb begin
     err_o = '0;
     stat_o = '0;
     loss_o = '0;
     err_o[ERR_RCC_PARITY] = |err_parity;
-    err_o[ERR_RCT_LINE] = rsp_take && rsp_known_d &&
-        !(meta_rsp_i.status inside {CRSP_OK, CRSP_CORRECTED});
+    err_o[ERR_RCT_LINE] = rsp_valid_q && rsp_first_q && rsp_known_q && rsp_bad;
     stat_o[STAT_RCC_HIT] = |stat_hit;
     stat_o[STAT_RCC_MISS] = |stat_miss;
     loss_o[LOSS_RCC] = |loss;
@@ -320,9 +359,9 @@ module rhm_rcc
 
   `RHM_ASSERT_HANDSHAKE(MetaReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
   `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
-  `RHM_ASSERT_IMPLY(RequestTagFree, req_valid_q && meta_req_ready_i, !outstanding_q[req_q.ctag])
-  `RHM_ASSERT_IMPLY(RequestTagNotHeld, req_valid_q && meta_req_ready_i && rsp_valid_q && rsp_known_q,
-                    req_q.ctag != rsp_q.ctag)
+  `RHM_ASSERT_IMPLY(RequestTagFree, req_send, !outstanding_q[meta_req_o.ctag])
+  `RHM_ASSERT_IMPLY(RequestTagNotHeld, req_send && rsp_valid_q && rsp_known_q,
+                    meta_req_o.ctag != rsp_q.ctag)
   `RHM_ASSERT_KNOWN(MetaReqValidKnown, meta_req_valid_o)
   `RHM_ASSERT_KNOWN(MetaRspReadyKnown, meta_rsp_ready_o)
   `RHM_ASSERT_INIT(CtagFits, 1 + RANK_W + CTAG_IDX_W <= META_CTAG_W)

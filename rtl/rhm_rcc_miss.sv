@@ -13,80 +13,80 @@ module rhm_rcc_miss
   import rhm_pkg::*;
   import rhm_rcc_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic ebit_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ebit_i,
 
-  // Lookup from S1
-  input  rbank_t    look_bank_i,
-  input  row_t      look_row_i,
-  input  logic      look_ebit_i,
-  output logic      look_row_hit_o,
-  output miss_idx_t look_row_idx_o,
-  output logic      look_line_hit_o,
-  output miss_idx_t look_line_owner_o,
-  output logic      look_repair_hit_o,
+    // Lookup from S1
+    input  rbank_t    look_bank_i,
+    input  row_t      look_row_i,
+    input  logic      look_ebit_i,
+    output logic      look_row_hit_o,
+    output miss_idx_t look_row_idx_o,
+    output logic      look_line_hit_o,
+    output miss_idx_t look_line_owner_o,
+    output logic      look_repair_hit_o,
 
-  // Entry read for a fill in S1
-  input  miss_idx_t fill_read_idx_i,
-  output count_t    fill_incs_o,
-  output count_t    fill_dec_o,
-  output count_t    fill_base_o,
+    // Entry read for a fill in S1
+    input  miss_idx_t fill_read_idx_i,
+    output count_t    fill_incs_o,
+    output count_t    fill_dec_o,
+    output count_t    fill_base_o,
 
-  // Updates from S2
-  input  logic                      alloc_valid_i,
-  input  pipe_act_e                 alloc_act_i,
-  input  rbank_t                    alloc_bank_i,
-  input  row_t                      alloc_row_i,
-  input  logic                      alloc_ebit_i,
-  input  count_t                    alloc_incs_i,
-  input  count_t                    alloc_dec_i,
-  input  miss_idx_t                 alloc_owner_i,
-  input  slot_vec_t                 alloc_wait_i,
-  input  logic                      merge_valid_i,
-  input  miss_idx_t                 merge_idx_i,
-  input  logic                      merge_inc_i,
-  input  count_t                    merge_amount_i,
-  input  logic                      done_valid_i,
-  input  miss_idx_t                 done_idx_i,
-  output logic      [MISS_CNT_W-1:0] free_count_o,
+    // Updates from S2
+    input  logic                       alloc_valid_i,
+    input  pipe_act_e                  alloc_act_i,
+    input  rbank_t                     alloc_bank_i,
+    input  row_t                       alloc_row_i,
+    input  logic                       alloc_ebit_i,
+    input  count_t                     alloc_incs_i,
+    input  count_t                     alloc_dec_i,
+    input  miss_idx_t                  alloc_owner_i,
+    input  slot_vec_t                  alloc_wait_i,
+    input  logic                       merge_valid_i,
+    input  miss_idx_t                  merge_idx_i,
+    input  logic                       merge_inc_i,
+    input  count_t                     merge_amount_i,
+    input  logic                       done_valid_i,
+    input  miss_idx_t                  done_idx_i,
+    output logic      [MISS_CNT_W-1:0] free_count_o,
 
-  // Fill candidates for S0
-  output logic      fill_valid_o,
-  output miss_idx_t fill_idx_o,
-  output rbank_t    fill_bank_o,
-  output row_t      fill_row_o,
-  output logic      fill_ebit_o,
-  input  logic      fill_take_i,
+    // Fill candidates for S0
+    output logic      fill_valid_o,
+    output miss_idx_t fill_idx_o,
+    output rbank_t    fill_bank_o,
+    output row_t      fill_row_o,
+    output logic      fill_ebit_o,
+    input  logic      fill_take_i,
 
-  // Line reads
-  output logic      read_valid_o,
-  output miss_idx_t read_idx_o,
-  output rcc_line_t read_line_o,
-  input  logic      read_take_i,
+    // Line reads
+    output logic      read_valid_o,
+    output miss_idx_t read_idx_o,
+    output rcc_line_t read_line_o,
+    input  logic      read_take_i,
 
-  // Repairs of failed lines waiting for a write slot
-  output logic      repair_valid_o,
-  output rcc_line_t repair_line_o,
-  output logic      repair_ebit_o,
-  input  logic      repair_take_i,
+    // Repairs of failed lines waiting for a write slot
+    output logic      repair_valid_o,
+    output rcc_line_t repair_line_o,
+    output logic      repair_ebit_o,
+    input  logic      repair_take_i,
 
-  // Read response held by the top
-  input  logic                 rsp_valid_i,
-  input  miss_idx_t            rsp_idx_i,
-  input  logic                 rsp_bad_i,
-  input  logic [LINE_BITS-1:0] rsp_data_i,
-  input  count_t               rsp_bad_value_i,
-  output logic                 rsp_done_o,
+    // Read response held by the top
+    input  logic                      rsp_valid_i,
+    input  miss_idx_t                 rsp_idx_i,
+    input  logic                      rsp_bad_i,
+    input  logic      [LINE_BITS-1:0] rsp_data_i,
+    input  count_t                    rsp_bad_value_i,
+    output logic                      rsp_done_o,
 
-  // Write slots
-  input slot_vec_t slot_busy_i,
-  input slot_vec_t slot_free_i,
+    // Write slots
+    input slot_vec_t slot_busy_i,
+    input slot_vec_t slot_free_i,
 
-  // Entries dropped at an epoch boundary
-  output logic   drop_valid_o,
-  output rbank_t drop_bank_o,
-  output count_t drop_acts_o
+    // Entries dropped at an epoch boundary
+    output logic   drop_valid_o,
+    output rbank_t drop_bank_o,
+    output count_t drop_acts_o
 );
 
   miss_state_e state_q[RANK_MISS];
@@ -132,6 +132,43 @@ module rhm_rcc_miss
   logic share_ok;
   logic rsp_zombie;
 
+  // A fill taken in S0 marks its entry busy one cycle later, which keeps the
+  // pick in S0 off the entry state. The entry is no fill candidate meanwhile.
+  logic fill_taken_q;
+  miss_idx_t fill_taken_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_taken_q <= 1'b0;
+      fill_taken_idx_q <= '0;
+    end else begin
+      fill_taken_q <= fill_take_i;
+      fill_taken_idx_q <= fill_idx_o;
+    end
+  end
+
+  // The owner of a repair placed in a write slot is freed one cycle later, so
+  // that the slot count deciding the placement does not reach the entry
+  // state. The repair is in its slot from the first cycle.
+  logic repair_taken_q;
+  miss_idx_t repair_taken_idx_q;
+  logic [RANK_MISS-1:0] repair_placed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_taken_q <= 1'b0;
+      repair_taken_idx_q <= '0;
+    end else begin
+      repair_taken_q <= repair_take_i;
+      repair_taken_idx_q <= repair_idx;
+    end
+  end
+
+  always_comb begin
+    repair_placed = '0;
+    repair_placed[repair_taken_idx_q] = repair_taken_q;
+  end
+
   // Entry classes
   always_comb begin
     for (int i = 0; i < RANK_MISS; i++) begin
@@ -143,12 +180,14 @@ module rhm_rcc_miss
           (ebit_q[i] == look_ebit_i) &&
           (line_of(bank_q[i], row_q[i]) == line_of(look_bank_i, look_row_i));
       is_free[i] = state_q[i] == MS_FREE;
-      fill_ready[i] = state_q[i] == MS_FILL_READY;
+      fill_ready[i] = (state_q[i] == MS_FILL_READY) &&
+          !(fill_taken_q && fill_taken_idx_q == miss_idx_t'(i));
       read_req[i] = state_q[i] == MS_READ_REQ;
       waiter[i] = (state_q[i] == MS_WAIT_RSP) && (owner_q[i] == rsp_idx_i);
       dropping[i] = state_q[i] == MS_DROP;
-      repairing[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == ebit_i);
-      repair_match[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == look_ebit_i) &&
+      repairing[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == ebit_i) && !repair_placed[i];
+      repair_match[i] = (state_q[i] == MS_REPAIR) && !repair_placed[i] &&
+          (ebit_q[i] == look_ebit_i) &&
           (line_of(bank_q[i], row_q[i]) == line_of(look_bank_i, look_row_i));
     end
   end
@@ -173,7 +212,7 @@ module rhm_rcc_miss
   assign fill_incs_o = incs_q[fill_read_idx_i];
   // A base of t_h - 1 from a failed read already stands for the lost count,
   // so decrements merged into that entry are ignored rather than taken off it
-  assign fill_dec_o = lost_base_q[fill_read_idx_i] ? '0 : dec_q[fill_read_idx_i];
+  assign fill_dec_o  = lost_base_q[fill_read_idx_i] ? '0 : dec_q[fill_read_idx_i];
   assign fill_base_o = base_q[fill_read_idx_i];
 
   // Free entries
@@ -193,9 +232,9 @@ module rhm_rcc_miss
   // Fill and read candidates
   always_comb begin
     fill_valid_o = |fill_ready;
-    fill_idx_o = '0;
+    fill_idx_o   = '0;
     read_valid_o = |read_req;
-    read_idx_o = '0;
+    read_idx_o   = '0;
     for (int i = RANK_MISS - 1; i >= 0; i--) begin
       if (fill_ready[i]) begin
         fill_idx_o = miss_idx_t'(i);
@@ -205,7 +244,7 @@ module rhm_rcc_miss
       end
     end
     fill_bank_o = bank_q[fill_idx_o];
-    fill_row_o = row_q[fill_idx_o];
+    fill_row_o  = row_q[fill_idx_o];
     fill_ebit_o = ebit_q[fill_idx_o];
     read_line_o = line_of(bank_q[read_idx_o], row_q[read_idx_o]);
   end
@@ -247,12 +286,31 @@ module rhm_rcc_miss
   end
 
   assign repair_valid_o = |repairing;
-  assign repair_line_o = line_of(bank_q[repair_idx], row_q[repair_idx]);
-  assign repair_ebit_o = ebit_q[repair_idx];
+  assign repair_line_o  = line_of(bank_q[repair_idx], row_q[repair_idx]);
+  assign repair_ebit_o  = ebit_q[repair_idx];
 
-  assign drop_valid_o = drop_any;
-  assign drop_bank_o = bank_q[drop_idx];
-  assign drop_acts_o = incs_q[drop_idx];
+  // A dropped entry's ACTs leave the unresolved count a cycle after it is
+  // freed, which only overstates the count for that cycle
+  logic   drop_valid_q;
+  rbank_t drop_bank_q;
+  count_t drop_acts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+    end else begin
+      drop_valid_q <= drop_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    drop_bank_q <= bank_q[drop_idx];
+    drop_acts_q <= incs_q[drop_idx];
+  end
+
+  assign drop_valid_o = drop_valid_q;
+  assign drop_bank_o = drop_bank_q;
+  assign drop_acts_o = drop_acts_q;
 
   // A sharer joins only an owner whose response has not been handled yet
   assign share_ok = (alloc_act_i == ACT_SHARE) &&
@@ -288,16 +346,16 @@ module rhm_rcc_miss
         ebit_q[rsp_idx_i] == ebit_i) begin
       repair_d[rsp_idx_i] = 1'b1;
     end
-    if (repair_take_i) begin
-      state_d[repair_idx] = MS_FREE;
+    if (repair_taken_q) begin
+      state_d[repair_taken_idx_q] = MS_FREE;
     end
 
     // Candidates taken
     if (read_take_i) begin
       state_d[read_idx_o] = MS_WAIT_RSP;
     end
-    if (fill_take_i) begin
-      state_d[fill_idx_o] = MS_FILL_BUSY;
+    if (fill_taken_q) begin
+      state_d[fill_taken_idx_q] = MS_FILL_BUSY;
     end
 
     // Writes acknowledged
@@ -319,7 +377,7 @@ module rhm_rcc_miss
     end
     if (done_valid_i) begin
       state_d[done_idx_i] = repair_q[done_idx_i] ? MS_REPAIR : MS_FREE;
-      incs_d[done_idx_i] = '0;
+      incs_d[done_idx_i]  = '0;
     end
     if (alloc_valid_i) begin
       bank_d[alloc_idx] = alloc_bank_i;
@@ -397,9 +455,9 @@ module rhm_rcc_miss
   `RHM_ASSERT_IMPLY(FillTakeValid, fill_take_i, fill_valid_o)
   `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
   `RHM_ASSERT_IMPLY(RepairTakeValid, repair_take_i, repair_valid_o)
-  `RHM_ASSERT_IMPLY(ResponseHasOwner, rsp_valid_i,
-                    state_q[rsp_idx_i] inside {MS_WAIT_RSP, MS_FILL_READY, MS_FILL_BUSY,
-                                               MS_ZOMBIE, MS_DROP, MS_FREE})
+  `RHM_ASSERT_IMPLY(
+      ResponseHasOwner, rsp_valid_i,
+      state_q[rsp_idx_i] inside {MS_WAIT_RSP, MS_FILL_READY, MS_FILL_BUSY, MS_ZOMBIE, MS_DROP, MS_FREE})
   `RHM_ASSERT_KNOWN(FillValidKnown, fill_valid_o)
   `RHM_ASSERT_KNOWN(ReadValidKnown, read_valid_o)
 

@@ -22,6 +22,10 @@ package rhm_rcc_pkg;
   localparam int unsigned SET_W = RCC_SET_W;
   localparam int unsigned TAG_W = RBANK_W + ROW_W - SET_W;
 
+  // Count-event FIFO of a rank
+  localparam int unsigned RCC_EVT_DEPTH = 4;
+  localparam int unsigned RCC_EVT_USED_W = $clog2(RCC_EVT_DEPTH + 1);
+
   // Group parts: one initializing write per RCT line of the group
   localparam int unsigned PART_W = clog2_min1(GROUP_LINES);
 
@@ -39,34 +43,34 @@ package rhm_rcc_pkg;
 
   typedef struct packed {
     rbank_t bank;
-    lrow_t lrow;
+    lrow_t  lrow;
   } rcc_line_t;
 
   typedef struct packed {
-    logic valid;
-    logic ebit;
-    logic dirty;
-    tag_t tag;
+    logic   valid;
+    logic   ebit;
+    logic   dirty;
+    tag_t   tag;
     count_t count;
   } rcc_entry_t;
 
   // Pipeline op kinds
   typedef enum logic [2:0] {
-    PK_INC = 3'd0,
-    PK_INIT = 3'd1,
-    PK_DEC = 3'd2,
-    PK_FILL = 3'd3,
+    PK_INC   = 3'd0,
+    PK_INIT  = 3'd1,
+    PK_DEC   = 3'd2,
+    PK_FILL  = 3'd3,
     PK_SCRUB = 3'd4
   } pipe_kind_e;
 
   // Outcome of the lookup in S1
   typedef enum logic [2:0] {
-    ACT_HIT = 3'd0,
+    ACT_HIT   = 3'd0,
     ACT_MERGE = 3'd1,
     ACT_SERVE = 3'd2,
-    ACT_WAIT = 3'd3,
+    ACT_WAIT  = 3'd3,
     ACT_SHARE = 3'd4,
-    ACT_READ = 3'd5,
+    ACT_READ  = 3'd5,
     ACT_OTHER = 3'd6
   } pipe_act_e;
 
@@ -83,10 +87,25 @@ package rhm_rcc_pkg;
     MS_REPAIR = 4'd8
   } miss_state_e;
 
+  // Op in the pipeline of a rank
+  typedef struct packed {
+    pipe_kind_e kind;
+    rbank_t bank;
+    row_t row;
+    rcc_line_t line;
+    set_t set;
+    tag_t tag;
+    count_t value;
+    epoch_t epoch;
+    logic ebit;
+    miss_idx_t midx;
+    logic last_part;
+  } rcc_pipe_op_t;
+
   // Count event with the number of ACTs it resolves
   typedef struct packed {
     cnt_evt_t evt;
-    count_t acts;
+    count_t   acts;
   } rcc_evt_t;
 
   // The helpers take whole rows and banks and use only some of their bits
@@ -104,7 +123,7 @@ package rhm_rcc_pkg;
   function automatic row_t row_of(input set_t set, input tag_t tag);
     logic [SET_W+RBANK_W-1:0] spread;
     rbank_t bank;
-    bank = tag[TAG_W-1-:RBANK_W];
+    bank   = tag[TAG_W-1-:RBANK_W];
     spread = {bank, {SET_W{1'b0}}} >> RBANK_W;
     return {tag[ROW_W-SET_W-1:0], set ^ spread[SET_W-1:0]};
   endfunction

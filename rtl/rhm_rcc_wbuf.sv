@@ -12,58 +12,58 @@ module rhm_rcc_wbuf
   import rhm_pkg::*;
   import rhm_rcc_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic ebit_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ebit_i,
 
-  // Lookup from S1
-  input  rcc_line_t look_line_i,
-  input  byte_idx_t look_byte_i,
-  input  logic      look_ebit_i,
-  output slot_vec_t look_match_o,
-  output logic      look_serve_o,
-  output count_t    look_value_o,
+    // Lookup from S1
+    input  rcc_line_t look_line_i,
+    input  byte_idx_t look_byte_i,
+    input  logic      look_ebit_i,
+    output slot_vec_t look_match_o,
+    output logic      look_serve_o,
+    output count_t    look_value_o,
 
-  // Free slots
-  output slot_idx_t                next_free_o,
-  output logic      [WB_CNT_W-1:0] free_count_o,
-  output slot_vec_t                busy_o,
-  output slot_vec_t                free_o,
+    // Free slots
+    output slot_idx_t                next_free_o,
+    output logic      [WB_CNT_W-1:0] free_count_o,
+    output slot_vec_t                busy_o,
+    output slot_vec_t                free_o,
 
-  // Writes created in S2
-  input logic       create_valid_i,
-  input logic       create_single_i,
-  input rcc_line_t  create_line_i,
-  input byte_idx_t  create_byte_i,
-  input count_t     create_value_i,
-  input byte_mask_t create_mask_i,
-  input logic       create_ebit_i,
+    // Writes created in S2
+    input logic       create_valid_i,
+    input logic       create_single_i,
+    input rcc_line_t  create_line_i,
+    input byte_idx_t  create_byte_i,
+    input count_t     create_value_i,
+    input byte_mask_t create_mask_i,
+    input logic       create_ebit_i,
 
-  // Repair of a line whose read failed
-  input  logic                repair_valid_i,
-  input  rcc_line_t           repair_line_i,
-  input  logic                repair_ebit_i,
-  input  logic [WB_CNT_W-1:0] repair_reserve_i,
-  output logic                repair_ready_o,
+    // Repair of a line whose read failed
+    input  logic                     repair_valid_i,
+    input  rcc_line_t                repair_line_i,
+    input  logic                     repair_ebit_i,
+    input  logic      [WB_CNT_W-1:0] repair_reserve_i,
+    output logic                     repair_ready_o,
 
-  // Issue to the metadata port
-  output logic                 issue_valid_o,
-  output slot_idx_t            issue_idx_o,
-  output rcc_line_t            issue_line_o,
-  output logic [LINE_BITS-1:0] issue_data_o,
-  output byte_mask_t           issue_mask_o,
-  input  logic                 issue_take_i,
+    // Issue to the metadata port
+    output logic                       issue_valid_o,
+    output slot_idx_t                  issue_idx_o,
+    output rcc_line_t                  issue_line_o,
+    output logic       [LINE_BITS-1:0] issue_data_o,
+    output byte_mask_t                 issue_mask_o,
+    input  logic                       issue_take_i,
 
-  // Acknowledgements
-  input  logic      ack_valid_i,
-  input  slot_idx_t ack_idx_i,
-  input  logic      ack_bad_i,
-  input  count_t    bad_value_i,
-  output logic      loss_o
+    // Acknowledgements
+    input  logic      ack_valid_i,
+    input  slot_idx_t ack_idx_i,
+    input  logic      ack_bad_i,
+    input  count_t    bad_value_i,
+    output logic      loss_o
 );
 
   typedef enum logic [1:0] {
-    WS_FREE = 2'd0,
+    WS_FREE   = 2'd0,
     WS_QUEUED = 2'd1,
     WS_ISSUED = 2'd2
   } slot_state_e;
@@ -116,6 +116,12 @@ module rhm_rcc_wbuf
           mask_q[i][look_byte_i];
       create_same[i] = busy[i] && (line_q[i] == create_line_i);
       repair_same[i] = busy[i] && (line_q[i] == repair_line_i);
+    end
+  end
+
+  // A write waits for an outstanding or older queued write to its line
+  always_comb begin
+    for (int i = 0; i < WB_SLOTS; i++) begin
       blocked[i] = |(same_q[i] & busy & (issued | (queued & older_q[i])));
     end
   end
@@ -136,7 +142,7 @@ module rhm_rcc_wbuf
   // Free slots
   always_comb begin
     free_count_o = '0;
-    next_free_o = '0;
+    next_free_o  = '0;
     for (int i = WB_SLOTS - 1; i >= 0; i--) begin
       if (!busy[i]) begin
         next_free_o = slot_idx_t'(i);
@@ -169,11 +175,11 @@ module rhm_rcc_wbuf
   // Issue the oldest unblocked write of each line
   always_comb begin
     issue_valid_o = 1'b0;
-    issue_idx_o = '0;
+    issue_idx_o   = '0;
     for (int i = WB_SLOTS - 1; i >= 0; i--) begin
       if (queued[i] && !blocked[i]) begin
         issue_valid_o = 1'b1;
-        issue_idx_o = slot_idx_t'(i);
+        issue_idx_o   = slot_idx_t'(i);
       end
     end
     issue_line_o = line_q[issue_idx_o];
@@ -184,23 +190,22 @@ module rhm_rcc_wbuf
   assign ack_repair = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) &&
       !tried_q[ack_idx_i];
   assign ack_value = (value_q[ack_idx_i] > bad_value_i) ? value_q[ack_idx_i] : bad_value_i;
-  assign loss_o = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) &&
-      tried_q[ack_idx_i];
+  assign loss_o = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) && tried_q[ack_idx_i];
 
   // Next state
   always_comb begin
     free_o = '0;
     for (int i = 0; i < WB_SLOTS; i++) begin
-      state_d[i] = state_q[i];
+      state_d[i]  = state_q[i];
       single_d[i] = single_q[i];
-      line_d[i] = line_q[i];
-      byte_d[i] = byte_q[i];
-      value_d[i] = value_q[i];
-      mask_d[i] = mask_q[i];
-      ebit_d[i] = ebit_q[i];
-      tried_d[i] = tried_q[i];
-      older_d[i] = older_q[i];
-      same_d[i] = same_q[i];
+      line_d[i]   = line_q[i];
+      byte_d[i]   = byte_q[i];
+      value_d[i]  = value_q[i];
+      mask_d[i]   = mask_q[i];
+      ebit_d[i]   = ebit_q[i];
+      tried_d[i]  = tried_q[i];
+      older_d[i]  = older_q[i];
+      same_d[i]   = same_q[i];
     end
 
     if (issue_take_i) begin
@@ -212,62 +217,62 @@ module rhm_rcc_wbuf
       if (queued[i] && ebit_q[i] != ebit_i && !(issue_take_i && issue_idx_o == slot_idx_t'(i)))
           begin
         state_d[i] = WS_FREE;
-        free_o[i] = 1'b1;
+        free_o[i]  = 1'b1;
       end
     end
 
     // Acknowledgement, or a repair created now in the same slot
     if (ack_valid_i) begin
       if (ack_repair) begin
-        state_d[ack_idx_i] = WS_QUEUED;
+        state_d[ack_idx_i]  = WS_QUEUED;
         single_d[ack_idx_i] = 1'b0;
-        value_d[ack_idx_i] = ack_value;
-        mask_d[ack_idx_i] = ~ack_other_bytes;
-        tried_d[ack_idx_i] = 1'b1;
-        older_d[ack_idx_i] = busy & ~(slot_vec_t'(1) << ack_idx_i);
+        value_d[ack_idx_i]  = ack_value;
+        mask_d[ack_idx_i]   = ~ack_other_bytes;
+        tried_d[ack_idx_i]  = 1'b1;
+        older_d[ack_idx_i]  = busy & ~(slot_vec_t'(1) << ack_idx_i);
         for (int i = 0; i < WB_SLOTS; i++) begin
           older_d[i][ack_idx_i] = 1'b0;
         end
       end else begin
         state_d[ack_idx_i] = WS_FREE;
-        free_o[ack_idx_i] = 1'b1;
+        free_o[ack_idx_i]  = 1'b1;
       end
     end
 
     // New write from S2
     if (create_valid_i) begin
-      state_d[next_free_o] = WS_QUEUED;
+      state_d[next_free_o]  = WS_QUEUED;
       single_d[next_free_o] = create_single_i;
-      line_d[next_free_o] = create_line_i;
-      byte_d[next_free_o] = create_byte_i;
-      value_d[next_free_o] = create_value_i;
+      line_d[next_free_o]   = create_line_i;
+      byte_d[next_free_o]   = create_byte_i;
+      value_d[next_free_o]  = create_value_i;
       // An initialization overwrites whatever an earlier epoch left in its bytes
-      mask_d[next_free_o] = create_single_i ? (byte_mask_t'(1) << create_byte_i) : create_mask_i;
-      ebit_d[next_free_o] = create_ebit_i;
-      tried_d[next_free_o] = 1'b0;
-      older_d[next_free_o] = busy;
-      same_d[next_free_o] = create_same;
+      mask_d[next_free_o]   = create_single_i ? (byte_mask_t'(1) << create_byte_i) : create_mask_i;
+      ebit_d[next_free_o]   = create_ebit_i;
+      tried_d[next_free_o]  = 1'b0;
+      older_d[next_free_o]  = busy;
+      same_d[next_free_o]   = create_same;
       for (int i = 0; i < WB_SLOTS; i++) begin
         older_d[i][next_free_o] = 1'b0;
-        same_d[i][next_free_o] = create_same[i];
+        same_d[i][next_free_o]  = create_same[i];
       end
     end
 
     // Repair of a failed read
     if (repair_go) begin
-      state_d[repair_idx] = WS_QUEUED;
+      state_d[repair_idx]  = WS_QUEUED;
       single_d[repair_idx] = 1'b0;
-      line_d[repair_idx] = repair_line_i;
-      byte_d[repair_idx] = '0;
-      value_d[repair_idx] = bad_value_i;
-      mask_d[repair_idx] = ~repair_other_bytes;
-      ebit_d[repair_idx] = repair_ebit_i;
-      tried_d[repair_idx] = 1'b0;
-      older_d[repair_idx] = busy;
-      same_d[repair_idx] = repair_same;
+      line_d[repair_idx]   = repair_line_i;
+      byte_d[repair_idx]   = '0;
+      value_d[repair_idx]  = bad_value_i;
+      mask_d[repair_idx]   = ~repair_other_bytes;
+      ebit_d[repair_idx]   = repair_ebit_i;
+      tried_d[repair_idx]  = 1'b0;
+      older_d[repair_idx]  = busy;
+      same_d[repair_idx]   = repair_same;
       for (int i = 0; i < WB_SLOTS; i++) begin
         older_d[i][repair_idx] = 1'b0;
-        same_d[i][repair_idx] = repair_same[i];
+        same_d[i][repair_idx]  = repair_same[i];
       end
     end
   end
@@ -287,14 +292,14 @@ module rhm_rcc_wbuf
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < WB_SLOTS; i++) begin
       single_q[i] <= single_d[i];
-      line_q[i] <= line_d[i];
-      byte_q[i] <= byte_d[i];
-      value_q[i] <= value_d[i];
-      mask_q[i] <= mask_d[i];
-      ebit_q[i] <= ebit_d[i];
-      tried_q[i] <= tried_d[i];
-      older_q[i] <= older_d[i];
-      same_q[i] <= same_d[i];
+      line_q[i]   <= line_d[i];
+      byte_q[i]   <= byte_d[i];
+      value_q[i]  <= value_d[i];
+      mask_q[i]   <= mask_d[i];
+      ebit_q[i]   <= ebit_d[i];
+      tried_q[i]  <= tried_d[i];
+      older_q[i]  <= older_d[i];
+      same_q[i]   <= same_d[i];
     end
   end
 

@@ -9,6 +9,9 @@ rtl/prim/rhm_fifo.sv
 rtl/prim/rhm_reg_slice.sv
 rtl/rhm_rcc_miss.sv
 rtl/rhm_rcc_wbuf.sv
+rtl/rhm_rcc_lookup.sv
+rtl/rhm_rcc_count.sv
+rtl/rhm_rcc_issue.sv
 rtl/rhm_rcc_rank.sv
 rtl/rhm_rcc.sv
 dv/unit/rcc/tb_rhm_rcc_pkg.sv

@@ -8,6 +8,9 @@ rtl/prim/rhm_ram_1r1w.sv
 rtl/prim/rhm_fifo.sv
 rtl/rhm_rcc_miss.sv
 rtl/rhm_rcc_wbuf.sv
+rtl/rhm_rcc_lookup.sv
+rtl/rhm_rcc_count.sv
+rtl/rhm_rcc_issue.sv
 rtl/rhm_rcc_rank.sv
 rtl/rhm_rcc.sv
 dv/unit/rcc_smoke/tb_rhm_rcc_smoke.sv

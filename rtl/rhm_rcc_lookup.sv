@@ -1,0 +1,196 @@
+// Row-count cache lookup of one rank (S1)
+//
+// The way entries read in S0 are corrected by the two way writes the read
+// could not see, then compared with the op's tag. The row is looked up in
+// the miss entries and its line in the write slots, and the op's action, its
+// base count and the way it takes are chosen for S2.
+`include "rhm_assert.svh"
+
+module rhm_rcc_lookup
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_rcc_pkg::*;
+(
+    input logic   clk_i,
+    input logic   rst_ni,
+    input logic   ebit_i,
+    input count_t lost_value_i,
+
+    // Op and the way read
+    input logic                        valid_i,
+    input rcc_pipe_op_t                op_i,
+    input logic                        read_i,
+    input rcc_entry_t   [RCC_WAYS-1:0] ram_rdata_i,
+    input logic         [RCC_WAYS-1:0] ram_rerr_i,
+
+    // Way writes of this and the last cycle
+    input logic                      s2_valid_i,
+    input set_t                      s2_set_i,
+    input logic       [RCC_WAYS-1:0] s2_we_i,
+    input rcc_entry_t [RCC_WAYS-1:0] s2_wdata_i,
+    input logic       [RCC_WAYS-1:0] wprev_we_i,
+    input set_t                      wprev_set_i,
+    input rcc_entry_t [RCC_WAYS-1:0] wprev_data_i,
+    input logic       [RCC_WAYS-1:0] rot_i,
+
+    // Miss entries
+    input logic      miss_row_hit_i,
+    input logic      miss_line_hit_i,
+    input logic      miss_repair_hit_i,
+    input rcc_line_t miss_repair_line_i,
+    input count_t    miss_fill_base_i,
+    input count_t    miss_fill_dec_i,
+
+    // Write slots, with the write S2 or a repair creates in this cycle
+    input slot_vec_t wb_match_i,
+    input logic      wb_serve_i,
+    input count_t    wb_value_i,
+    input slot_idx_t wb_next_free_i,
+    input logic      wb_create_i,
+    input logic      wb_create_single_i,
+    input rcc_line_t wb_create_line_i,
+    input logic      wb_repair_ready_i,
+
+    // Result
+    output rcc_entry_t [RCC_WAYS-1:0] ent_o,
+    output logic       [RCC_WAYS-1:0] err_o,
+    output logic       [RCC_WAYS-1:0] hit_o,
+    output logic       [RCC_WAYS-1:0] stale_o,
+    output logic       [RCC_WAYS-1:0] way_o,
+    output rcc_entry_t                victim_o,
+    output logic                      victim_err_o,
+    output row_t                      victim_row_o,
+    output pipe_act_e                 act_o,
+    output count_t                    base_o,
+    output slot_vec_t                 wait_o
+);
+
+  // Only the kind, set, tag, line and epoch bit of the op are used here
+  logic unused_op;
+
+  assign unused_op = ^op_i;
+
+  logic [RCC_WAYS-1:0] current;
+  logic [RCC_WAYS-1:0] free;
+  logic [RCC_WAYS-1:0] clean;
+  logic [RCC_WAYS-1:0] hit_way;
+  logic [RCC_WAYS-1:0] victim_way;
+  count_t hit_count;
+
+  always_comb begin
+    for (int w = 0; w < RCC_WAYS; w++) begin
+      ent_o[w] = ram_rdata_i[w];
+      err_o[w] = ram_rerr_i[w] && read_i;
+      if (wprev_we_i[w] && wprev_set_i == op_i.set) begin
+        ent_o[w] = wprev_data_i[w];
+        err_o[w] = 1'b0;
+      end
+      if (s2_we_i[w] && s2_set_i == op_i.set && s2_valid_i) begin
+        ent_o[w] = s2_wdata_i[w];
+        err_o[w] = 1'b0;
+      end
+      err_o[w] = err_o[w] && valid_i;
+      current[w] = (ent_o[w].valid && ent_o[w].ebit == op_i.ebit) || err_o[w];
+      hit_o[w] = current[w] && (ent_o[w].tag == op_i.tag);
+      free[w] = !current[w];
+      clean[w] = current[w] && !ent_o[w].dirty && !err_o[w];
+      stale_o[w] = ent_o[w].valid && (ent_o[w].ebit != ebit_i) && !err_o[w];
+    end
+  end
+
+  // First hit, else first free way, else first clean way, else the rotating way
+  always_comb begin
+    hit_way = '0;
+    victim_way = '0;
+    hit_count = '0;
+    for (int w = RCC_WAYS - 1; w >= 0; w--) begin
+      if (hit_o[w]) begin
+        hit_way = '0;
+        hit_way[w] = 1'b1;
+        hit_count = err_o[w] ? lost_value_i : ent_o[w].count;
+      end
+    end
+    if (free != '0) begin
+      for (int w = RCC_WAYS - 1; w >= 0; w--) begin
+        if (free[w]) begin
+          victim_way = '0;
+          victim_way[w] = 1'b1;
+        end
+      end
+    end else if (clean != '0) begin
+      for (int w = RCC_WAYS - 1; w >= 0; w--) begin
+        if (clean[w]) begin
+          victim_way = '0;
+          victim_way[w] = 1'b1;
+        end
+      end
+    end else begin
+      victim_way = rot_i;
+    end
+    victim_o = '0;
+    victim_err_o = 1'b0;
+    for (int w = 0; w < RCC_WAYS; w++) begin
+      if (victim_way[w]) begin
+        victim_o = ent_o[w];
+        victim_err_o = err_o[w];
+      end
+    end
+    victim_row_o = row_of(op_i.set, victim_o.tag);
+  end
+
+  // Writes to the line, with the one S2 or a repair creates in this cycle. A
+  // repair still waiting for a slot counts as one more value write.
+  logic repair;
+
+  assign repair = miss_repair_hit_i && !(wb_repair_ready_i && miss_repair_line_i == op_i.line);
+
+  always_comb begin
+    wait_o = wb_match_i;
+    if (s2_valid_i && wb_create_i && wb_create_single_i && wb_create_line_i == op_i.line) begin
+      wait_o[wb_next_free_i] = 1'b1;
+    end
+    if (wb_repair_ready_i && miss_repair_line_i == op_i.line) begin
+      wait_o[wb_next_free_i] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    act_o  = ACT_OTHER;
+    base_o = hit_count;
+    if (op_i.kind inside {PK_INC, PK_DEC}) begin
+      if (hit_o != '0) begin
+        act_o = ACT_HIT;
+      end else if (miss_row_hit_i) begin
+        act_o = ACT_MERGE;
+      end else if (wait_o != '0 || repair) begin
+        // Serve only from the one value write to the line
+        if (wb_serve_i && wait_o == wb_match_i && !repair) begin
+          act_o  = ACT_SERVE;
+          base_o = wb_value_i;
+        end else if (wait_o == '0) begin
+          act_o  = ACT_SERVE;
+          base_o = lost_value_i;
+        end else begin
+          act_o = ACT_WAIT;
+        end
+      end else if (miss_line_hit_i) begin
+        act_o = ACT_SHARE;
+      end else begin
+        act_o = ACT_READ;
+      end
+    end else if (op_i.kind == PK_FILL) begin
+      base_o = (miss_fill_base_i > miss_fill_dec_i) ? miss_fill_base_i - miss_fill_dec_i : '0;
+    end
+  end
+
+  always_comb begin
+    way_o = victim_way;
+    // A fill whose row sits in a way with a parity error takes that way
+    if (act_o == ACT_HIT || (op_i.kind == PK_FILL && hit_o != '0)) begin
+      way_o = hit_way;
+    end
+  end
+
+  `RHM_ASSERT_ONEHOT0(HitOnce, hit_o & ~err_o)
+
+endmodule
