@@ -6,10 +6,12 @@ parts it talks to: a scheduler that issues DDR5 commands and reports them on
 the observed stream, a controller front end on the metadata port, a host that
 sends requests, and a device whose disturbance and rolling refresh are played
 by the reference model's oracle. Everything is written from the interface
-specification and the reference model's API, without looking inside the
-RTL. Expected values come from the reference model (tracker, due rows,
-oracle) or from the testbench's own bookkeeping (request order, handshakes,
-reset rules), never from the design.
+specification and the reference model's API. The one signal taken from
+inside ``rhm_top`` is the hot-row log stream (``log_valid``, ``log_evt``),
+which software can also read through the log registers. Expected values come
+from the reference model (tracker, due rows, oracle) or from the testbench's
+own bookkeeping (request order, handshakes, reset rules), never from the
+design.
 
 Every test runs the reduced configuration (``RHM_CFG_REDUCED``: 2 ranks, 4
 banks per rank, 8,192 rows per bank) from a random initial state with
@@ -42,7 +44,7 @@ Structure
      - Front-end model on the metadata port
    * - ``dv/top/rhm_tb_device.sv``
      - Device side: feeds the reference model, checks the throttle rules and
-       folds refresh injections into mitigations
+       matches refresh ACTs to the dispatches in the hot-row log
    * - ``dv/top/rhm_tb_host.sv``, ``dv/top/rhm_tb_reqsb.sv``
      - Host request generator and request-path scoreboard
    * - ``dv/top/rhm_tb_apb.sv``, ``dv/top/rhm_tb_regs_pkg.sv``
@@ -58,10 +60,12 @@ self-refresh and power-down exit times. It never puts two ACTs to one rank
 less than two cycles apart, and by default no two ACTs on the subchannel
 either. Refresh is REFab per rank, or REFsb per bank index, with optional
 postponement up to a programmable count. Self-refresh and power-down are
-entered on a test's request, or at random on an idle rank. Demand ACTs read
-``act_allow_o`` two cycles late, the latest that the interface allows.
-Injected ACTs, then metadata ACTs, then demand ACTs take the ACT slot in that
-order. A refresh-row injection becomes an ACT and a PRE with source injected,
+entered on a test's request, or at random on an idle rank. A demand ACT in
+cycle c is chosen on the value of ``act_allow_o`` in cycle c - 2, the latest
+that the interface allows, and ``act_stop_o`` is read the same way.
+Injected and metadata ACTs take the ACT slot oldest first, and demand ACTs
+only when neither is ready. A strict priority of injections would starve the
+metadata ACTs of a bank during a fail-safe chain and time out its RCT writes. A refresh-row injection becomes an ACT and a PRE with source injected,
 and an RFM injection waits for its banks to close.
 
 The front end accepts metadata requests with random backpressure, asks the
@@ -113,14 +117,18 @@ Checks
    * - A cycle watchdog stops a hung test
      - Every cycle
 
-Mitigations are not visible as such at the ports, so the testbench folds
-refresh injections back into the mitigated row. The block runs one job per
-bank at a time, so the refresh ACTs of one bank come in whole victim sets:
-rows at distance 1, or 1 and 2, from the aggressor in physical order, fewer
-at a bank's edge. When a set is complete, the aggressor is reported to the
-model. Where two aggressors fit the rows seen (a row at the bank's edge), the
-one with the higher estimate in the model is taken, and an edge row only if
-its estimate is at least T_H/2.
+Mitigations are not visible as such at the ports, so the testbench takes
+each dispatch from the hot-row log (bank, row and dispatched count) and
+waits for its refresh ACTs. It computes the victims itself, through the
+model's swizzle at the blast radius in force: rows at distance 1, or 1 and 2,
+in physical order, fewer at a bank's edge. Each refresh ACT counts for the
+oldest job of its bank that still waits for that row, as in the block. Once
+every victim of a job has been seen, the row is reported to the model with
+the dispatched count, or with 0 if an epoch boundary came in between, because
+the block then drops the decrement. A reset loses every job. The refresh
+injections that the scheduler accepted before the reset are still issued,
+and their ACTs are counted apart and reported to no one. The summary line
+gives those, refresh ACTs that match no job, and jobs never completed.
 
 Tests
 -----
@@ -282,13 +290,18 @@ also in the second simulator), on the build without quarantine and PRAC
        takes the out-of-range fault class before the end.
    * - ``top_thresholds``
      - fails
-     - Rows that the model holds due in epochs 5 and 7, after the thresholds
-       return to their defaults, are never mitigated.
-   * - ``top_reset_warm``, ``top_dr08``, ``top_dr09``
+     - A row brought to T_H by an ACT near the end of an epoch is never
+       mitigated, because the row-count cache drops the increment when its
+       miss is still open at the boundary.
+   * - ``top_reset_warm``, ``top_dr09``
      - fail
-     - After resets of the block alone, mitigations are reported during
-       reset, rows due in later epochs are never mitigated, and in
-       ``top_dr08`` a demand ACT follows 3 cycles of act_allow low.
+     - Rows that the fail-safe chains bring to T_H shortly before a boundary
+       are never mitigated, for the same reason.
+   * - ``top_dr08``
+     - fails
+     - After the last reset of the block alone, the row-count cache takes no
+       operation for about 37,000 cycles, until the next boundary drops them,
+       so the rows made due meanwhile are never mitigated.
    * - ``top_dr11``
      - fails
      - Uniform traffic runs at 0.842 demand ACTs per cycle with act_allow

@@ -158,7 +158,9 @@ module rhm_tb
     .act_stop_i (act_stop),
     .inj_valid_i(inj_valid),
     .inj_ready_i(inj_ready),
-    .inj_i      (inj)
+    .inj_i      (inj),
+    .log_valid_i(u_dut.log_valid),
+    .log_i      (u_dut.log_evt)
   );
 
   rhm_tb_apb u_apb (

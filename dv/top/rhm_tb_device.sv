@@ -1,6 +1,6 @@
 // Device side: every observed command goes to the reference model's tracker
-// and disturbance oracle, flips poison the victim, and refresh injections are
-// folded back into mitigations for the per-row comparison
+// and disturbance oracle, flips poison the victim, and refresh ACTs are matched
+// to the dispatches of the hot-row log to report each mitigation to the model
 module rhm_tb_device
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
@@ -17,7 +17,11 @@ module rhm_tb_device
 
   input logic inj_valid_i,
   input logic inj_ready_i,
-  input inj_t inj_i
+  input inj_t inj_i,
+
+  // Hot-row log of the block, one entry per dispatch
+  input logic     log_valid_i,
+  input log_evt_t log_i
 );
 
   // Throttle history, index 0 is the cycle that just ended
@@ -30,12 +34,22 @@ module rhm_tb_device
   longint unsigned meas_any_low;
   longint unsigned meas_bank_low[NUM_BANKS];
 
-  // Refresh ACTs seen per bank, physical rows, not yet folded into a mitigation
-  int unsigned inj_seen[NUM_BANKS][$];
-  int unsigned inj_accepted[NUM_BANKS];
-  longint unsigned inj_last[NUM_BANKS];
-  longint unsigned stale_dropped;
-  localparam longint unsigned STALE_CYCLES = 4000;
+  // Dispatched mitigations per bank, oldest first, with the physical victims
+  // whose refresh ACT has not been seen yet
+  typedef struct {
+    int unsigned row;
+    int unsigned count;
+    longint unsigned boundary;
+    int unsigned victim[2*BLAST_MAX];
+    logic [2*BLAST_MAX-1:0] waiting;
+  } job_t;
+
+  job_t jobs[NUM_BANKS][$];
+  int outstanding_inj[NUM_BANKS];
+  int unsigned stale_inj[NUM_BANKS];
+  longint unsigned stray_acts;
+  longint unsigned stale_acts;
+  longint unsigned jobs_lost;
   longint unsigned mit_matched;
   longint unsigned mit_other;
   longint unsigned flips;
@@ -57,6 +71,13 @@ module rhm_tb_device
       allow_hist[k] = '0;
       stop_hist[k] = '0;
     end
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      outstanding_inj[b] = 0;
+      stale_inj[b] = 0;
+    end
+    stray_acts = 0;
+    stale_acts = 0;
+    jobs_lost = 0;
   end
 
   function automatic void measure_start();
@@ -94,65 +115,74 @@ module rhm_tb_device
     end
   endfunction
 
-  function automatic bit seen_all(input int unsigned bank, input int unsigned list[$]);
-    foreach (list[i]) begin
-      int found[$];
-      found = inj_seen[bank].find_index with (item == list[i]);
-      if (found.size() == 0) return 1'b0;
-    end
-    return 1'b1;
+  // A mitigation takes effect with its last refresh ACT. Its count goes to the
+  // model only within the epoch of the dispatch, because the block drops a
+  // decrement of an earlier epoch.
+  function automatic void report(input int unsigned bank, input job_t job);
+    int unsigned rank;
+    int outcome;
+    int count;
+    rank = rank_of_bank(bank);
+    count = (job.boundary == boundaries) ? int'(job.count) : 0;
+    outcome = rhm_model_mitigated(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
+                                  int'(job.row), count);
+    stat_mitigations++;
+    mitigated_at[longint'(bank) * ROWS_PER_BANK + job.row] = cycle;
+    if (outcome == MIT_UNEXPECTED) mit_other++;
+    else mit_matched++;
   endfunction
 
-  // Fold the refresh ACTs of one bank into a mitigation once a whole victim
-  // set has been seen. At a bank edge the set has fewer rows and can also be
-  // part of an inner row's set, so an edge aggressor is taken only when the
-  // model holds it at or above N_PRO.
-  function automatic void fold(input int unsigned bank, input int unsigned phys_victim);
-    int unsigned rank;
-    int best;
-    int best_est;
-    rank = rank_of_bank(bank);
-    best = -1;
-    best_est = -1;
-    for (int d = -int'(blast_now); d <= int'(blast_now); d++) begin
-      int a;
-      int unsigned list[$];
-      int est;
-      int logical;
-      a = int'(phys_victim) + d;
-      if (d == 0 || a < 0 || a >= int'(ROWS_PER_BANK)) continue;
-      victims(a, list);
-      if (!seen_all(bank, list)) continue;
-      logical = rhm_model_logical_row(int'(rank), a);
-      est = rhm_model_estimate(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), logical);
-      if (list.size() < 2 * blast_now && est < rhm_model_t_h() / 2) continue;
+  function automatic void dispatched(input log_evt_t entry);
+    job_t job;
+    int unsigned bank;
+    int unsigned list[$];
+    bank = int'(entry.bank);
+    job.row = int'(entry.row);
+    job.count = int'(entry.count);
+    job.boundary = boundaries;
+    job.waiting = '0;
+    victims(rhm_model_phys_row(int'(rank_of_bank(bank)), int'(entry.row)), list);
+    foreach (list[i]) begin
+      job.victim[i] = list[i];
+      job.waiting[i] = 1'b1;
+    end
+    if (job.waiting == '0) report(bank, job);
+    else jobs[bank].push_back(job);
+  endfunction
 
-      // A row the model holds due is the likelier aggressor
-      if (rhm_model_is_due(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), logical) != 0) begin
-        est += 1000;
-      end
-      if (est > best_est) begin
-        best_est = est;
-        best = a;
+  // Each refresh ACT counts for the oldest job that still waits for its row,
+  // as the block credits it
+  function automatic void refreshed(input int unsigned bank, input int unsigned phys);
+    for (int j = 0; j < jobs[bank].size(); j++) begin
+      for (int k = 0; k < 2 * BLAST_MAX; k++) begin
+        if (jobs[bank][j].waiting[k] && jobs[bank][j].victim[k] == phys) begin
+          jobs[bank][j].waiting[k] = 1'b0;
+          if (jobs[bank][j].waiting == '0) begin
+            report(bank, jobs[bank][j]);
+            jobs[bank].delete(j);
+          end
+          return;
+        end
       end
     end
-    if (best >= 0) begin
-      int unsigned list[$];
-      int logical;
-      int outcome;
-      victims(best, list);
-      foreach (list[i]) begin
-        int found[$];
-        found = inj_seen[bank].find_first_index with (item == list[i]);
-        inj_seen[bank].delete(found[0]);
-      end
-      logical = rhm_model_logical_row(int'(rank), best);
-      outcome = rhm_model_mitigated(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
-                                    logical, -1);
-      stat_mitigations++;
-      mitigated_at[longint'(bank) * ROWS_PER_BANK + logical] = cycle;
-      if (outcome == 2) mit_other++;
-      else mit_matched++;
+    stray_acts++;
+  endfunction
+
+  // A reset loses every job. Injections the scheduler accepted before it are
+  // still issued, and their ACTs belong to no job.
+  function automatic void drop_jobs();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      jobs_lost += jobs[b].size();
+      jobs[b].delete();
+      stale_inj[b] = (outstanding_inj[b] > 0) ? outstanding_inj[b] : 0;
+    end
+  endfunction
+
+  // A cold reset also clears the scheduler's queues
+  function automatic void forget_injections();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      outstanding_inj[b] = 0;
+      stale_inj[b] = 0;
     end
   endfunction
 
@@ -164,7 +194,10 @@ module rhm_tb_device
 
     // The block ignores ACTs from reset until it is enabled, so the model's
     // tracker is held in reset until the enable write
-    if (!rst_ni && !rst_q && reset_seen) rhm_model_reset(1);
+    if (!rst_ni && !rst_q && reset_seen) begin
+      rhm_model_reset(1);
+      drop_jobs();
+    end
     rst_q = !rst_ni;
 
     allow_hist[2] = allow_hist[1];
@@ -175,7 +208,7 @@ module rhm_tb_device
     stop_hist[0] = act_stop_i;
 
     if (inj_valid_i && inj_ready_i && inj_i.kind == INJ_REF_ROW) begin
-      inj_accepted[bank_index(inj_i.rank, inj_i.bg, inj_i.ba)]++;
+      outstanding_inj[bank_index(inj_i.rank, inj_i.bg, inj_i.ba)]++;
     end
 
     if (obs_valid_i && reset_seen) begin
@@ -230,19 +263,20 @@ module rhm_tb_device
       end
 
       if (obs_i.cmd == CMD_ACT && obs_i.src == SRC_INJECT) begin
-        int unsigned phys;
-        phys = rhm_model_phys_row(int'(obs_i.rank), int'(obs_i.row));
-
-        // Refresh ACTs of one job come close together, so rows left from an
-        // old incomplete set are dropped rather than joined to a new one
-        if (inj_seen[bank].size() != 0 && cycle > inj_last[bank] + STALE_CYCLES) begin
-          stale_dropped += inj_seen[bank].size();
-          inj_seen[bank].delete();
+        if (outstanding_inj[bank] > 0) outstanding_inj[bank]--;
+        if (stale_inj[bank] != 0) begin
+          stale_inj[bank]--;
+          stale_acts++;
+        end else begin
+          refreshed(bank, rhm_model_phys_row(int'(obs_i.rank), int'(obs_i.row)));
         end
-        inj_last[bank] = cycle;
-        inj_seen[bank].push_back(phys);
-        fold(bank, phys);
       end
+    end
+
+    // Dispatches after the commands of this cycle, so that a refresh ACT is
+    // never matched to a job logged in the same cycle
+    if (log_valid_i && rst_ni && (log_i.kind == LOG_MIT_VREF || log_i.kind == LOG_MIT_PRO)) begin
+      dispatched(log_i);
     end
 
     if (measure && rst_ni) begin
@@ -264,16 +298,12 @@ module rhm_tb_device
     return least;
   endfunction
 
-  // Refresh ACTs left over that formed no whole victim set
-  function automatic int unsigned leftover();
+  // Jobs still waiting for refresh ACTs
+  function automatic int unsigned jobs_open();
     int unsigned total;
     total = 0;
-    for (int unsigned b = 0; b < NUM_BANKS; b++) total += inj_seen[b].size();
-    return total + stale_dropped;
-  endfunction
-
-  function automatic void clear_leftover();
-    for (int unsigned b = 0; b < NUM_BANKS; b++) inj_seen[b].delete();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) total += jobs[b].size();
+    return total;
   endfunction
 
 endmodule

@@ -61,6 +61,7 @@ task automatic reset_block(input int unsigned length, input bit cold = 1'b0);
   rst_n = 1'b0;
   if (cold) begin
     u_sched.start();
+    u_device.forget_injections();
     power_up_models();
     rhm_model_reset(1);
   end
@@ -287,9 +288,8 @@ task automatic finish_test();
            TEST, rhm_model_counter(CNT_MATCHED), rhm_model_counter(CNT_PROACTIVE),
            rhm_model_counter(CNT_UNEXPECTED), rhm_model_counter(CNT_MISSING),
            rhm_model_counter(CNT_LATE), rhm_model_counter(CNT_MAX_DISTURB));
-  if (u_device.leftover() != 0) begin
-    $display("%s: %0d refresh ACTs formed no whole victim set", TEST, u_device.leftover());
-  end
+  $display("%s: %0d refresh ACTs of jobs lost in reset, %0d of no logged job, %0d jobs lost, %0d jobs open",
+           TEST, u_device.stale_acts, u_device.stray_acts, u_device.jobs_lost, u_device.jobs_open());
   foreach (repeats[kind]) begin
     if (repeats[kind] != 0) $display("%s: %0d more failures of kind '%s'", TEST, repeats[kind], kind);
   end

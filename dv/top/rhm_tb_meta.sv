@@ -195,6 +195,7 @@ module rhm_tb_meta
         a.bank = bank;
         a.row = meta_req_i.addr.row;
         a.hold = (meta_req_i.burst == BURST_FIRST) ? 2 * LINES_PER_ROW + 8 : 4;
+        a.asked = now;
         meta_act_q.push_back(a);
         e.act_id = a.id;
       end

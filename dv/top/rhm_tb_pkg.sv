@@ -216,6 +216,7 @@ package rhm_tb_pkg;
     int unsigned bank;
     int unsigned row;
     int unsigned hold;
+    longint unsigned asked;
   } meta_act_t;
 
   meta_act_t meta_act_q[$];

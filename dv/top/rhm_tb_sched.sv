@@ -50,10 +50,13 @@ module rhm_tb_sched
   req_out_t demand_q[NUM_BANKS][$];
   int unsigned pending;
   inj_t inj_act_q[NUM_BANKS][$];
+  longint unsigned inj_act_at[NUM_BANKS][$];
   inj_t inj_rfm_q[NUM_RANKS][$];
   int unsigned demand_rr;
 
-  // Throttle history: index 0 holds the previous cycle
+  // Throttle history. A command chosen at a clock edge is shown in the next
+  // cycle c, so the inputs read at that edge are from c - 1, index 0 holds
+  // c - 2 and index 1 holds c - 3.
   logic [NUM_BANKS-1:0] allow_hist[2];
   logic [NUM_BANKS-1:0] stop_hist[2];
 
@@ -130,12 +133,23 @@ module rhm_tb_sched
     if (now < last_act_rank[r] + knobs.timing.rrd) return 1'b0;
     if (now < last_act_any + knobs.act_gap) return 1'b0;
     if (faw_window[r].size() >= 4 && now < faw_window[r][0] + knobs.timing.faw) return 1'b0;
-    if (knobs.allow_lat >= 2 ? stop_hist[1][b] : stop_hist[0][b]) return 1'b0;
+    if (throttle_value(act_stop_i, stop_hist, b)) return 1'b0;
     return 1'b1;
   endfunction
 
+  // The value of act_allow or act_stop from allow_lat cycles before the ACT
+  function automatic bit throttle_value(input logic [NUM_BANKS-1:0] now_value,
+                                        input logic [NUM_BANKS-1:0] hist[2],
+                                        input int unsigned b);
+    case (knobs.allow_lat)
+      0, 1: return now_value[b];
+      2: return hist[0][b];
+      default: return hist[1][b];
+    endcase
+  endfunction
+
   function automatic bit demand_allowed(input int unsigned b);
-    return knobs.allow_lat >= 2 ? allow_hist[1][b] : allow_hist[0][b];
+    return throttle_value(act_allow_i, allow_hist, b);
   endfunction
 
   function automatic obs_t make_obs(input cmd_e cmd, input src_e src, input int unsigned bank,
@@ -189,6 +203,7 @@ module rhm_tb_sched
       idle_at[b] = 0;
       demand_q[b].delete();
       inj_act_q[b].delete();
+      inj_act_at[b].delete();
     end
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       rank_state[r] = RANK_ACTIVE;
@@ -240,6 +255,7 @@ module rhm_tb_sched
         stat_inj++;
         if (inj_i.kind == INJ_REF_ROW) begin
           inj_act_q[bank_index(inj_i.rank, inj_i.bg, inj_i.ba)].push_back(inj_i);
+          inj_act_at[bank_index(inj_i.rank, inj_i.bg, inj_i.ba)].push_back(now);
         end else begin
           inj_rfm_q[inj_i.rank].push_back(inj_i);
         end
@@ -330,26 +346,38 @@ module rhm_tb_sched
         end
       end
 
-      // ACTs: injected, then metadata, then demand
+      // ACTs: injected and metadata ones oldest first, so that neither
+      // starves the other, then demand
       if (!issued) begin
-        for (int unsigned b = 0; b < NUM_BANKS && !issued; b++) begin
-          if (inj_act_q[b].size() != 0 && act_ok(b, now)) begin
-            inj_t inj;
-            inj = inj_act_q[b].pop_front();
-            do_act(b, inj.row, SRC_INJECT, 0, now, o);
-            issued = 1'b1;
+        int inj_bank;
+        int meta_index;
+        inj_bank = -1;
+        meta_index = -1;
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          if (inj_act_q[b].size() != 0 && act_ok(b, now) &&
+              (inj_bank < 0 || inj_act_at[b][0] < inj_act_at[inj_bank][0])) begin
+            inj_bank = b;
           end
         end
-      end
-      if (!issued) begin
         foreach (meta_act_q[i]) begin
-          if (now >= meta_act_not_before && act_ok(meta_act_q[i].bank, now)) begin
-            do_act(meta_act_q[i].bank, meta_act_q[i].row, SRC_META, meta_act_q[i].hold, now, o);
-            meta_act_done[meta_act_q[i].id] = now;
-            meta_act_q.delete(i);
-            issued = 1'b1;
-            break;
+          if (now >= meta_act_not_before && act_ok(meta_act_q[i].bank, now) &&
+              (meta_index < 0 || meta_act_q[i].asked < meta_act_q[meta_index].asked)) begin
+            meta_index = i;
           end
+        end
+        if (meta_index >= 0 &&
+            (inj_bank < 0 || meta_act_q[meta_index].asked < inj_act_at[inj_bank][0])) begin
+          do_act(meta_act_q[meta_index].bank, meta_act_q[meta_index].row, SRC_META,
+                 meta_act_q[meta_index].hold, now, o);
+          meta_act_done[meta_act_q[meta_index].id] = now;
+          meta_act_q.delete(meta_index);
+          issued = 1'b1;
+        end else if (inj_bank >= 0) begin
+          inj_t inj;
+          inj = inj_act_q[inj_bank].pop_front();
+          void'(inj_act_at[inj_bank].pop_front());
+          do_act(inj_bank, inj.row, SRC_INJECT, 0, now, o);
+          issued = 1'b1;
         end
       end
       if (!issued) begin
