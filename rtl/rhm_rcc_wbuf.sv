@@ -267,7 +267,8 @@ module rhm_rcc_wbuf
       value_d[repair_idx]  = bad_value_i;
       mask_d[repair_idx]   = ~repair_other_bytes;
       ebit_d[repair_idx]   = repair_ebit_i;
-      tried_d[repair_idx]  = 1'b0;
+      // A repair is sent once, and the line is lost if it fails
+      tried_d[repair_idx]  = 1'b1;
       older_d[repair_idx]  = busy;
       same_d[repair_idx]   = repair_same;
       for (int i = 0; i < WB_SLOTS; i++) begin
