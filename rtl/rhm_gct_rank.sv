@@ -339,6 +339,7 @@ module rhm_gct_rank
       .DEPTH(ENTRIES)
   ) u_entry_ram (
       .clk_i,
+      .rst_ni,
       .re_i        (read_valid_q),
       .raddr_i     (read_op_q.index),
       .rdata_o     (entry_rdata),
@@ -354,6 +355,7 @@ module rhm_gct_rank
       .DEPTH(SEEN_WORDS)
   ) u_seen_ram (
       .clk_i,
+      .rst_ni,
       .re_i        (read_valid_q),
       .raddr_i     (seen_addr(read_op_q.index)),
       .rdata_o     (seen_rdata),

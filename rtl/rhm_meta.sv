@@ -105,16 +105,16 @@ module rhm_meta
   endfunction
 
   function automatic logic [NC-1:0] round_robin(logic [NC-1:0] request, client_t first);
-    logic [NC-1:0] pick;
+    logic [NC-1:0] chosen;
     client_t index;
-    pick = '0;
+    chosen = '0;
     for (int unsigned offset = 0; offset < NC; offset++) begin
       index = first + client_t'(offset);
-      if (request[index] && (pick == '0)) begin
-        pick[index] = 1'b1;
+      if (request[index] && (chosen == '0)) begin
+        chosen[index] = 1'b1;
       end
     end
-    return pick;
+    return chosen;
   endfunction
 
   function automatic client_t client_index(logic [NC-1:0] onehot);

@@ -101,6 +101,7 @@ module rhm_rcc_rank
         .DEPTH(RCC_SETS)
     ) u_ram (
         .clk_i,
+        .rst_ni,
         .re_i        (ram_re),
         .raddr_i     (ram_raddr),
         .rdata_o     (ram_rdata[w]),

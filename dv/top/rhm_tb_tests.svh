@@ -177,7 +177,9 @@ endtask
 task automatic test_meta_errors();
   knobs.refs_per_epoch = 64;
   knobs.traffic = TRAFFIC_HOT;
-  knobs.meta_timeout = 400;
+  // Ordinary answers must never pass the time-out, because the model learns
+  // only of the losses this test injects
+  knobs.meta_timeout = 2000;
   knobs.meta_lat_max = 120;
   watchdog_limit = 900_000;
   add_hot_groups(6, 5);

@@ -19,9 +19,7 @@ module rhm_ram_1r1w
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
-    // Left open, the injection flag stays in reset and an injection takes
-    // only with a write in its own cycle
-    input  logic              rst_ni = 1'b0,
+    input  logic              rst_ni,
     input  logic              re_i,
     input  logic [ADDR_W-1:0] raddr_i,
     output logic [ WIDTH-1:0] rdata_o,
