@@ -97,7 +97,7 @@ synth:
 	@echo "synth $(SYNTH_BUILD)"
 	@$(call synth_cmd,$(SYNTH_BUILD),$(TOP),$(SYNTH_SDC),$(BUILD)/synth) || \
 	  { tail -n 20 $(BUILD)/synth/synth.log; echo "error: synthesis failed"; exit 1; }
-	@syn/timing_report.py $(BUILD)/synth
+	@syn/timing_report.py $(BUILD)/synth $(TOP)
 
 format:
 	verible-verilog-format --inplace $(SOURCES)

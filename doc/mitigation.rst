@@ -317,14 +317,14 @@ Ports
 Victim refresh
 --------------
 
-``rhm_vref`` takes one job per cycle into a three-stage pipeline and a table of
+``rhm_vref`` takes one job per cycle into a four-stage pipeline and a table of
 ``JOB_SLOTS`` entries indexed by job id. The first stage registers the job.
 The second maps the aggressor to physical space with the rank's swizzle,
 ``physical = permute(logical) ^ xor_mask`` where physical bit i is logical bit
-``perm[i]``, and forms the candidates ``p - 1``, ``p + 1``, ``p - 2``,
+``perm[i]``. The third forms the candidates ``p - 1``, ``p + 1``, ``p - 2``,
 ``p + 2`` in this order (the last two only when ``thr_i.blast2``). A candidate
-below 0 or above ``ROWS_PER_BANK - 1`` is skipped. The third stage maps each
-victim back through the inverse (logical bit ``perm[i]`` is bit i of
+below 0 or above ``ROWS_PER_BANK - 1`` is skipped. The fourth maps each victim
+back through the inverse (logical bit ``perm[i]`` is bit i of
 ``victim ^ xor_mask``) and writes the table. The inverse permutation is
 rebuilt from ``cfg_i`` every cycle, which is enough because the swizzle
 changes only while the block is disabled.
@@ -335,9 +335,12 @@ issued, and its first such victim is loaded into the injection register as
 
 ``(injections of rank r loaded and not yet seen) + fifo_inj_i[r] < INJ_CREDITS``.
 
+The check is registered. It is formed one cycle ahead from our next count and
+the tracker's count of this cycle, for both outcomes of this cycle's issue.
 An injection is counted from the cycle it is loaded, which is no later than
-its acceptance, and leaves the count one cycle after its ACT is seen, so an
-ACT that the tracker has already taken is counted twice rather than not at all.
+its acceptance, and leaves our count three cycles after its ACT is seen. The
+tracker counts the ACT from the cycle it is seen, so an ACT is counted twice
+for a few cycles rather than not at all.
 
 Every ACT of source ``SRC_INJECT`` on ``obs_i`` is matched, one cycle later,
 against the victims that are issued and not yet seen, with the same rank, bank

@@ -200,7 +200,7 @@ def instance_modules(netlist, top):
                 match = re.match(r"^\s+(rhm_\w+)\s+(u_\w+)\s+\($", line)
                 if match:
                     instances[match.group(2)] = match.group(1)
-    if not instances:
+    if not instances and top == "rhm_top":
         raise ReportError(f"{netlist}: no unit instance in module {top}")
     return instances
 

@@ -40,7 +40,13 @@ close $list_handle
 read_rtl -define RHM_ASAP7_MACROS -top $top {*}$sources
 
 # Units stay modules so that their cells can be counted apart
-set_keep_hierarchy {rhm_epoch rhm_gct rhm_rcc rhm_meta rhm_mitq rhm_vref rhm_regs}
+# (a single unit as the top keeps only itself)
+set units {rhm_epoch rhm_gct rhm_rcc rhm_meta rhm_mitq rhm_vref rhm_regs}
+if {$top eq "rhm_top"} {
+  set_keep_hierarchy $units
+} else {
+  set_keep_hierarchy [list $top]
+}
 set_flatten_separator /
 set_design_rules -same_polarity
 
