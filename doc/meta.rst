@@ -26,6 +26,17 @@ row that is picked every cycle cannot starve the other clients. The veto
 only costs a cycle, and the credit rule below holds with the current FIFO
 level.
 
+The veto is kept off the wide load enables of the output and the tag table.
+The output register and the skid register behind it load the picked head
+(or zero) in every cycle they are free, and only their valid bits follow the
+grant. The granted entry is held for one cycle in a register of its own
+(``alloc_q``) and reaches the tag table in the cycle after, so the table's
+write enables come from a register. While the entry is on its way, the line
+checks compare against ``alloc_q`` as well, and the time-out scan and the
+response path treat the tag as not yet written. The request reaches the front
+end only in the cycle after the grant, and its response passes the response
+input register, so a real response always finds the entry in the table.
+
 Ports
 -----
 

@@ -222,7 +222,9 @@ module rhm_meta
   logic due_asked_q;
   client_t due_client_q;
   logic alloc_valid_q;
-  line_addr_t alloc_line_q;
+  tag_t alloc_tag_q;
+  entry_t alloc_q;
+  logic [META_TAGS-1:0] ent_written;
 
   logic [NC-1:0] accept;
   logic [NC-1:0] head_free;
@@ -254,9 +256,15 @@ module rhm_meta
   client_t grant_client;
   meta_creq_t grant_req;
 
-  // Issue slice
+  // Issue registers
   logic issue_ready;
+  logic issue_free;
+  logic issue_valid_q;
+  logic skid_valid_q;
+  logic issue_ready_q;
   meta_req_t issue_req;
+  meta_req_t issue_q;
+  meta_req_t skid_q;
 
   // Responses
   logic rsp_valid;
@@ -325,12 +333,13 @@ module rhm_meta
     assign table_row_d[client] = (row >= table_lo_q) && (row < table_hi_q);
 
     for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_match
-      assign line_match[tag] = ent_valid_q[tag] && (ent_q[tag].line == line);
+      assign line_match[tag] = ent_written[tag] && (ent_q[tag].line == line);
     end
-    assign conflict_d[client]   = |line_match;
 
-    // The registered compare misses the tag allocated in the previous cycle
-    assign conflict_now[client] = conflict_q[client] || (alloc_valid_q && (alloc_line_q == line));
+    // The table holds a granted entry only from the second cycle after the
+    // grant, so both compares also look at the entry still on its way
+    assign conflict_d[client]   = |line_match || (alloc_valid_q && (alloc_q.line == line));
+    assign conflict_now[client] = conflict_q[client] || (alloc_valid_q && (alloc_q.line == line));
 
     for (genvar other = 0; other < NC; other++) begin : g_lock
       if (other == client) begin : g_own
@@ -441,7 +450,14 @@ module rhm_meta
   assign grant = pick & ~veto;
   assign granted = |grant;
   assign grant_client = client_index(pick);
-  assign grant_req = head_q[grant_client];
+
+  // Picked head, zero when none is picked
+  always_comb begin
+    grant_req = '0;
+    for (int unsigned client = 0; client < NC; client++) begin
+      grant_req |= pick[client] ? head_q[client] : '0;
+    end
+  end
 
   // One refusal per cycle, so that every refusal gets its own report pulse
   logic [NC-1:0] refuse_ready;
@@ -471,33 +487,71 @@ module rhm_meta
     };
   end
 
-  rhm_reg_slice #(
-      .WIDTH($bits(meta_req_t))
-  ) u_issue (
-      .clk_i,
-      .rst_ni,
-      .in_valid_i (granted),
-      .in_ready_o (issue_ready),
-      .in_data_i  (issue_req),
-      .out_valid_o(meta_req_valid_o),
-      .out_ready_i(meta_req_ready_i),
-      .out_data_o (meta_req_o)
-  );
+  // Issue register with a skid register behind it. Their data load in every
+  // cycle they are free, from the picked head or zero, and only the valid
+  // bits see the grant, so the late veto stays off the wide load enables.
+  assign issue_free  = !issue_valid_q || meta_req_ready_i;
+  assign issue_ready = issue_ready_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      issue_ready_q <= 1'b0;
+    end else if (issue_free) begin
+      issue_valid_q <= skid_valid_q || granted;
+      skid_valid_q  <= 1'b0;
+      issue_ready_q <= 1'b1;
+    end else if (granted) begin
+      skid_valid_q  <= 1'b1;
+      issue_ready_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_free) begin
+      issue_q <= skid_valid_q ? skid_q : issue_req;
+    end
+    if (!issue_free && !skid_valid_q) begin
+      skid_q <= issue_req;
+    end
+  end
+
+  assign meta_req_valid_o = issue_valid_q;
+  assign meta_req_o = issue_q;
+
+  // Entry on its way to the tag table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_ptr_q   <= '0;
       alloc_valid_q <= 1'b0;
-      alloc_line_q  <= '0;
     end else begin
       alloc_valid_q <= granted;
 
       // A vetoed client also loses its turn, so a due head that is picked
       // first every cycle cannot starve the others
       if (picked) begin
-        grant_ptr_q  <= grant_client + 1'b1;
-        alloc_line_q <= grant_req.addr;
+        grant_ptr_q <= grant_client + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alloc_tag_q <= free_tag_q;
+    alloc_q <= '{
+        line: grant_req.addr,
+        client: grant_client,
+        ctag: grant_req.ctag,
+        stamp: now_q,
+        opens: !continues[grant_client]
+    };
+  end
+
+  // Tags whose entry has reached the table
+  always_comb begin
+    ent_written = ent_valid_q;
+    if (alloc_valid_q) begin
+      ent_written[alloc_tag_q] = 1'b0;
     end
   end
 
@@ -523,7 +577,7 @@ module rhm_meta
   // without a report, because they belong to requests from before the reset.
   assign rsp_tag = rsp.tag;
   assign rsp_entry = ent_q[rsp_tag];
-  assign rsp_known = ent_valid_q[rsp_tag];
+  assign rsp_known = ent_written[rsp_tag];
   assign rsp_live = rsp_valid && !startup_q && rsp_known && !ent_zombie_q[rsp_tag];
   assign rsp_deliver = rsp_live && out_free[rsp_entry.client];
   assign rsp_drop = rsp_valid && !rsp_live;
@@ -554,7 +608,7 @@ module rhm_meta
       scan_tag_q <= scan_tag_q + 1'b1;
 
       scan1_q <= '{
-          same: ent_valid_q[scan_tag_q],
+          same: ent_written[scan_tag_q],
           tag: scan_tag_q,
           client: ent_q[scan_tag_q].client,
           ctag: ent_q[scan_tag_q].ctag,
@@ -682,17 +736,11 @@ module rhm_meta
     end
   end
 
-  // A vetoed pick also writes its entry, which is harmless because the tag
-  // stays free, and keeps the late veto off the entry's write enables
+  // Entries are written one cycle after the grant from alloc_q, because the
+  // grant is too late to fan out to every write enable of the table
   always_ff @(posedge clk_i) begin
-    if (picked) begin
-      ent_q[free_tag_q] <= '{
-          line: grant_req.addr,
-          client: grant_client,
-          ctag: grant_req.ctag,
-          stamp: now_q,
-          opens: !continues[grant_client]
-      };
+    if (alloc_valid_q) begin
+      ent_q[alloc_tag_q] <= alloc_q;
     end
   end
 
@@ -797,11 +845,18 @@ module rhm_meta
   logic [META_TAGS-1:0] grant_line_match;
   logic [NUM_RANKS-1:0][META_TAGS-1:0] open_match;
 
+  // Table as seen with the entry on its way
   for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_check
-    assign grant_line_match[tag] = ent_valid_q[tag] && (ent_q[tag].line == grant_req.addr);
+    logic on_way;
+    line_addr_t line;
+    logic opens;
+
+    assign on_way = alloc_valid_q && (alloc_tag_q == tag_t'(tag));
+    assign line = on_way ? alloc_q.line : ent_q[tag].line;
+    assign opens = on_way ? alloc_q.opens : ent_q[tag].opens;
+    assign grant_line_match[tag] = ent_valid_q[tag] && (line == grant_req.addr);
     for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
-      assign open_match[rank][tag] = ent_valid_q[tag] && ent_q[tag].opens &&
-          (ent_q[tag].line.rank == rank_t'(rank));
+      assign open_match[rank][tag] = ent_valid_q[tag] && opens && (line.rank == rank_t'(rank));
     end
   end
 
@@ -831,6 +886,9 @@ module rhm_meta
   `RHM_ASSERT_KNOWN(IdleKnown, meta_idle_i)
   `RHM_ASSERT_ONEHOT0(GrantOnehot, grant)
   `RHM_ASSERT_IMPLY(NoIssueAtStartup, granted || meta_req_valid_o, !startup_q)
+  `RHM_ASSERT_IMPLY(SkidBehindIssue, skid_valid_q, issue_valid_q)
+  `RHM_ASSERT_IMPLY(NoGrantIntoFullSkid, granted, !skid_valid_q)
+  `RHM_ASSERT_HANDSHAKE(ReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
   `RHM_ASSERT_IMPLY(TagFree, granted, !ent_valid_q[free_tag_q])
   `RHM_ASSERT_IMPLY(OneRequestPerLine, granted, !(|grant_line_match))
   `RHM_ASSERT(ZombieIsValid, (ent_zombie_q & ~ent_valid_q) == '0)
