@@ -73,9 +73,12 @@ slot became due. So due rows go first, the highest count first, and among
 equal counts the oldest. The choice takes three registers. Each part of 4
 slots registers its best slot and key, each group of 4 parts registers the
 best of those, and the best group then selects the offer, whose fields are
-read from the slot in that cycle. The offer therefore shows the order of three
-cycles earlier and the contents of one cycle earlier, and a slot freed in
-between leaves the bank without an offer for a cycle. In a fail-safe chain this serves the inner victims
+read from the slot in that cycle. Within a part or a group we compare every
+pair of entries at once and take the entry that beats all the others, which
+leaves one compare and one select in front of each register. The offer
+therefore shows the order of three cycles earlier and the contents of one
+cycle earlier, and a slot freed in between leaves the bank without an offer for
+a cycle. In a fail-safe chain this serves the inner victims
 first, because ``rhm_vref`` refreshes them first and their count events arrive
 first.
 

@@ -138,7 +138,7 @@ module rhm_mitq
   // The proactive limit is registered off the input, so it is one cycle late
   // after a boundary; proactive dispatch waits out that cycle.
   count_t n_pro_q;
-  logic   boundary_q;
+  logic boundary_q;
   epoch_t epoch_q;
 
   assign n_pro = n_pro_q;
@@ -195,6 +195,7 @@ module rhm_mitq
   stage_evt_t stage0_q;
   logic stage1_valid_q;
   stage_evt_t stage1_q;
+  logic [NUM_BANKS-1:0] stage1_bank_q;
   logic stage0_free;
   logic stage1_free;
   logic stage1_stall;
@@ -293,6 +294,7 @@ module rhm_mitq
       stage1_valid_q <= 1'b0;
       stage0_q       <= '0;
       stage1_q       <= '0;
+      stage1_bank_q  <= '0;
     end else begin
       if (|grant) begin
         src_pointer_q <= src_t'((32'(intake_src) + 1) % NUM_CNT_SRC);
@@ -304,11 +306,17 @@ module rhm_mitq
       if (stage1_free) begin
         stage1_valid_q <= stage0_valid_q && !reduced_drop;
         stage1_q       <= reduced;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          stage1_bank_q[bank] <= stage0_q.bank == bank_t'(bank);
+        end
       end
     end
   end
 
-  // Per-bank throttle inputs
+  // Per-bank throttle inputs. The bank of the second stage is kept decoded in
+  // its own register, because the compare against every bank number was the
+  // start of the throttle's longest path.
+  logic [NUM_BANKS-1:0] stage1_at;
   logic [NUM_BANKS-1:0] obs_act;
   logic [NUM_BANKS-1:0] obs_seed;
   logic [NUM_BANKS-1:0] refresh_hit;
@@ -317,25 +325,28 @@ module rhm_mitq
   acc_t [NUM_BANKS-1:0] stage1_bank_floor;
   bank_t obs_bank;
 
-  assign obs_bank = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
+  assign obs_bank  = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
+
+  assign stage1_at = stage1_valid_q ? stage1_bank_q : '0;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ||
-          (stage1_valid_q && stage1_q.bank == bank_t'(bank));
+      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) || stage1_at[bank];
       for (int src = 0; src < NUM_CNT_SRC; src++) begin
         pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
       end
 
       stage0_bank_floor[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ?
           stage0_floor : '0;
-      stage1_bank_floor[bank] = (stage1_valid_q && stage1_q.bank == bank_t'(bank)) ?
-          stage1_q.floor : '0;
+      stage1_bank_floor[bank] = stage1_at[bank] ? stage1_q.floor : '0;
     end
   end
 
-  // Removal of the slot dispatched in the previous cycle
+  // Removal of the slot dispatched in the previous cycle. Its bank is kept
+  // decoded in a register of its own, loaded from the pick whether or not it
+  // is dispatched so that the late dispatch decision drives one register only.
   logic remove_valid_q;
+  logic [NUM_BANKS-1:0] remove_bank_q;
   candidate_t remove_q;
 
   // Banks
@@ -368,7 +379,7 @@ module rhm_mitq
     ) u_bank (
         .clk_i,
         .rst_ni,
-        .evt_valid_i    (stage1_valid_q && stage1_q.bank == bank_t'(bank)),
+        .evt_valid_i    (stage1_at[bank]),
         .evt_row_i      (stage1_q.row),
         .evt_count_i    (stage1_q.count),
         .evt_epoch_i    (stage1_q.epoch),
@@ -376,7 +387,7 @@ module rhm_mitq
         .evt_threshold_i(stage1_q.threshold),
         .evt_floor_i    (stage1_q.floor),
         .evt_stall_o    (bank_stall[bank]),
-        .remove_valid_i (remove_valid_q && remove_q.bank == bank_t'(bank)),
+        .remove_valid_i (remove_valid_q && remove_bank_q[bank]),
         .remove_slot_i  (remove_q.slot),
         .remove_row_i   (remove_q.row),
         .remove_count_i (remove_q.count),
@@ -441,8 +452,8 @@ module rhm_mitq
     logic member_any;
     logic [MEMBER_W-1:0] member_index;
 
-    assign due_banks = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
-    assign pro_banks = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
+    assign due_banks  = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
+    assign pro_banks  = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
     assign candidates = (due_banks != '0) ? due_banks : pro_banks;
 
     always_comb begin
@@ -588,6 +599,7 @@ module rhm_mitq
       dec_gct_valid_q  <= 1'b0;
       dec_gct_q        <= '0;
       remove_valid_q   <= 1'b0;
+      remove_bank_q    <= '0;
       remove_q         <= '0;
     end else begin
       if (vref_job_ready_i) begin
@@ -603,6 +615,9 @@ module rhm_mitq
         dec_gct_valid_q <= 1'b0;
       end
       remove_valid_q <= dispatch;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        remove_bank_q[bank] <= pick.bank == bank_t'(bank);
+      end
 
       if (dispatch) begin
         global_pointer_q <= group_t'((32'(pick_group) + 1) % GROUPS);
@@ -839,6 +854,10 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_valid_q,
                     stage1_q.epoch != epoch_i.epoch)
   `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_valid_q, stage1_q.epoch != epoch_q)
+  `RHM_ASSERT_IMPLY(stage1_bank_decoded, stage1_valid_q,
+                    stage1_bank_q == NUM_BANKS'(1) << stage1_q.bank)
+  `RHM_ASSERT_IMPLY(remove_bank_decoded, remove_valid_q,
+                    remove_bank_q == NUM_BANKS'(1) << remove_q.bank)
   `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check

@@ -20,14 +20,14 @@ module rhm_mitq_bank
     input logic rst_ni,
 
     // Count event, already adjusted for a dispatch in flight
-    input  logic   evt_valid_i,
-    input  row_t   evt_row_i,
-    input  count_t evt_count_i,
-    input  epoch_t evt_epoch_i,
-    input  logic   evt_table_i,
-    input  count_t evt_threshold_i,
-    input  logic   [ACC_W-1:0] evt_floor_i,
-    output logic   evt_stall_o,
+    input logic evt_valid_i,
+    input row_t evt_row_i,
+    input count_t evt_count_i,
+    input epoch_t evt_epoch_i,
+    input logic evt_table_i,
+    input count_t evt_threshold_i,
+    input logic [ACC_W-1:0] evt_floor_i,
+    output logic evt_stall_o,
 
     // Dispatched slot, removed one cycle after the dispatch
     input logic                 remove_valid_i,
@@ -97,16 +97,20 @@ module rhm_mitq_bank
 
   slot_entry_t [CAPACITY-1:0] slot_d, slot_q;
 
-  // Removal of the dispatched slot
+  // Removal of the dispatched slot. Every slot compares its own row, rather
+  // than reading the row of the dispatched slot through a wide select, to keep
+  // the placement path short.
   slot_entry_t [CAPACITY-1:0] kept;
-  logic remove_hit;
+  logic [CAPACITY-1:0] remove_at;
 
   always_comb begin
     kept = slot_q;
-    remove_hit = remove_valid_i && slot_q[remove_slot_i].valid &&
-        slot_q[remove_slot_i].row == remove_row_i;
-    if (remove_hit) begin
-      kept[remove_slot_i].valid = 1'b0;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      remove_at[slot] = remove_valid_i && remove_slot_i == slot_t'(slot) && slot_q[slot].valid &&
+          slot_q[slot].row == remove_row_i;
+      if (remove_at[slot]) begin
+        kept[slot].valid = 1'b0;
+      end
     end
   end
 
@@ -219,7 +223,7 @@ module rhm_mitq_bank
     end
     match_current = match_current && !boundary_i;
     for (int slot = 0; slot < CAPACITY; slot++) begin
-      match_due        = match_due || (match[slot] && slot_q[slot].due);
+      match_due = match_due || (match[slot] && slot_q[slot].due);
       if (slot >= QUEUE_ENTRIES) begin
         match_overflow = match_overflow || match[slot];
       end
@@ -355,6 +359,10 @@ module rhm_mitq_bank
   // compare reads the winner's fields from the slots of that cycle. A slot
   // freed in between drops the offer for a cycle. Ties go to the lower slot
   // throughout.
+  //
+  // Within a part or a group, every pair is compared at once and the winner
+  // is the entry that beats all others, so that one compare and one select
+  // sit between the registers. With no valid entry the first one is taken.
   key_t [CAPACITY-1:0] leaf_key;
 
   // Greater-than from nibble compares side by side, so that a compare is not
@@ -364,19 +372,27 @@ module rhm_mitq_bank
   function automatic logic key_above(input key_t above, input key_t below);
     logic [4*NIBBLES-1:0] wide_above;
     logic [4*NIBBLES-1:0] wide_below;
+    logic [NIBBLES-1:0] greater;
+    logic [NIBBLES-1:0] equal;
+    logic term;
     logic result;
     wide_above = (4 * NIBBLES)'(above);
     wide_below = (4 * NIBBLES)'(below);
+    for (int nibble = 0; nibble < NIBBLES; nibble++) begin
+      greater[nibble] = wide_above[4*nibble+:4] > wide_below[4*nibble+:4];
+      equal[nibble]   = wide_above[4*nibble+:4] == wide_below[4*nibble+:4];
+    end
     result = 1'b0;
     for (int nibble = 0; nibble < NIBBLES; nibble++) begin
-      if (wide_above[4*nibble+:4] > wide_below[4*nibble+:4]) begin
-        result = 1'b1;
-      end else if (wide_above[4*nibble+:4] != wide_below[4*nibble+:4]) begin
-        result = 1'b0;
+      term = greater[nibble];
+      for (int upper = nibble + 1; upper < NIBBLES; upper++) begin
+        term = term && equal[upper];
       end
+      result = result || term;
     end
     return result;
   endfunction
+
   logic [PARTS-1:0] part_valid_d, part_valid_q;
   key_t [PARTS-1:0] part_key_d, part_key_q;
   slot_t [PARTS-1:0] part_slot_d, part_slot_q;
@@ -389,65 +405,103 @@ module rhm_mitq_bank
   end
 
   for (genvar part = 0; part < PARTS; part++) begin : g_part
-    logic [2*PART_LEAVES-1:1] node_valid;
-    key_t [2*PART_LEAVES-1:1] node_key;
-    slot_t [2*PART_LEAVES-1:1] node_slot;
+    logic [PART_LEAVES-1:0] entry_valid;
+    key_t [PART_LEAVES-1:0] entry_key;
+    slot_t [PART_LEAVES-1:0] entry_slot;
+    logic [PART_LEAVES-1:0][PART_LEAVES-1:0] higher_wins;
+    logic [PART_LEAVES-1:0] win;
 
     always_comb begin
       for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
-        node_valid[PART_LEAVES+leaf] = 1'b0;
-        node_key[PART_LEAVES+leaf]   = '0;
-        node_slot[PART_LEAVES+leaf]  = slot_t'(part * PART_LEAVES + leaf);
+        entry_valid[leaf] = 1'b0;
+        entry_key[leaf]   = '0;
+        entry_slot[leaf]  = slot_t'(part * PART_LEAVES + leaf);
         if (part * PART_LEAVES + leaf < CAPACITY) begin
-          node_valid[PART_LEAVES+leaf] = slot_q[part*PART_LEAVES+leaf].valid;
-          node_key[PART_LEAVES+leaf]   = leaf_key[part*PART_LEAVES+leaf];
+          entry_valid[leaf] = slot_q[part*PART_LEAVES+leaf].valid;
+          entry_key[leaf]   = leaf_key[part*PART_LEAVES+leaf];
         end
       end
-      for (int node = PART_LEAVES - 1; node >= 1; node--) begin
-        if (node_valid[2*node+1] &&
-            (!node_valid[2*node] || key_above(node_key[2*node+1], node_key[2*node]))) begin
-          node_valid[node] = 1'b1;
-          node_key[node]   = node_key[2*node+1];
-          node_slot[node]  = node_slot[2*node+1];
-        end else begin
-          node_valid[node] = node_valid[2*node];
-          node_key[node]   = node_key[2*node];
-          node_slot[node]  = node_slot[2*node];
+
+      higher_wins = '0;
+      for (int high = 1; high < PART_LEAVES; high++) begin
+        for (int low = 0; low < high; low++) begin
+          higher_wins[high][low] = entry_valid[high] &&
+              (!entry_valid[low] || key_above(entry_key[high], entry_key[low]));
         end
       end
-      part_valid_d[part] = node_valid[1];
-      part_key_d[part]   = node_key[1];
-      part_slot_d[part]  = node_slot[1];
+
+      for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
+        win[leaf] = entry_valid[leaf];
+        for (int other = 0; other < PART_LEAVES; other++) begin
+          if (other < leaf) begin
+            win[leaf] = win[leaf] && higher_wins[leaf][other];
+          end else if (other > leaf) begin
+            win[leaf] = win[leaf] && !higher_wins[other][leaf];
+          end
+        end
+      end
+      win[0] = win[0] || entry_valid == '0;
+
+      part_valid_d[part] = |entry_valid;
+      part_key_d[part] = '0;
+      part_slot_d[part] = '0;
+      for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
+        if (win[leaf]) begin
+          part_key_d[part]  = part_key_d[part] | entry_key[leaf];
+          part_slot_d[part] = part_slot_d[part] | entry_slot[leaf];
+        end
+      end
     end
+
+    `RHM_ASSERT_ONEHOT0(part_one_winner, win)
   end
 
   for (genvar mid = 0; mid < MIDS; mid++) begin : g_mid
-    logic [2*MID_PARTS-1:1] node_valid;
-    key_t [2*MID_PARTS-1:1] node_key;
-    slot_t [2*MID_PARTS-1:1] node_slot;
+    logic [MID_PARTS-1:0] entry_valid;
+    key_t [MID_PARTS-1:0] entry_key;
+    slot_t [MID_PARTS-1:0] entry_slot;
+    logic [MID_PARTS-1:0][MID_PARTS-1:0] higher_wins;
+    logic [MID_PARTS-1:0] win;
 
     always_comb begin
       for (int leaf = 0; leaf < MID_PARTS; leaf++) begin
-        node_valid[MID_PARTS+leaf] = part_valid_q[mid*MID_PARTS+leaf];
-        node_key[MID_PARTS+leaf]   = part_key_q[mid*MID_PARTS+leaf];
-        node_slot[MID_PARTS+leaf]  = part_slot_q[mid*MID_PARTS+leaf];
+        entry_valid[leaf] = part_valid_q[mid*MID_PARTS+leaf];
+        entry_key[leaf]   = part_key_q[mid*MID_PARTS+leaf];
+        entry_slot[leaf]  = part_slot_q[mid*MID_PARTS+leaf];
       end
-      for (int node = MID_PARTS - 1; node >= 1; node--) begin
-        if (node_valid[2*node+1] &&
-            (!node_valid[2*node] || key_above(node_key[2*node+1], node_key[2*node]))) begin
-          node_valid[node] = 1'b1;
-          node_key[node]   = node_key[2*node+1];
-          node_slot[node]  = node_slot[2*node+1];
-        end else begin
-          node_valid[node] = node_valid[2*node];
-          node_key[node]   = node_key[2*node];
-          node_slot[node]  = node_slot[2*node];
+
+      higher_wins = '0;
+      for (int high = 1; high < MID_PARTS; high++) begin
+        for (int low = 0; low < high; low++) begin
+          higher_wins[high][low] = entry_valid[high] &&
+              (!entry_valid[low] || key_above(entry_key[high], entry_key[low]));
         end
       end
-      mid_valid_d[mid] = node_valid[1];
-      mid_key_d[mid]   = node_key[1];
-      mid_slot_d[mid]  = node_slot[1];
+
+      for (int leaf = 0; leaf < MID_PARTS; leaf++) begin
+        win[leaf] = entry_valid[leaf];
+        for (int other = 0; other < MID_PARTS; other++) begin
+          if (other < leaf) begin
+            win[leaf] = win[leaf] && higher_wins[leaf][other];
+          end else if (other > leaf) begin
+            win[leaf] = win[leaf] && !higher_wins[other][leaf];
+          end
+        end
+      end
+      win[0] = win[0] || entry_valid == '0;
+
+      mid_valid_d[mid] = |entry_valid;
+      mid_key_d[mid] = '0;
+      mid_slot_d[mid] = '0;
+      for (int leaf = 0; leaf < MID_PARTS; leaf++) begin
+        if (win[leaf]) begin
+          mid_key_d[mid]  = mid_key_d[mid] | entry_key[leaf];
+          mid_slot_d[mid] = mid_slot_d[mid] | entry_slot[leaf];
+        end
+      end
     end
+
+    `RHM_ASSERT_ONEHOT0(mid_one_winner, win)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,6 +568,11 @@ module rhm_mitq_bank
   acc_t since_d, since_q;
   logic pending_d, pending_q;
   logic [3:0] seeds_d, seeds_q;
+  acc_t since_base;
+  acc_t since_base_next;
+  acc_t floor_next;
+  logic take_floor;
+  logic base_zero;
   acc_t base;
   acc_t base_job;
   acc_t base_next;
@@ -536,14 +595,16 @@ module rhm_mitq_bank
       pending_other = pending_other || (slot_q[slot].valid && slot_q[slot].due);
     end
 
-    base = pending_q ? since_q : '0;
-    if (evt_valid_i && evt_floor_i > base) begin
-      base = evt_floor_i;
-    end
-    base_job = (base == '0) ? acc_t'(1) : base;
-
-    base_next     = (base != ACC_MAX) ? base + acc_t'(1) : base;
-    base_job_next = (base_job != ACC_MAX) ? base_job + acc_t'(1) : base_job;
+    // Both increments are formed beside the compare that picks between them
+    since_base = pending_q ? since_q : '0;
+    since_base_next = !pending_q ? acc_t'(1) : (since_q != ACC_MAX) ? since_q + acc_t'(1) : since_q;
+    floor_next = (evt_floor_i != ACC_MAX) ? evt_floor_i + acc_t'(1) : evt_floor_i;
+    take_floor = evt_valid_i && evt_floor_i > since_base;
+    base = take_floor ? evt_floor_i : since_base;
+    base_next = take_floor ? floor_next : since_base_next;
+    base_zero = !take_floor && (!pending_q || since_q == '0);
+    base_job = base_zero ? acc_t'(1) : base;
+    base_job_next = base_zero ? acc_t'(2) : base_next;
 
     since_other = '0;
     if (pending_other) begin
@@ -551,7 +612,7 @@ module rhm_mitq_bank
     end
     since_job = obs_act_i ? base_job_next : base_job;
 
-    since_d   = job_start_i ? since_job : since_other;
+    since_d = job_start_i ? since_job : since_other;
     pending_d = job_start_i || pending_other;
 
     // max(since, floor) + U against the limit, as one sum for each term
@@ -617,7 +678,7 @@ module rhm_mitq_bank
   for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_due_check
     `RHM_ASSERT_IMPLY(due_slot_kept, slot_q[slot].valid && slot_q[slot].due,
                       (slot_d[slot].valid && slot_d[slot].row == slot_q[slot].row) ||
-                      (remove_hit && remove_slot_i == INDEX_W'(slot)) ||
+                      remove_at[slot] ||
                       (evt_valid_i && match[slot]))
   end
 
