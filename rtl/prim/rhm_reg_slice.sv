@@ -33,7 +33,9 @@ module rhm_reg_slice #(
   assign push      = in_valid_i && in_ready_q;
   assign out_free  = !out_valid_q || out_ready_i;
   assign load_out  = out_free && (skid_valid_q || push);
-  assign load_skid = !out_free && push;
+  // The skid register takes the input in every cycle in which it is empty, so
+  // that out_ready_i does not reach its data enables
+  assign load_skid = !skid_valid_q;
 
   // Entry state
   always_comb begin
