@@ -277,36 +277,38 @@ also in the second simulator), on the build without quarantine and PRAC
      - Figures and failure
    * - ``top_uniform``
      - passes
-     - act_allow low on 0.000% of cycles on every bank, at 0.469 demand
-       ACTs per cycle over 279,453 cycles
+     - act_allow low on 0.000% of cycles on every bank, at 0.470 demand
+       ACTs per cycle over 279,000 cycles
    * - ``top_epoch_edge``, ``top_half_double_r1``, ``top_half_double_r2``,
-       ``top_many_sided``, ``top_wave``, ``top_refresh_modes``, ``top_fgr``,
-       ``top_reset_cold``, ``top_dr03``, ``top_dr05``, ``top_dr10``
+       ``top_many_sided``, ``top_wave``, ``top_thresholds``,
+       ``top_refresh_modes``, ``top_fgr``, ``top_dr03``, ``top_dr05``,
+       ``top_dr10``
      - pass
      -
    * - ``top_meta_errors``
      - fails
-     - An unexpected mitigation of a row with estimate 5, and no RCT read
-       takes the out-of-range fault class before the end.
-   * - ``top_thresholds``
-     - fails
-     - A row brought to T_H by an ACT near the end of an epoch is never
-       mitigated, because the row-count cache drops the increment when its
-       miss is still open at the boundary.
+     - The row-count cache's metadata traffic stops before every fault class
+       is injected (no RCT read takes class 5), because a table row stays due
+       while the jobs dispatched for it never retire.
    * - ``top_reset_warm``, ``top_dr09``
      - fail
      - Rows that the fail-safe chains bring to T_H shortly before a boundary
-       are never mitigated, for the same reason.
+       are never mitigated (2 and 28 rows), because the row-count cache drops
+       increments of the old epoch at the boundary.
+   * - ``top_reset_cold``
+     - fails
+     - 96 rows of one bank that the fail-safe chain after the cold reset
+       makes due are never mitigated. It passes with this testbench on the
+       RTL before the latest timing changes.
    * - ``top_dr08``
      - fails
-     - After the last reset of the block alone, the row-count cache takes no
-       operation for about 37,000 cycles, until the next boundary drops them,
-       so the rows made due meanwhile are never mitigated.
+     - 22 rows due in the epochs after the last reset of the block alone are
+       never mitigated.
    * - ``top_dr11``
      - fails
      - Uniform traffic runs at 0.842 demand ACTs per cycle with act_allow
        never low, but traffic that hits in the row-count cache reaches only
-       0.574, with act_allow low on 36.7% of cycles on the worst bank.
+       0.596, with act_allow low on 36.7% of cycles on the worst bank.
 
 Planned tests
 -------------
