@@ -786,6 +786,27 @@ module tb_rhm_mitq;
     expect_dispatch(16, 3, 420, 1);
     expect_dispatch(17, 3, 410, 1);
     if (dispatch_list.size() != 18) fail("the replaced entry was dispatched");
+
+    // A count below every entry of a full queue is dropped, even when it is
+    // above n_pro
+    send_count(3, 500, n_pro + 1);
+    send_count(3, 510, n_pro + 2);
+    send_count(3, 520, n_pro + 3);
+    send_count(3, 530, n_pro + 4);
+    send_count(3, 540, n_pro + 5);
+    settle(20);
+    send_count(3, 550, n_pro);
+    settle(20);
+    for (int i = 0; i < 6; i++) begin
+      send_ref(0);
+      settle(100);
+    end
+    expect_dispatch(18, 3, 540, 1);
+    expect_dispatch(19, 3, 530, 1);
+    expect_dispatch(20, 3, 520, 1);
+    expect_dispatch(21, 3, 510, 1);
+    expect_dispatch(22, 3, 500, 1);
+    if (dispatch_list.size() != 23) fail("a lower count replaced the lowest entry");
   endtask
 
   task automatic case_round_robin();
