@@ -393,6 +393,35 @@ module rhm_mitq_bank
     return result;
   endfunction
 
+  // One winner among up to four entries: every pair is compared at once, a
+  // tie goes to the lower entry, and with no valid entry the first one wins
+  localparam int unsigned PICK_W = 4;
+  typedef logic [PICK_W-1:0] pick_t;
+
+  function automatic pick_t pick_highest(input pick_t valid, input key_t [PICK_W-1:0] key);
+    logic [PICK_W-1:0][PICK_W-1:0] higher_wins;
+    pick_t win;
+    higher_wins = '0;
+    for (int high = 1; high < PICK_W; high++) begin
+      for (int low = 0; low < high; low++) begin
+        higher_wins[high][low] = valid[high] && (!valid[low] || key_above(key[high], key[low]));
+      end
+    end
+
+    for (int leaf = 0; leaf < PICK_W; leaf++) begin
+      win[leaf] = valid[leaf];
+      for (int other = 0; other < PICK_W; other++) begin
+        if (other < leaf) begin
+          win[leaf] = win[leaf] && higher_wins[leaf][other];
+        end else if (other > leaf) begin
+          win[leaf] = win[leaf] && !higher_wins[other][leaf];
+        end
+      end
+    end
+    win[0] = win[0] || valid == '0;
+    return win;
+  endfunction
+
   logic [PARTS-1:0] part_valid_d, part_valid_q;
   key_t [PARTS-1:0] part_key_d, part_key_q;
   slot_t [PARTS-1:0] part_slot_d, part_slot_q;
@@ -405,13 +434,14 @@ module rhm_mitq_bank
   end
 
   for (genvar part = 0; part < PARTS; part++) begin : g_part
-    logic [PART_LEAVES-1:0] entry_valid;
-    key_t [PART_LEAVES-1:0] entry_key;
+    pick_t entry_valid;
+    key_t [PICK_W-1:0] entry_key;
     slot_t [PART_LEAVES-1:0] entry_slot;
-    logic [PART_LEAVES-1:0][PART_LEAVES-1:0] higher_wins;
-    logic [PART_LEAVES-1:0] win;
+    pick_t win;
 
     always_comb begin
+      entry_valid = '0;
+      entry_key   = '0;
       for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
         entry_valid[leaf] = 1'b0;
         entry_key[leaf]   = '0;
@@ -422,25 +452,7 @@ module rhm_mitq_bank
         end
       end
 
-      higher_wins = '0;
-      for (int high = 1; high < PART_LEAVES; high++) begin
-        for (int low = 0; low < high; low++) begin
-          higher_wins[high][low] = entry_valid[high] &&
-              (!entry_valid[low] || key_above(entry_key[high], entry_key[low]));
-        end
-      end
-
-      for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
-        win[leaf] = entry_valid[leaf];
-        for (int other = 0; other < PART_LEAVES; other++) begin
-          if (other < leaf) begin
-            win[leaf] = win[leaf] && higher_wins[leaf][other];
-          end else if (other > leaf) begin
-            win[leaf] = win[leaf] && !higher_wins[other][leaf];
-          end
-        end
-      end
-      win[0] = win[0] || entry_valid == '0;
+      win = pick_highest(entry_valid, entry_key);
 
       part_valid_d[part] = |entry_valid;
       part_key_d[part] = '0;
@@ -457,38 +469,21 @@ module rhm_mitq_bank
   end
 
   for (genvar mid = 0; mid < MIDS; mid++) begin : g_mid
-    logic [MID_PARTS-1:0] entry_valid;
-    key_t [MID_PARTS-1:0] entry_key;
+    pick_t entry_valid;
+    key_t [PICK_W-1:0] entry_key;
     slot_t [MID_PARTS-1:0] entry_slot;
-    logic [MID_PARTS-1:0][MID_PARTS-1:0] higher_wins;
-    logic [MID_PARTS-1:0] win;
+    pick_t win;
 
     always_comb begin
+      entry_valid = '0;
+      entry_key   = '0;
       for (int leaf = 0; leaf < MID_PARTS; leaf++) begin
         entry_valid[leaf] = part_valid_q[mid*MID_PARTS+leaf];
         entry_key[leaf]   = part_key_q[mid*MID_PARTS+leaf];
         entry_slot[leaf]  = part_slot_q[mid*MID_PARTS+leaf];
       end
 
-      higher_wins = '0;
-      for (int high = 1; high < MID_PARTS; high++) begin
-        for (int low = 0; low < high; low++) begin
-          higher_wins[high][low] = entry_valid[high] &&
-              (!entry_valid[low] || key_above(entry_key[high], entry_key[low]));
-        end
-      end
-
-      for (int leaf = 0; leaf < MID_PARTS; leaf++) begin
-        win[leaf] = entry_valid[leaf];
-        for (int other = 0; other < MID_PARTS; other++) begin
-          if (other < leaf) begin
-            win[leaf] = win[leaf] && higher_wins[leaf][other];
-          end else if (other > leaf) begin
-            win[leaf] = win[leaf] && !higher_wins[other][leaf];
-          end
-        end
-      end
-      win[0] = win[0] || entry_valid == '0;
+      win = pick_highest(entry_valid, entry_key);
 
       mid_valid_d[mid] = |entry_valid;
       mid_key_d[mid] = '0;
