@@ -12,8 +12,9 @@
 # "PASS <name>".
 # BUILD is the build folder (default build). It holds the shared models under
 # BUILD/models, keyed by top, defines and the sources' contents, stripped to
-# the executable once built, and the compiler cache when ccache is installed. SRC_ROOT, if set, is the tree whose
-# rtl/ and dv/ the test is built from (the mutation flow points it at a copy).
+# the executable once built, and the compiler cache when ccache is installed.
+# SRC_ROOT, if set, is the tree whose rtl/ and dv/ the test is built from (the
+# mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
 # time-out, 4 crash, 5 set-up error.
 set -uo pipefail
