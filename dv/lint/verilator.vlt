@@ -7,3 +7,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 // The packages hold the sizes of every configuration and build option, and
 // each build uses only some of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+
+// The pointer-line helpers take a whole row or slot and use the bits that
+// name the line; the remaining bits pick the entry at the caller.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/rhm_pkg.sv" -match "*'home_row'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/rhm_pkg.sv" -match "*'slot'*"

@@ -133,6 +133,21 @@ package rhm_cfg_pkg;
   localparam int unsigned TABLE_BASE_DEFAULT = ROWS_PER_BANK - TABLE_ROWS;
   localparam int unsigned QUAR_BASE_DEFAULT = TABLE_BASE_DEFAULT - 2 * QUAR_ROWS_PER_HALF;
 
+  // Pointer-table entries: 4 bytes, 16 to a line, 2,048 to a DRAM row
+  localparam int unsigned PTR_PER_LINE = LINE_BYTES / PTR_BYTES;
+  localparam int unsigned PTR_PER_LINE_W = $clog2(PTR_PER_LINE);
+  localparam int unsigned PTR_PER_ROW_W = $clog2(ROW_BYTES / PTR_BYTES);
+  localparam int unsigned SLOT_ROWS = 2 * QUAR_ROWS_PER_HALF;
+
+  // PRAC counters and windows
+  localparam int unsigned RAA_W = 10;
+  localparam int unsigned RAAIMT_DEFAULT = 32;
+  localparam int unsigned RAAMMT_DEFAULT = 96;
+  localparam int unsigned PRO_LEVEL_DEFAULT = 24;
+  localparam int unsigned ALERT_WINDOW_DEFAULT = 108;
+  localparam int unsigned ALERT_STUCK_DEFAULT = 4096;
+  localparam int unsigned FIXED_INTERVAL_DEFAULT = 2340;
+
   // Interface widths
   localparam int unsigned REQ_TAG_W = 8;
   localparam int unsigned META_TAG_W = 6;

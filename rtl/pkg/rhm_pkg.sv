@@ -264,6 +264,73 @@ package rhm_pkg;
     swizzle_t [NUM_RANKS-1:0] swizzle;
   } static_cfg_t;
 
+  // Quarantine and remap configuration, static while the block is enabled
+  typedef struct packed {
+    logic enable;
+    logic warm;
+    logic [31:0] key_seed;
+  } quar_cfg_t;
+
+  // PRAC and RFM configuration, static while the block is enabled
+  typedef logic [RAA_W-1:0] raa_t;
+
+  typedef enum logic [1:0] {
+    RFM_PER_ALERT_1 = 2'd0,
+    RFM_PER_ALERT_2 = 2'd1,
+    RFM_PER_ALERT_4 = 2'd2
+  } rfm_per_alert_e;
+
+  typedef struct packed {
+    logic alert_en;
+    logic raa_en;
+    logic pro_en;
+    logic fixed_en;
+    rfm_per_alert_e rfm_per_alert;
+    logic [7:0] alert_window;
+    logic [15:0] alert_stuck;
+    raa_t raaimt;
+    raa_t raammt;
+    raa_t pro_level;
+    logic [15:0] fixed_interval;
+  } prac_cfg_t;
+
+  // Quarantine slots: slot s lives in bank s mod NUM_BANKS at row
+  // quar_base + s / NUM_BANKS, so half 1 starts at SLOTS_PER_HALF
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SLOT_W-BANK_W-1:0] slot_row_t;
+
+  // Pointer-table entries, 32 bits each
+  typedef struct packed {
+    logic valid;
+    logic [31-SLOT_W-1:0] unused;
+    slot_t slot;
+  } fpt_entry_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [31-BANK_W-ROW_W-1:0] unused;
+    row_addr_t home;
+  } rpt_entry_t;
+
+  // rhm_quar to rhm_remap: pointer-cache and filter writes of a move
+  typedef enum logic [1:0] {
+    INSTALL_MOVE = 2'd0,
+    INSTALL_RETURN = 2'd1,
+    INSTALL_FILTER = 2'd2
+  } install_e;
+
+  typedef struct packed {
+    install_e kind;
+    row_addr_t row;
+    slot_t slot;
+  } install_t;
+
+  // rhm_remap to rhm_quar: a pointer line that read bad while its other copy read good
+  typedef struct packed {
+    line_addr_t bad_line;
+    line_addr_t good_line;
+  } ptr_repair_t;
+
   // Loss of tracker state that cannot be bounded locally
   typedef enum logic [2:0] {
     LOSS_GCT = 3'd0,
@@ -318,9 +385,13 @@ package rhm_pkg;
     STAT_RSP_UNCORR = 5'd20,
     STAT_RSP_POISONED = 5'd21,
     STAT_FAILSAFE = 5'd22,
-    STAT_EPOCH = 5'd23
+    STAT_EPOCH = 5'd23,
+    STAT_WALK = 5'd24,
+    STAT_BLOOM_POS = 5'd25,
+    STAT_PTR_REPAIR = 5'd26,
+    STAT_QUAR_REFUSED = 5'd27
   } stat_e;
-  localparam int unsigned NUM_STAT = 24;
+  localparam int unsigned NUM_STAT = 28;
   typedef logic [NUM_STAT-1:0] stat_vec_t;
 
   // Hot-row event log
@@ -363,6 +434,42 @@ package rhm_pkg;
     addr.bg = bg;
     addr.ba = ba;
     return bank_t'(addr);
+  endfunction
+
+  // The mirror of a pointer line lives in the bank with the top index bit flipped
+  function automatic bank_t partner_bank(input bank_t bank);
+    return bank ^ bank_t'(1 << (BANK_W - 1));
+  endfunction
+
+  // Location of a quarantine slot
+  function automatic row_addr_t slot_location(input slot_t slot, input row_t quar_base);
+    row_t row;
+    row = quar_base + row_t'(slot[SLOT_W-1:BANK_W]);
+    return row_addr_t'({slot[BANK_W-1:0], row});
+  endfunction
+
+  // Line of FPT[home], primary or mirror copy; the entry is home row bits
+  // PTR_PER_LINE_W-1:0 of that line
+  function automatic line_addr_t fpt_line(input bank_t bank, input row_t home_row,
+                                          input logic mirror, input row_t table_base);
+    bank_t line_bank;
+    row_t row;
+    line_bank = mirror ? partner_bank(bank) : bank;
+    row = table_base + row_t'(mirror ? FPT_MIRROR_ROW_OFFSET : FPT_ROW_OFFSET) +
+        row_t'(home_row[ROW_W-1:PTR_PER_ROW_W]);
+    return line_addr_t'({line_bank, row, home_row[PTR_PER_LINE_W+COL_W-1:PTR_PER_LINE_W]});
+  endfunction
+
+  // Line of RPT[slot], primary or mirror copy; the entry is slot bits
+  // BANK_W+PTR_PER_LINE_W-1:BANK_W of that line. A bank holds at most 2,048
+  // slots, so RPT takes one DRAM row per bank.
+  function automatic line_addr_t rpt_line(input slot_t slot, input logic mirror,
+                                          input row_t table_base);
+    bank_t line_bank;
+    row_t row;
+    line_bank = mirror ? partner_bank(slot[BANK_W-1:0]) : slot[BANK_W-1:0];
+    row = table_base + row_t'(mirror ? RPT_MIRROR_ROW_OFFSET : RPT_ROW_OFFSET);
+    return line_addr_t'({line_bank, row, col_t'(slot[SLOT_W-1:BANK_W+PTR_PER_LINE_W])});
   endfunction
 
 endpackage
