@@ -129,6 +129,20 @@ depends on the initial contents of the RAMs. A reset drops every count in the
 cache and every request in flight without reporting it, because ``rhm_epoch``
 enters fail-safe mode at reset anyway.
 
+After the sweep the cache is empty and runs as after any boundary, with the
+epoch (0) and thresholds it sees on its inputs: every miss entry and write
+slot is free, no late report is pending, the count-event FIFO is empty and
+``unres_o`` is 0. It takes GCT operations from then on at the rates below;
+the GCT counts every ACT from the first cycle after reset and holds the
+operations in its FIFO meanwhile (``fifo_hold_o`` holds demand if the FIFO
+fills, see ``doc/tracker.rst``). A response to a request sent before the
+reset carries a tag that no request has outstanding, or the tag of a new
+request (the request then takes the stale answer, and its own answer is
+dropped later as a stray): either way no miss entry or write slot stays
+busy. The ``t_h`` of the previous epoch, which late reports carry, is 0 until
+the first boundary after reset, and no operation of an earlier epoch can
+reach S2 before it, because the GCT and the cache leave reset together.
+
 Operations
 ----------
 
@@ -161,8 +175,26 @@ Let c be the row's current count. Counts saturate at 255 (``COUNT_MAX``) and at
      - none
 
 An operation whose ``epoch_bit`` is not ``epoch[0]`` when it reaches the last
-pipeline stage belongs to the previous epoch. It is dropped without an event,
-and its ACT is taken off ``unres_o``. The cache never checks that an
+pipeline stage belongs to the previous epoch. Its ACT was seen in that epoch
+and counts there, so that the estimate never falls below the true count in
+any epoch (see ``doc/mitigation.rst``: the queue keeps a due row of an
+earlier epoch and dispatches it with its own epoch):
+
+* An ``RCC_INC`` whose row is still held by a cache entry of the previous
+  epoch bit (valid, not yet scrubbed or replaced, no parity error) adds one to
+  that entry, which keeps its epoch bit, and sends the event (row, c + 1) with
+  the previous epoch number.
+* Any other ``RCC_INC`` of the previous epoch sends the event (row, t_h') with
+  the previous epoch number, where t_h' is the ``t_h`` in force before the
+  boundary: the row is reported due in its epoch. This over-estimate stands for
+  a count the cache no longer holds (the row missed, its miss entry was
+  dropped, or its entry was scrubbed or replaced).
+* An ``RCC_INIT`` of the previous epoch writes nothing and sends no event:
+  its value is ``t_g`` or ``t_h - 1`` of that epoch, below t_h', so it makes
+  no row due. Its ACT is taken off ``unres_o``.
+* A decrement of the previous epoch is dropped, as below.
+
+No increment is dropped without an event. The cache never checks that an
 ``RCC_INC`` follows the ``RCC_INIT`` of its group. A row whose count is in no
 line written in this epoch is read from whatever the RCT holds.
 
@@ -190,10 +222,15 @@ A miss is handled by the first rule that applies:
    If the only one is an initialization or repair of this epoch whose mask
    covers the row, the miss is served from its value at once, without a read.
    If the only pending write is a repair still waiting for a slot (see Errors),
-   the miss is served from t_h - 1. Otherwise a miss entry is allocated that
-   waits until those writes are acknowledged and then reads the line.
+   the miss is served from t_h - 1. A repair waits from the cycle after its
+   failed read response is taken, also while its owner entry still waits for
+   its fill, until it is placed in a write slot. Otherwise a miss entry is
+   allocated that waits until those writes are acknowledged and then reads the
+   line.
 3. Another miss entry of this epoch owns a read of the line that has not been
-   answered. The new entry shares that read.
+   answered. The new entry shares that read. If the read is answered with a
+   failure in the cycle of the lookup, the new entry takes t_h - 1 as its
+   base, as if served by the repair.
 4. A new miss entry reads the line.
 
 A miss served from a write is placed in the cache at once, dirty, like a fill.
@@ -301,9 +338,14 @@ At ``epoch_i.boundary`` the epoch bit changes, and from then on:
 
 * cache entries of the old epoch bit count as empty and are replaced without
   write-back,
-* miss entries of the old epoch are dropped one per cycle, and their ACTs leave
-  ``unres_o`` without an event; an entry that owns an outstanding read waits
-  for the response and then is dropped,
+* miss entries of the old epoch are dropped one per cycle; an entry that
+  owns an outstanding read waits for the response and then is dropped. An
+  entry that holds merged increments first sends a late report through the
+  pipeline: the event (row, t_h') with the previous epoch number, which
+  carries its ACTs off ``unres_o``. S0 takes late reports before any other
+  operation, and holds the GCT stream while one is left, so each report
+  reaches the queue before any event of the new epoch for its row. An entry
+  without increments leaves ``unres_o`` nothing to take,
 * queued writes of the old epoch are dropped, so no stale write-back can land
   after an initialization of the new epoch; writes already sent complete, and
   a new write to their line waits for them,
@@ -337,7 +379,12 @@ write of an old epoch is freed.
 A way read with a parity error pulses ``ERR_RCC_PARITY`` and ``LOSS_RCC`` in the
 cycle its operation is in S2, and the entry is rewritten as valid, dirty and of
 this epoch, with its tag as read and count t_h - 1. If its tag matches the
-operation's row, the operation uses t_h - 1 as c. ``LOSS_RCC`` is raised because
+operation's row, the operation uses t_h - 1 as c. If the operation replaces
+that way instead (the rotating choice), the entry is written back with
+t_h - 1 for the row of its tag as read, like any dirty entry, so that its
+next miss does not read an older count from the RCT (case ``rcc_parity``,
+which found it once the RAM wrappers began to hold an injection until each
+way's next write). ``LOSS_RCC`` is raised because
 the flipped bit may be in the tag, and then some other row's count is gone.
 
 Throughput
@@ -432,6 +479,11 @@ check them.
 
 A row above t_h - 1 is due and its mitigation is pending, so the model marks
 rows lowered this way and does not check them.
+
+The model predates the late reports of the previous epoch (Epoch boundary,
+and Operations): it still drops an operation of the previous epoch, which
+its checks allow because they follow one epoch. The unit testbench checks
+the late reports instead (``rcc_epoch``, ``rcc_smoke``).
 
 The model leaves out: more than one set or way and the victim choice, parity
 errors, a second rank and the shared request register, ``RCC_INIT`` with t_h -

@@ -2,7 +2,9 @@
 //
 // Each cycle S0 picks one of the GCT op, a fill, a decrement and the scrub
 // step, in that order, except that the GCT takes turns with the others when
-// both wait. An op is picked only when its line is not in S1 and the miss
+// both wait. Late reports of miss entries of the previous epoch go before
+// all of them, and the GCT op waits while one is left, so that each such
+// report reaches S2 before any operation of the new epoch. An op is picked only when its line is not in S1 and the miss
 // entries, write slots and event FIFO have room for it and for every op ahead
 // of it, so the later stages never stall. An RCC_INIT is issued once per line.
 `include "rhm_assert.svh"
@@ -29,6 +31,11 @@ module rhm_rcc_issue
     input dec_t      dec_i,
     input logic      scrub_valid_i,
     input set_t      scrub_set_i,
+    input logic      late_valid_i,
+    input rbank_t    late_bank_i,
+    input row_t      late_row_i,
+    input logic      late_ebit_i,
+    input count_t    late_incs_i,
 
     // Ops ahead and the room left
     input logic                            s1_valid_i,
@@ -46,6 +53,7 @@ module rhm_rcc_issue
     output logic               take_fill_o,
     output logic               take_dec_o,
     output logic               take_scrub_o,
+    output logic               take_late_o,
     output logic               gct_last_part_o,
     output logic               issue_o,
     output rcc_pipe_op_t       issue_op_o,
@@ -58,6 +66,7 @@ module rhm_rcc_issue
   logic take_fill;
   logic take_dec;
   logic take_scrub;
+  logic take_late;
   logic issue;
   rcc_pipe_op_t issue_op;
   logic gct_last_part;
@@ -71,6 +80,8 @@ module rhm_rcc_issue
   rcc_pipe_op_t fill_cand;
   rcc_pipe_op_t dec_cand;
   rcc_pipe_op_t scrub_cand;
+  rcc_pipe_op_t late_cand;
+  logic late_ok;
   logic gct_ok;
   logic fill_ok;
   logic dec_ok;
@@ -82,6 +93,10 @@ module rhm_rcc_issue
   endfunction
 
   function automatic logic may_write(input pipe_kind_e kind);
+    return !(kind inside {PK_SCRUB, PK_LATE});
+  endfunction
+
+  function automatic logic may_event(input pipe_kind_e kind);
     return kind != PK_SCRUB;
   endfunction
 
@@ -90,7 +105,8 @@ module rhm_rcc_issue
         2'(s2_valid_i && may_alloc(s2_kind_i));
     inflight_write = 2'(s1_valid_i && may_write(s1_kind_i)) +
         2'(s2_valid_i && may_write(s2_kind_i));
-    inflight_event = inflight_write;
+    inflight_event = 2'(s1_valid_i && may_event(s1_kind_i)) +
+        2'(s2_valid_i && may_event(s2_kind_i));
   end
 
   function automatic logic credits_ok(
@@ -101,7 +117,7 @@ module rhm_rcc_issue
     ok = 1'b1;
     if (may_alloc(kind) && (32'(miss_room) <= 32'(na))) ok = 1'b0;
     if (may_write(kind) && (32'(slot_room) <= 32'(nw) + 32'(repair_wait))) ok = 1'b0;
-    if (may_write(kind) && (RCC_EVT_DEPTH - 32'(evt_taken) <= 32'(ne))) ok = 1'b0;
+    if (may_event(kind) && (RCC_EVT_DEPTH - 32'(evt_taken) <= 32'(ne))) ok = 1'b0;
     return ok;
   endfunction
 
@@ -149,13 +165,23 @@ module rhm_rcc_issue
     dec_cand.epoch = dec_i.epoch;
     dec_cand.ebit = dec_i.epoch[0];
 
+    late_cand = '0;
+    late_cand.kind = PK_LATE;
+    late_cand.bank = late_bank_i;
+    late_cand.row = late_row_i;
+    late_cand.line = line_of(late_bank_i, late_row_i);
+    late_cand.set = set_of(late_bank_i, late_row_i);
+    late_cand.tag = tag_of(late_bank_i, late_row_i);
+    late_cand.value = late_incs_i;
+    late_cand.ebit = late_ebit_i;
+
     scrub_cand = '0;
     scrub_cand.kind = PK_SCRUB;
     scrub_cand.set = scrub_set_i;
     scrub_cand.ebit = ebit_i;
   end
 
-  assign gct_ok = !hold_i && op_valid_i && !stall(
+  assign gct_ok = !hold_i && op_valid_i && !late_valid_i && !stall(
       gct_cand.kind, gct_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
       gct_cand.kind,
@@ -192,6 +218,18 @@ module rhm_rcc_issue
       repair_wait_i
   );
   assign scrub_ok = !hold_i && scrub_valid_i;
+  assign late_ok = !hold_i && late_valid_i && !stall(
+      late_cand.kind, late_cand.line, s1_valid_i, s1_kind_i, s1_line_i
+  ) && credits_ok(
+      PK_LATE,
+      inflight_alloc,
+      inflight_write,
+      inflight_event,
+      miss_free_i,
+      slot_free_i,
+      evt_used_i,
+      repair_wait_i
+  );
 
   // The GCT and the other sources take turns when both are ready. The other
   // sources are decided without the GCT op, whose line compare settles last,
@@ -201,15 +239,17 @@ module rhm_rcc_issue
   rcc_pipe_op_t other_op;
 
   always_comb begin
-    other_valid = fill_ok || dec_ok || scrub_ok;
+    other_valid = late_ok || fill_ok || dec_ok || scrub_ok;
     other_op = scrub_cand;
     if (dec_ok) other_op = dec_cand;
     if (fill_ok) other_op = fill_cand;
+    if (late_ok) other_op = late_cand;
     gct_wins = gct_ok && (gct_first_q || !other_valid);
     take_gct = gct_wins;
-    take_fill = !gct_wins && fill_ok;
-    take_dec = !gct_wins && !fill_ok && dec_ok;
-    take_scrub = !gct_wins && !fill_ok && !dec_ok && scrub_ok;
+    take_late = !gct_wins && late_ok;
+    take_fill = !gct_wins && !late_ok && fill_ok;
+    take_dec = !gct_wins && !late_ok && !fill_ok && dec_ok;
+    take_scrub = !gct_wins && !late_ok && !fill_ok && !dec_ok && scrub_ok;
     issue = gct_wins || other_valid;
     issue_op = gct_wins ? gct_cand : other_op;
   end
@@ -218,6 +258,7 @@ module rhm_rcc_issue
   assign take_fill_o = take_fill;
   assign take_dec_o = take_dec;
   assign take_scrub_o = take_scrub;
+  assign take_late_o = take_late;
   assign gct_last_part_o = gct_last_part;
   assign issue_o = issue;
   assign issue_op_o = issue_op;
@@ -230,7 +271,7 @@ module rhm_rcc_issue
     end else begin
       if (take_gct) begin
         gct_first_q <= 1'b0;
-      end else if (take_fill || take_dec || take_scrub) begin
+      end else if (take_late || take_fill || take_dec || take_scrub) begin
         gct_first_q <= 1'b1;
       end
       if (take_gct && op_i.op == RCC_INIT) begin
@@ -239,7 +280,7 @@ module rhm_rcc_issue
     end
   end
 
-  `RHM_ASSERT_ONEHOT0(OneTake, {take_gct, take_fill, take_dec, take_scrub})
+  `RHM_ASSERT_ONEHOT0(OneTake, {take_gct, take_late, take_fill, take_dec, take_scrub})
   `RHM_ASSERT_IMPLY(NoTakeHeld, hold_i, !issue)
 
 endmodule

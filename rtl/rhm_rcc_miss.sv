@@ -6,6 +6,8 @@
 // acknowledged. Responses fill one waiting entry per cycle, and entries of an
 // earlier epoch are dropped one per cycle or wait for their read as zombies.
 // The owner of a failed read stays after its fill to place the line's repair.
+// An entry of an earlier epoch that merged increments first sends them as a
+// late report through the pipeline, which makes the row due in its epoch.
 `include "rhm_assert.svh"
 
 module rhm_rcc_miss
@@ -59,6 +61,15 @@ module rhm_rcc_miss
     output logic      fill_ebit_o,
     input  logic      fill_take_i,
 
+    // Reports of entries of the previous epoch that hold increments
+    output logic      late_valid_o,
+    output miss_idx_t late_idx_o,
+    output rbank_t    late_bank_o,
+    output row_t      late_row_o,
+    output logic      late_ebit_o,
+    output count_t    late_incs_o,
+    input  logic      late_take_i,
+
     // Line reads
     output logic      read_valid_o,
     output miss_idx_t read_idx_o,
@@ -111,6 +122,9 @@ module rhm_rcc_miss
   slot_vec_t wait_d[RANK_MISS];
   logic [RANK_MISS-1:0] repair_q;
   logic [RANK_MISS-1:0] repair_d;
+  logic [RANK_MISS-1:0] late_q;
+  logic [RANK_MISS-1:0] late_d;
+  logic [RANK_MISS-1:0] late_ready;
   logic [RANK_MISS-1:0] repairing;
   logic [RANK_MISS-1:0] repair_match;
   miss_idx_t repair_idx;
@@ -130,6 +144,7 @@ module rhm_rcc_miss
   logic drop_any;
   count_t waiter_byte;
   logic share_ok;
+  logic share_repair;
   logic rsp_zombie;
 
   // A fill taken in S0 marks its entry busy one cycle later, which keeps the
@@ -144,6 +159,21 @@ module rhm_rcc_miss
     end else begin
       fill_taken_q <= fill_take_i;
       fill_taken_idx_q <= fill_idx_o;
+    end
+  end
+
+  // A late report taken in S0 clears its flag one cycle later, for the same
+  // reason, and the entry is no candidate meanwhile
+  logic late_taken_q;
+  miss_idx_t late_taken_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_taken_q <= 1'b0;
+      late_taken_idx_q <= '0;
+    end else begin
+      late_taken_q <= late_take_i;
+      late_taken_idx_q <= late_idx_o;
     end
   end
 
@@ -184,9 +214,14 @@ module rhm_rcc_miss
           !(fill_taken_q && fill_taken_idx_q == miss_idx_t'(i));
       read_req[i] = state_q[i] == MS_READ_REQ;
       waiter[i] = (state_q[i] == MS_WAIT_RSP) && (owner_q[i] == rsp_idx_i);
-      dropping[i] = state_q[i] == MS_DROP;
+      // An entry waits with its late report, which carries its ACTs
+      dropping[i] = (state_q[i] == MS_DROP) && !late_q[i];
+      late_ready[i] = late_q[i] && !(late_taken_q && late_taken_idx_q == miss_idx_t'(i));
       repairing[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == ebit_i) && !repair_placed[i];
-      repair_match[i] = (state_q[i] == MS_REPAIR) && !repair_placed[i] &&
+      // The repair of a failed read is pending from the response on: while
+      // its owner still fills, and then until the repair is in a write slot
+      repair_match[i] = ((state_q[i] == MS_REPAIR && !repair_placed[i]) ||
+          (repair_q[i] && state_q[i] inside {MS_FILL_READY, MS_FILL_BUSY})) &&
           (ebit_q[i] == look_ebit_i) &&
           (line_of(bank_q[i], row_q[i]) == line_of(look_bank_i, look_row_i));
     end
@@ -243,6 +278,17 @@ module rhm_rcc_miss
         read_idx_o = miss_idx_t'(i);
       end
     end
+    late_valid_o = |late_ready;
+    late_idx_o   = '0;
+    for (int i = RANK_MISS - 1; i >= 0; i--) begin
+      if (late_ready[i]) begin
+        late_idx_o = miss_idx_t'(i);
+      end
+    end
+    late_bank_o = bank_q[late_idx_o];
+    late_row_o  = row_q[late_idx_o];
+    late_ebit_o = ebit_q[late_idx_o];
+    late_incs_o = incs_q[late_idx_o];
     fill_bank_o = bank_q[fill_idx_o];
     fill_row_o  = row_q[fill_idx_o];
     fill_ebit_o = ebit_q[fill_idx_o];
@@ -315,6 +361,8 @@ module rhm_rcc_miss
   // A sharer joins only an owner whose response has not been handled yet
   assign share_ok = (alloc_act_i == ACT_SHARE) &&
       (state_q[alloc_owner_i] inside {MS_READ_REQ, MS_WAIT_RSP});
+  assign share_repair = (alloc_act_i == ACT_SHARE) && !share_ok && repair_q[alloc_owner_i] &&
+      (state_q[alloc_owner_i] inside {MS_FILL_READY, MS_FILL_BUSY});
 
   // Next state
   always_comb begin
@@ -330,6 +378,7 @@ module rhm_rcc_miss
       lost_base_d[i] = lost_base_q[i];
       wait_d[i] = wait_q[i] & ~slot_free_i;
       repair_d[i] = repair_q[i];
+      late_d[i] = late_q[i];
     end
 
     // Response
@@ -391,6 +440,12 @@ module rhm_rcc_miss
       owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
       if (share_ok) begin
         state_d[alloc_idx] = MS_WAIT_RSP;
+      end else if (share_repair) begin
+        // The owner's read failed in the cycle of the lookup, so the line
+        // waits for its repair and the row is served from t_h - 1
+        state_d[alloc_idx] = MS_FILL_READY;
+        base_d[alloc_idx] = rsp_bad_value_i;
+        lost_base_d[alloc_idx] = 1'b1;
       end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i & ~slot_free_i) != '0)
           begin
         state_d[alloc_idx] = MS_WAIT_LINE;
@@ -405,6 +460,8 @@ module rhm_rcc_miss
         state_d[i] = MS_DROP;
       end
       if (active[i] && ebit_q[i] != ebit_i) begin
+        // Increments of the ended epoch are reported, never dropped
+        late_d[i] = late_q[i] || (incs_q[i] != '0);
         if ((state_q[i] == MS_WAIT_RSP && owner_q[i] == miss_idx_t'(i)) ||
             (read_take_i && read_idx_o == miss_idx_t'(i))) begin
           state_d[i] = MS_ZOMBIE;
@@ -416,6 +473,12 @@ module rhm_rcc_miss
     if (drop_any) begin
       state_d[drop_idx] = MS_FREE;
     end
+
+    // A late report sent: its ACTs now leave with its count event
+    if (late_taken_q) begin
+      late_d[late_taken_idx_q] = 1'b0;
+      incs_d[late_taken_idx_q] = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,10 +486,12 @@ module rhm_rcc_miss
       for (int i = 0; i < RANK_MISS; i++) begin
         state_q[i] <= MS_FREE;
       end
+      late_q <= '0;
     end else begin
       for (int i = 0; i < RANK_MISS; i++) begin
         state_q[i] <= state_d[i];
       end
+      late_q <= late_d;
     end
   end
 
@@ -446,6 +511,15 @@ module rhm_rcc_miss
   end
 
   // Invariants
+  logic [RANK_MISS-1:0] late_state_ok;
+
+  always_comb begin
+    for (int i = 0; i < RANK_MISS; i++) begin
+      // A fill taken in the boundary cycle marks its entry busy once more
+      late_state_ok[i] = state_q[i] inside {MS_DROP, MS_ZOMBIE, MS_FILL_BUSY};
+    end
+  end
+
   `RHM_ASSERT_ONEHOT0(RowInFlightOnce, row_match)
   `RHM_ASSERT_IMPLY(AllocHasFree, alloc_valid_i, is_free != '0)
   `RHM_ASSERT_IMPLY(MergeActive, merge_valid_i, active[merge_idx_i])
@@ -455,6 +529,8 @@ module rhm_rcc_miss
   `RHM_ASSERT_IMPLY(FillTakeValid, fill_take_i, fill_valid_o)
   `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
   `RHM_ASSERT_IMPLY(RepairTakeValid, repair_take_i, repair_valid_o)
+  `RHM_ASSERT_IMPLY(LateTakeValid, late_take_i, late_valid_o)
+  `RHM_ASSERT(LateOnlyDropped, (late_q & ~late_state_ok) == '0)
   `RHM_ASSERT_IMPLY(
       ResponseHasOwner, rsp_valid_i,
       state_q[rsp_idx_i] inside {MS_WAIT_RSP, MS_FILL_READY, MS_FILL_BUSY, MS_ZOMBIE, MS_DROP, MS_FREE})

@@ -60,7 +60,9 @@ package rhm_rcc_pkg;
     PK_INIT  = 3'd1,
     PK_DEC   = 3'd2,
     PK_FILL  = 3'd3,
-    PK_SCRUB = 3'd4
+    PK_SCRUB = 3'd4,
+    // Report of a miss entry of the previous epoch that held increments
+    PK_LATE  = 3'd5
   } pipe_kind_e;
 
   // Outcome of the lookup in S1

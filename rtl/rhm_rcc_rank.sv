@@ -75,6 +75,23 @@ module rhm_rcc_rank
   assign ebit_now = epoch_i.epoch[0];
   assign th_minus1 = thr_i.t_h - 1'b1;
 
+  // t_h of the previous epoch, which a late increment's due report carries.
+  // In the boundary cycle thr_i still holds it.
+  count_t th_prev_q;
+  count_t th_prev;
+  epoch_t epoch_prev;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      th_prev_q <= '0;
+    end else if (epoch_i.boundary) begin
+      th_prev_q <= thr_i.t_h;
+    end
+  end
+
+  assign th_prev = epoch_i.boundary ? thr_i.t_h : th_prev_q;
+  assign epoch_prev = epoch_i.epoch - 1'b1;
+
   // ---------------------------------------------------------------------------
   // Reset sweep, scrub and the way RAMs
 
@@ -175,6 +192,16 @@ module rhm_rcc_rank
   logic miss_drop_valid;
   rbank_t miss_drop_bank;
   count_t miss_drop_acts;
+  logic miss_late_valid;
+  miss_idx_t miss_late_idx;
+  rbank_t miss_late_bank;
+  row_t miss_late_row;
+  logic miss_late_ebit;
+  count_t miss_late_incs;
+  logic take_late;
+  logic unused_late_idx;
+
+  assign unused_late_idx = ^miss_late_idx;
 
   slot_vec_t wb_match;
   logic wb_serve;
@@ -210,11 +237,22 @@ module rhm_rcc_rank
   logic s2_is_access;
   byte_mask_t s2_init_mask;
 
+  // An op of the previous epoch reaching S2 is not applied to this epoch's
+  // state (s2_drop). An increment of it still counts in its own epoch: it
+  // adds to the entry of the previous epoch that holds the row (s2_late_hit),
+  // or else reports the row due in that epoch, as does a late report of a
+  // miss entry (PK_LATE).
+  logic s2_late_hit;
+  logic s2_late_event;
+
   assign s2_is_access = s2_q.kind inside {PK_INC, PK_DEC};
-  assign s2_drop = s2_valid_q && (s2_q.kind != PK_SCRUB) &&
+  assign s2_drop = s2_valid_q && !(s2_q.kind inside {PK_SCRUB, PK_LATE}) &&
       ((s2_q.ebit != ebit_now) || (s2_q.kind == PK_DEC && !s2_epoch_ok_q));
   assign s2_apply = s2_valid_q && !s2_drop &&
       ((s2_q.kind == PK_FILL) || (s2_is_access && s2_act_q inside {ACT_HIT, ACT_SERVE}));
+  assign s2_late_hit = s2_drop && (s2_q.kind == PK_INC) && (s2_act_q == ACT_HIT) &&
+      ((s2_way_q & s2_err_q) == '0);
+  assign s2_late_event = (s2_drop && s2_q.kind == PK_INC) || (s2_valid_q && s2_q.kind == PK_LATE);
 
   // One add or subtract with saturation
   always_comb begin
@@ -256,6 +294,16 @@ module rhm_rcc_rank
       if (s2_valid_q && s2_q.kind == PK_SCRUB && s2_stale_q[w]) begin
         s2_we[w] = 1'b1;
         s2_wdata[w] = '0;
+      end
+      if (s2_late_hit && s2_way_q[w]) begin
+        s2_we[w] = 1'b1;
+        s2_wdata[w] = '{
+            valid: 1'b1,
+            ebit: s2_q.ebit,
+            dirty: 1'b1,
+            tag: s2_q.tag,
+            count: s2_count
+        };
       end
       if (s2_apply && s2_way_q[w]) begin
         s2_we[w] = 1'b1;
@@ -315,9 +363,17 @@ module rhm_rcc_rank
       s2_event_count = s2_q.value;
       s2_event_acts = count_t'(1);
     end
+    // Late increments, in the previous epoch
+    if (s2_late_event) begin
+      s2_event = 1'b1;
+      s2_event_count = s2_late_hit ? s2_count : th_prev;
+      s2_event_acts = (s2_q.kind == PK_LATE) ? s2_q.value : count_t'(1);
+    end
   end
 
-  assign s2_resolve = s2_drop && ((s2_q.kind == PK_INC) || (s2_q.kind == PK_INIT && s2_q.last_part));
+  // The value of an initialization of the previous epoch is below its t_h, so
+  // it makes no row due and its ACT is resolved without an event
+  assign s2_resolve = s2_drop && s2_q.kind == PK_INIT && s2_q.last_part;
 
   // ---------------------------------------------------------------------------
   // S1: forward, compare, look up
@@ -415,6 +471,11 @@ module rhm_rcc_rank
       .dec_i,
       .scrub_valid_i   (scrub_q),
       .scrub_set_i     (scrub_set),
+      .late_valid_i    (miss_late_valid),
+      .late_bank_i     (miss_late_bank),
+      .late_row_i      (miss_late_row),
+      .late_ebit_i     (miss_late_ebit),
+      .late_incs_i     (miss_late_incs),
       .s1_valid_i      (s1_valid_q),
       .s1_kind_i       (s1_q.kind),
       .s1_line_i       (s1_q.line),
@@ -428,6 +489,7 @@ module rhm_rcc_rank
       .take_fill_o     (take_fill),
       .take_dec_o      (take_dec),
       .take_scrub_o    (take_scrub),
+      .take_late_o     (take_late),
       .gct_last_part_o (gct_last_part),
       .issue_o         (issue),
       .issue_op_o      (issue_op),
@@ -511,11 +573,14 @@ module rhm_rcc_rank
     s2_ent_q <= s1_ent;
     s2_base_q <= s1_base;
     s2_incs_q <= miss_fill_incs;
-    s2_victim_wb_q <= s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty &&
-        !s1_victim_err && (s1_act != ACT_HIT);
+    // A victim read with a parity error stands for a dirty entry of this
+    // epoch at t_h - 1, the value S2 would rewrite it with, so it is written
+    // back with that count instead of being lost with the replacement
+    s2_victim_wb_q <= ((s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty) ||
+        s1_victim_err) && (s1_act != ACT_HIT);
     s2_victim_line_q <= line_of(s1_victim.tag[TAG_W-1-:RBANK_W], s1_victim_row);
     s2_victim_byte_q <= byte_of(s1_victim_row);
-    s2_victim_count_q <= s1_victim.count;
+    s2_victim_count_q <= s1_victim_err ? th_minus1 : s1_victim.count;
     s2_midx_q <= (s1_act == ACT_MERGE) ? miss_row_idx : miss_line_owner;
     s2_wait_q <= s1_wait;
     s2_epoch_ok_q <= s1_q.epoch == epoch_i.epoch;
@@ -572,6 +637,13 @@ module rhm_rcc_rank
       .fill_row_o       (miss_fill_row),
       .fill_ebit_o      (miss_fill_ebit),
       .fill_take_i      (miss_fill_take),
+      .late_valid_o     (miss_late_valid),
+      .late_idx_o       (miss_late_idx),
+      .late_bank_o      (miss_late_bank),
+      .late_row_o       (miss_late_row),
+      .late_ebit_o      (miss_late_ebit),
+      .late_incs_o      (miss_late_incs),
+      .late_take_i      (take_late),
       .repair_valid_o   (wb_repair_valid),
       .repair_line_o    (miss_repair_line),
       .repair_ebit_o    (miss_repair_ebit),
@@ -641,7 +713,7 @@ module rhm_rcc_rank
     evt_in.evt.bank = bank_of(rank_t'(RANK), s2_q.bank[RBANK_W-1-:BG_W], s2_q.bank[BA_W-1:0]);
     evt_in.evt.row = s2_q.row;
     evt_in.evt.count = s2_event_count;
-    evt_in.evt.epoch = epoch_i.epoch;
+    evt_in.evt.epoch = s2_late_event ? epoch_prev : epoch_i.epoch;
     evt_in.evt.table_row = 1'b0;
     evt_in.acts = s2_event_acts;
   end
@@ -672,6 +744,8 @@ module rhm_rcc_rank
   assign stat_miss_o = s2_valid_q && !s2_drop && s2_is_access && (s2_act_q != ACT_HIT);
   assign err_parity_o = s2_valid_q && (s2_err_q != '0);
   assign loss_o = err_parity_o || wb_loss || (epoch_i.boundary && scrub_q);
+
+
 
   // ---------------------------------------------------------------------------
   // Assertions

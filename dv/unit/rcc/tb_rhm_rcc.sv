@@ -84,12 +84,26 @@ module tb_rhm_rcc;
       .stat_o          (stat)
   );
 
+  // The rank that reports a parity error and the set it was read from
+  logic [NUM_RANKS-1:0] par_err;
+  logic [NUM_RANKS-1:0][RCC_SET_W-1:0] par_set;
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_par
+    assign par_err[r] = dut.g_rank[r].u_rank.err_parity_o;
+    assign par_set[r] = dut.g_rank[r].u_rank.s2_q.set;
+  end
+
   // Test state
 
   string test_name;
   int unsigned seed;
   longint cycle;
+  // About 6 s of simulation; the longest test needs about 120,000 cycles
   longint watchdog_limit = 400000;
+  // Longest wait with work left: the held writes and reads of the directed
+  // cases last at most a few thousand cycles
+  localparam int STUCK_LIMIT = 20000;
+  int stuck_cycles;
   int errors;
 
   // Traffic knobs
@@ -131,6 +145,12 @@ module tb_rhm_rcc;
   int cur_epoch;
   int prev_epoch;
   bit prev_valid;
+  // t_h of the previous epoch, the count of a late increment reported due
+  int prev_t_h;
+  // Late increments of the previous epoch that no event has answered yet
+  longint late_inc[longint];
+  int late_incs;
+  int late_events;
   tb_row rows[longint];
   tb_row prev_rows[longint];
   int dispatch[longint];
@@ -314,6 +334,15 @@ module tb_rhm_rcc;
     key = row_key(rank, int'(value.bank), int'(value.row));
     if (value.epoch_bit != cur_epoch[0]) begin
       ops_dropped++;
+      // An INC of the previous epoch still counts in it: the entry of that
+      // epoch takes it, or the row is reported due there. An INIT of it makes
+      // no row due and is resolved without an event.
+      if (value.op == RCC_INC && prev_valid) begin
+        if (!prev_rows.exists(key)) prev_rows[key] = new_row(cycle);
+        push_step(prev_rows[key], H_INC, 0, 1'b1, last_true(prev_rows[key]) + 1, cycle);
+        if (!late_inc.exists(key)) late_inc[key] = cycle;
+        late_incs++;
+      end
       return;
     end
     ops_accepted++;
@@ -461,11 +490,22 @@ module tb_rhm_rcc;
   // last event applied on top
   function automatic void model_row_loss(tb_row row, int values[$], merge_e mode);
     tb_step step;
+    tb_step last;
     int floor;
+    // A loss of the same value right after an identical one allows nothing
+    // new: every base and every merged operation is the same. Skipping it
+    // keeps a row's history from growing with each parity error of the
+    // cache while nothing happens to the row.
+    last = row.steps[row.steps.size()-1];
+    if (values.size() == 1 && last.kind == H_LOSS && last.amount == values[0] &&
+        last.merge_mode == int'(mode) && last.true_count <= values[0]) begin
+      return;
+    end
     step = new();
     step.kind = H_LOSS;
     step.cycle = cycle;
     step.failed_read = mode == MERGE_FAILED_READ;
+    step.merge_mode = int'(mode);
     step.amount = values[0];
     floor = COUNT_MAX;
     foreach (values[v]) begin
@@ -510,6 +550,14 @@ module tb_rhm_rcc;
       dispatch[key] = int'(value.count);
     end else if (prev_valid && int'(value.epoch) == prev_epoch && prev_rows.exists(key)) begin
       row = prev_rows[key];
+      if (late_inc.exists(key) && cycle >= late_inc[key] + 3) late_inc.delete(key);
+      // A late increment, or a miss entry with increments dropped at the
+      // boundary, reports its row due: t_h of that epoch, an over-estimate
+      if (int'(value.count) == prev_t_h) begin
+        late_events++;
+        last_event_cycle[key] = cycle;
+        return;
+      end
     end else begin
       fail($sformatf(
            "count event rank %0d bank %0d row %0d count %0d epoch %0d: no operation on that row in that epoch (now %0d)",
@@ -541,6 +589,9 @@ module tb_rhm_rcc;
   endfunction
 
   function automatic void model_flip();
+    if (late_inc.size() != 0) fail($sformatf("%0d late increments of the epoch before the last boundary never reported", late_inc.size()));
+    late_inc.delete();
+    prev_t_h = int'(thr.t_h);
     prev_rows = rows;
     prev_dispatch = dispatch;
     rows.delete();
@@ -560,6 +611,7 @@ module tb_rhm_rcc;
     prev_dispatch.delete();
     hot.delete();
     prev_valid = 1'b0;
+    late_inc.delete();
     foreach (bank_bound[b]) bank_bound[b] = 0;
     foreach (bound_hist[i]) bound_hist[i] = bank_bound;
     foreach (op_queue[r]) begin
@@ -739,6 +791,9 @@ module tb_rhm_rcc;
     if (write && fail_writes.exists(req.key) && $countones(req.req.mask) > 1) begin
       if (--fail_writes[req.key] == 0) fail_writes.delete(req.key);
       req.failed_repair = repairing.exists(req.key);
+      // A failed repair is not sent again and the line is lost, so the next
+      // write of the line is an ordinary one again
+      if (req.failed_repair) repairing.delete(req.key);
       return CRSP_UNCORR;
     end
     if (repairing.exists(req.key)) begin
@@ -808,30 +863,44 @@ module tb_rhm_rcc;
     model_line_loss(first, values, (req.req.op == META_RD) ? MERGE_FAILED_READ : MERGE_FILL);
   endfunction
 
+  function automatic void watchdog_stop(string why);
+    foreach (outstanding[i])
+    $display(
+        "outstanding ctag %0d %s addr %h due %0d seq %0d eligible %b",
+        outstanding[i].req.ctag,
+        outstanding[i].req.op.name(),
+        outstanding[i].req.addr,
+        outstanding[i].due,
+        outstanding[i].seq,
+        eligible(
+            i
+        )
+    );
+    $fatal(
+        1,
+        "watchdog: tb_rhm_rcc %s %s: op_valid %b op_ready %b queued %0d/%0d, dec_valid %b dec_ready %b, requests outstanding %0d, meta_req_valid %b, meta_rsp_valid %b ready %b, cnt_valid %b, unres %p",
+        test_name, why, op_valid, op_ready, op_queue[0].size(), op_queue[NUM_RANKS-1].size(),
+        dec_valid, dec_ready, outstanding.size(), mreq_valid, mrsp_valid, mrsp_ready, cnt_valid,
+        unres);
+  endfunction
+
   // Cycle loop: sample every handshake of the edge, update the model, then
   // drive the inputs of the next cycle
 
   always @(posedge clk) begin
     cycle++;
-    if (cycle > watchdog_limit) begin
-      foreach (outstanding[i])
-      $display(
-          "outstanding ctag %0d %s addr %h due %0d seq %0d eligible %b",
-          outstanding[i].req.ctag,
-          outstanding[i].req.op.name(),
-          outstanding[i].req.addr,
-          outstanding[i].due,
-          outstanding[i].seq,
-          eligible(
-              i
-          )
-      );
-      $fatal(
-          1,
-          "watchdog: tb_rhm_rcc still running at cycle %0d: op_valid %b op_ready %b queued %0d/%0d, dec_valid %b dec_ready %b, requests outstanding %0d, meta_req_valid %b, meta_rsp_valid %b ready %b, cnt_valid %b, unres %p",
-          cycle, op_valid, op_ready, op_queue[0].size(), op_queue[NUM_RANKS-1].size(), dec_valid,
-          dec_ready, outstanding.size(), mreq_valid, mrsp_valid, mrsp_ready, cnt_valid, unres);
+    // Watchdogs: a test that runs past its cycle budget, or whose ports make
+    // no progress while work is left, ends with the state of every port
+    if (rst_n && (op_valid & op_ready) == '0 && (cnt_valid & cnt_ready) == '0 &&
+        !(dec_valid && dec_ready) && !(mreq_valid && mreq_ready) && !(mrsp_valid && mrsp_ready) &&
+        busy()) begin
+      stuck_cycles++;
+    end else begin
+      stuck_cycles = 0;
     end
+    if (cycle > watchdog_limit) watchdog_stop($sformatf("still running at cycle %0d", cycle));
+    if (stuck_cycles > STUCK_LIMIT)
+      watchdog_stop($sformatf("no handshake on any port for %0d cycles with work left", stuck_cycles));
 
     if (!rst_n) begin
       if (!reset_reported && (op_ready !== '0 || dec_ready !== 1'b0 || cnt_valid !== '0 || mreq_valid !== 1'b0 ||
@@ -932,12 +1001,18 @@ module tb_rhm_rcc;
              loss[LOSS_RCC]
              ));
       end
-      // The entry read with a parity error is some row of this epoch at t_h - 1
+      // The entry read with a parity error is some row of this epoch at t_h - 1,
+      // in the set of the operation in S2 of the rank that reports it. Only
+      // the parity bit is flipped, but an invalid entry becomes valid with
+      // whatever tag it held, so any row of that set may take t_h - 1.
       if (err[ERR_RCC_PARITY]) begin
         int values[$];
         parity_seen = 1'b1;
         values.push_back(int'(thr.t_h) - 1);
-        foreach (rows[k]) model_row_loss(rows[k], values, MERGE_IN_ORDER);
+        foreach (rows[k]) begin
+          if (par_err[key_rank(k)] && set_of(key_rbank(k), key_row(k)) == int'(par_set[key_rank(k)]))
+            model_row_loss(rows[k], values, MERGE_IN_ORDER);
+        end
       end
       parity_pulses += int'(err[ERR_RCC_PARITY]);
       line_pulses += int'(err[ERR_RCT_LINE]);
@@ -1265,9 +1340,11 @@ module tb_rhm_rcc;
       fail($sformatf("no ERR_RCC_PARITY after %0d injections", ram_inject_used));
     if (ram_inject_used == 0 && loss_pulses != repair_losses) fail("LOSS_RCC without injection");
     if (loss_expected != 0) fail($sformatf("%0d failed repairs without LOSS_RCC", loss_expected));
+    if (late_inc.size() != 0)
+      fail($sformatf("%0d late increments of the previous epoch never reported", late_inc.size()));
     $display(
-        "tb_rhm_rcc %s seed %0d: %0d ops (%0d dropped, %0d INC), %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d losses, %0d probes",
-        test_name, seed, ops_accepted, ops_dropped, incs_accepted, decs_accepted, events_accepted,
+        "tb_rhm_rcc %s seed %0d: %0d ops (%0d of an old epoch, %0d late INC, %0d late due reports), %0d INC, %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d losses, %0d probes",
+        test_name, seed, ops_accepted, ops_dropped, late_incs, late_events, incs_accepted, decs_accepted, events_accepted,
         reads, writes, rd_errors, wr_errors, hits, misses, line_pulses, parity_pulses, loss_pulses,
         (probes.size() < max_probes) ? probes.size() : max_probes);
   endtask

@@ -17,6 +17,7 @@ package tb_rhm_rcc_pkg;
     hist_kind_e kind;
     int amount;
     bit failed_read;
+    int merge_mode = -1;
     bit needs_event;
     int true_count;
     int extra[$];

@@ -80,6 +80,9 @@ module tb_rhm_rcc_smoke;
   int expect_seq[key_t][$];
   int matched[key_t];
   int ref_count[key_t];
+  // Counts allowed for the one event that a late increment of the previous
+  // epoch must make: its count after the increment, or t_h (reported due)
+  int late_ok[key_t][$];
   int errors;
   int events;
   int reads;
@@ -223,8 +226,17 @@ module tb_rhm_rcc_smoke;
                      cnt[r].row, cnt[r].count);
           end
           if (int'(bank.rank) != r) fail($sformatf("event of rank %0d on stream %0d", bank.rank, r));
-          if (cnt[r].epoch != epoch.epoch) fail("event with an old epoch");
           found = -1;
+          if (cnt[r].epoch == epoch.epoch - 1'b1 && late_ok.exists(key)) begin
+            foreach (late_ok[key][i]) if (late_ok[key][i] == int'(cnt[r].count)) found = i;
+            if (found < 0) begin
+              fail($sformatf("late event rank %0d bank %0d row %0h count %0d not expected", r,
+                             {bank.bg, bank.ba}, cnt[r].row, cnt[r].count));
+            end
+            late_ok.delete(key);
+            continue;
+          end
+          if (cnt[r].epoch != epoch.epoch) fail("event with an old epoch");
           if (expect_seq.exists(key)) begin
             for (int i = matched[key] + 1; i < expect_seq[key].size(); i++) begin
               if (found < 0 && expect_seq[key][i] == int'(cnt[r].count)) found = i;
@@ -339,10 +351,13 @@ module tb_rhm_rcc_smoke;
     return 1024 + 32 * i;
   endfunction
 
-  // Watchdog
+  // Watchdog: the test needs about 2,000 cycles, and 200,000 take a few
+  // seconds, well inside the time-out of tests.list
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: tb_rhm_rcc_smoke still running");
+    $fatal(1, "watchdog: tb_rhm_rcc_smoke still running after %0d cycles: op_valid %b op_ready %b, dec_valid %b dec_ready %b, meta_req_valid %b, meta_rsp_valid %b ready %b, %0d responses pending, cnt_valid %b, unres %p",
+           WATCHDOG_CYCLES, op_valid, op_ready, dec_valid, dec_ready, meta_req_valid,
+           meta_rsp_valid, meta_rsp_ready, pending.size(), cnt_valid, unres);
   end
 
   // Error and loss reports are counted and checked per phase
@@ -479,8 +494,14 @@ module tb_rhm_rcc_smoke;
       fail("failed line not rewritten with t_h - 1");
     end
 
-    // Epoch boundary: ops of the old epoch are dropped, the group starts over
-    boundary();
+    // Epoch boundary: an INC of the old epoch still counts in its epoch, and
+    // the group starts over
+    begin
+      int old;
+      old = ref_count[key_of(0, 1, 256)];
+      boundary();
+      late_ok[key_of(0, 1, 256)] = '{(old >= COUNT_MAX) ? COUNT_MAX : old + 1, TH};
+    end
     @(negedge clk);
     op[0].epoch_bit = ~epoch.epoch[0];
     op[0].op = RCC_INC;
@@ -498,6 +519,7 @@ module tb_rhm_rcc_smoke;
     inc(0, 1, 256);
     inc(0, 1, 258);
     drain("new epoch");
+    if (late_ok.size() != 0) fail("no event for the increment of the old epoch");
 
     // Nothing left unresolved
     repeat (20) @(posedge clk);
