@@ -60,7 +60,11 @@ refresh ACT. The model classifies the report:
    * - Matched
      - The row is due in the model
    * - Proactive
-     - Not due, but its estimate reached N_PRO in this epoch or the previous one
+     - Not due, but its estimate reached N_PRO in this epoch or the previous
+       one, or it had an ACT counted in a hot group in the previous epoch
+       (the row-count cache reports such an ACT that reaches it after the
+       boundary due in its epoch when it no longer holds the row's count, an
+       over-estimate, see ``doc/rcc.rst``)
    * - Unexpected
      - Neither (an error)
 

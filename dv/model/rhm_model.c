@@ -30,6 +30,10 @@ typedef struct {
   uint16_t true_count;
   uint16_t tag;
   uint16_t pro_tag;
+  /* Epoch of the row's last ACT counted in a hot group: the row-count cache
+   * may report such an ACT due in its epoch after the boundary, an
+   * over-estimate, when it no longer holds the row's count */
+  uint16_t hot_tag;
   uint8_t flags;
 } row_state_t;
 
@@ -341,6 +345,7 @@ static void next_epoch(void) {
     for (id = 0; id < m.total_rows; id++) {
       m.row[id].tag = 0;
       m.row[id].pro_tag = 0;
+      m.row[id].hot_tag = 0;
     }
     memset(m.group_tag, 0, m.total_groups * sizeof(uint16_t));
     m.epoch += 2;
@@ -470,6 +475,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
     m.group_flags[group] |= GROUP_SEEN;
     if (m.group_flags[group] & GROUP_HOT) {
       if (m.row[id].estimate < 0xffffu) m.row[id].estimate++;
+      m.row[id].hot_tag = tag_now();
     } else {
       m.group_count[group]++;
       if (m.group_count[group] >= m.active.t_g_eff) make_hot(bank, group, m.group_count[group]);
@@ -908,7 +914,8 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
     if (due->epoch == m.epoch) decrement = count >= 0 ? count : estimate;
     map_remove(&m.due, due);
   } else {
-    if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u) {
+    if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u ||
+        (m.row[id].hot_tag != 0 && (uint16_t)(tag_now() - m.row[id].hot_tag) == 1u)) {
       outcome = RHM_MODEL_MIT_PROACTIVE;
       m.counter[RHM_MODEL_CNT_PROACTIVE]++;
     } else {
