@@ -228,9 +228,7 @@ A miss is handled by the first rule that applies:
    allocated that waits until those writes are acknowledged and then reads the
    line.
 3. Another miss entry of this epoch owns a read of the line that has not been
-   answered. The new entry shares that read. If the read is answered with a
-   failure in the cycle of the lookup, the new entry takes t_h - 1 as its
-   base, as if served by the repair.
+   answered. The new entry shares that read.
 4. A new miss entry reads the line.
 
 A miss served from a write is placed in the cache at once, dirty, like a fill.

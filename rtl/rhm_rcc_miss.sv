@@ -144,7 +144,6 @@ module rhm_rcc_miss
   logic drop_any;
   count_t waiter_byte;
   logic share_ok;
-  logic share_repair;
   logic rsp_zombie;
 
   // A fill taken in S0 marks its entry busy one cycle later, which keeps the
@@ -361,8 +360,6 @@ module rhm_rcc_miss
   // A sharer joins only an owner whose response has not been handled yet
   assign share_ok = (alloc_act_i == ACT_SHARE) &&
       (state_q[alloc_owner_i] inside {MS_READ_REQ, MS_WAIT_RSP});
-  assign share_repair = (alloc_act_i == ACT_SHARE) && !share_ok && repair_q[alloc_owner_i] &&
-      (state_q[alloc_owner_i] inside {MS_FILL_READY, MS_FILL_BUSY});
 
   // Next state
   always_comb begin
@@ -440,12 +437,7 @@ module rhm_rcc_miss
       owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
       if (share_ok) begin
         state_d[alloc_idx] = MS_WAIT_RSP;
-      end else if (share_repair) begin
-        // The owner's read failed in the cycle of the lookup, so the line
-        // waits for its repair and the row is served from t_h - 1
-        state_d[alloc_idx] = MS_FILL_READY;
-        base_d[alloc_idx] = rsp_bad_value_i;
-        lost_base_d[alloc_idx] = 1'b1;
+
       end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i & ~slot_free_i) != '0)
           begin
         state_d[alloc_idx] = MS_WAIT_LINE;

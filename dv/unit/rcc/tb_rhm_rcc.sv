@@ -555,7 +555,6 @@ module tb_rhm_rcc;
       // boundary, reports its row due: t_h of that epoch, an over-estimate
       if (int'(value.count) == prev_t_h) begin
         late_events++;
-        last_event_cycle[key] = cycle;
         return;
       end
     end else begin
