@@ -20,20 +20,23 @@ TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF {pri
 MODELS := $(wildcard model/*.m)
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 
-.PHONY: help ci lint test elab mutants model synth format clean check-tools coverage FORCE
+.PHONY: help ci lint test test-run elab mutants model synth format clean check-tools coverage FORCE
 
 help:
 	@echo "targets: lint test elab mutants model synth format ci clean"
 	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
 
-# Every step runs even after one fails, and the test summary comes last so
-# that its closing line ends the log
+# Every step runs even after one fails. The tests run before the mutants, which
+# take their passes as the unchanged tree's and share their compiler cache, and
+# the test summary comes last so that its closing line ends the log.
 ci: check-tools
 	@status=0; \
-	for step in lint elab mutants; do \
+	for step in lint elab; do \
 	  $(MAKE) --no-print-directory $$step || { echo "error: make $$step failed"; status=1; }; \
 	done; \
-	$(MAKE) --no-print-directory -j$(JOBS) test || status=1; \
+	$(MAKE) --no-print-directory -j$(JOBS) test-run; \
+	$(MAKE) --no-print-directory mutants || { echo "error: make mutants failed"; status=1; }; \
+	dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES) || status=1; \
 	exit $$status
 
 check-tools:
@@ -59,8 +62,10 @@ elab:
 	done
 
 # One result file per test, so that -j runs them side by side
-test: $(TEST_NAMES:%=$(BUILD)/%/result)
+test: test-run
 	@dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES)
+
+test-run: $(TEST_NAMES:%=$(BUILD)/%/result)
 
 $(BUILD)/%/result: FORCE
 	@BUILD=$(BUILD) dv/scripts/run_test.sh $* || true

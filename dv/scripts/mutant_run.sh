@@ -77,14 +77,18 @@ if [[ -f $waivers ]]; then
   fi
 fi
 
-# Every test must pass on the unchanged tree first, or no kill means anything
-export CCACHE_DIR=$work/ccache
-cut -f 7 <<<"$rows" | sort -u |
-  BUILD=$work/baseline xargs -P "${JOBS:-4}" -I '{}' "$repo/dv/scripts/run_test.sh" '{}' >/dev/null
+# Every test must pass on the unchanged tree first, or no kill means anything.
+# A pass that make test left in the same build folder is taken as it is, and
+# the mutant builds share that folder's compiler cache, so only the planted
+# module is compiled again.
+export CCACHE_DIR=$build/ccache
+for test in $(cut -f 7 <<<"$rows" | sort -u); do
+  [[ $(cat "$build/$test/result" 2>/dev/null) == pass ]] || echo "$test"
+done | BUILD=$build xargs -r -P "${JOBS:-4}" -I '{}' "$repo/dv/scripts/run_test.sh" '{}' >/dev/null
 status=0
 for test in $(cut -f 7 <<<"$rows" | sort -u); do
-  if [[ $(cat "$work/baseline/$test/result" 2>/dev/null) != pass ]]; then
-    echo "error: $test fails without a mutant, see $work/baseline/$test"
+  if [[ $(cat "$build/$test/result" 2>/dev/null) != pass ]]; then
+    echo "error: $test fails without a mutant, see $build/$test"
     status=1
   fi
 done
