@@ -535,6 +535,14 @@ module rhm_mitq_bank
     end
   end
 
+  // A slot number past the queue reads as an empty slot
+  slot_entry_t best_entry;
+
+  logic unused_best_age;
+
+  assign best_entry = (best_slot < slot_t'(CAPACITY)) ? slot_q[best_slot] : '0;
+  assign unused_best_age = ^best_entry.age;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offer_valid_o <= 1'b0;
@@ -545,13 +553,13 @@ module rhm_mitq_bank
       offer_epoch_o <= '0;
       offer_table_o <= 1'b0;
     end else begin
-      offer_valid_o <= best_valid && best_slot < slot_t'(CAPACITY) && slot_q[best_slot].valid;
-      offer_due_o   <= slot_q[best_slot].due;
+      offer_valid_o <= best_valid && best_entry.valid;
+      offer_due_o   <= best_entry.due;
       offer_slot_o  <= best_slot;
-      offer_row_o   <= slot_q[best_slot].row;
-      offer_count_o <= slot_q[best_slot].count;
-      offer_epoch_o <= slot_q[best_slot].epoch;
-      offer_table_o <= slot_q[best_slot].table_row;
+      offer_row_o   <= best_entry.row;
+      offer_count_o <= best_entry.count;
+      offer_epoch_o <= best_entry.epoch;
+      offer_table_o <= best_entry.table_row;
     end
   end
 
