@@ -49,14 +49,21 @@ lint:
 	  slang -q -f dv/lint/slang.f --top $(TOP) -f $$build || exit 1; \
 	done
 
+# A read that can pass the end of an array (SV-276) fails the build, because
+# its value in the netlist is left free
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for build in $(SHIPPED_BUILDS); do \
+	@status=0; \
+	for build in $(SHIPPED_BUILDS); do \
 	  log=$(BUILD)/elab/$$(basename $$build .f).log; \
 	  echo "elab $$build"; \
 	  $(call elab_cmd,$$build,$(TOP),$$log) || { cat $$log; exit 1; }; \
 	  grep -i '^warning' $$log || true; \
-	done
+	  if grep -q '^Warning: \[SV-276\]' $$log; then \
+	    echo "error: $$build has reads past the end of an array"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # One result file per test, so that -j runs them side by side
 test: $(TEST_NAMES:%=$(BUILD)/%/result)

@@ -279,9 +279,12 @@ module rhm_gct_rank
 
   // Seen-word valid flags, cleared at once when the seen state is lost
   logic [SEEN_WORDS-1:0] seen_valid_q;
+  seen_addr_t read_seen_addr;
   logic read_seen_valid;
 
-  assign read_seen_valid = seen_valid_q[seen_addr(read_op_q.index)];
+  // A word past the end reads as invalid, since SEEN_WORDS need not be 2^n
+  assign read_seen_addr  = seen_addr(read_op_q.index);
+  assign read_seen_valid = (32'(read_seen_addr) < SEEN_WORDS) && seen_valid_q[read_seen_addr];
 
   // Address matches against the two operations ahead
   logic update_valid_q;

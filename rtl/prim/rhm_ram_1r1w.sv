@@ -213,9 +213,15 @@ module rhm_ram_1r1w
       end
     end
 
+    // An address past the end reads as a parity error rather than an
+    // undefined word, because DEPTH need not be a power of two.
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        read_word_q <= mem_q[raddr_i];
+        if (32'(raddr_i) < DEPTH) begin
+          read_word_q <= mem_q[raddr_i];
+        end else begin
+          read_word_q <= {1'b1, WIDTH'(0)};
+        end
 `ifndef SYNTHESIS
         // Same-address read and write returns X in simulation to expose any
         // caller that relies on it.
