@@ -52,8 +52,8 @@ lint:
 	  slang -q -f dv/lint/slang.f --top $(TOP) -f $$build || exit 1; \
 	done
 
-# A read that can pass the end of an array (SV-276) fails the build, because
-# its value in the netlist is left free
+# A read that can pass the end of an array fails the build, because its value
+# in the netlist is left free
 elab:
 	@mkdir -p $(BUILD)/elab
 	@status=0; \
@@ -62,7 +62,7 @@ elab:
 	  echo "elab $$build"; \
 	  $(call elab_cmd,$$build,$(TOP),$$log) || { cat $$log; exit 1; }; \
 	  grep -i '^warning' $$log || true; \
-	  if grep -q '^Warning: \[SV-276\]' $$log; then \
+	  if grep -q -e '$(elab_overrun_pattern)' $$log; then \
 	    echo "error: $$build has reads past the end of an array"; status=1; \
 	  fi; \
 	done; \
