@@ -1,0 +1,451 @@
+Request remap
+=============
+
+``rhm_remap`` translates every host request in builds with the quarantine. A
+request first reads two keyed Bloom filters, one per quarantine half. If
+neither filter holds its row, the row is at home and the request leaves one
+cycle after it was accepted. Otherwise the request looks up the pointer cache,
+which gives the slot that holds the row or says that the row is at home, and
+leaves three cycles after it was accepted. A request that misses in the cache
+parks, and the unit walks the row's FPT entry through ``rhm_meta``. The rules
+that keep one row's requests in order across moves, walks and filter clears
+are those of the sections "Remap ordering" and "Clearing a filter" of the
+quarantine specification (Quarantine and remap). This document describes how
+the unit implements them.
+
+The unit is split into ``rhm_remap`` (pipeline, output, pointer cache, hold
+and clear control), ``rhm_remap_filter`` (keys, hashes, the four filter
+RAMs and their clear) and ``rhm_remap_park`` (park entries, walks and their
+responses).
+
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Full
+     - Reduced
+     - Formal
+   * - Row id width ``W`` (bank and row)
+     - 23
+     - 16
+     - 6
+   * - Filter per half, two parts of 32,768 bits
+     - 8 KiB
+     - 8 KiB
+     - 8 KiB
+   * - Pointer-cache entries (direct mapped)
+     - 4,096
+     - 4,096
+     - 32
+   * - Pointer-cache entry (valid, negative, tag, slot)
+     - 30 bits
+     - 15 bits
+     - 4 bits
+   * - Park entries, each with one walk and a queue of 4 requests
+     - 8
+     - 8
+     - 8
+
+The row id of a request is ``{rank, bg, ba, row}``, the packed
+``row_addr_t``.
+
+Pipeline
+--------
+
+A request accepted in cycle t goes through the following stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - t
+     - input
+     - The row is hashed with the keys of both halves, and the four filter
+       parts and the pointer cache are read. The row is compared with the
+       reserved region.
+   * - t+1
+     - S1
+     - The filter bits and the cache entry arrive. The row is compared with
+       the held row and the rows of the park entries. A request to the
+       reserved region, or a negative one that meets no held or parked row,
+       leaves in this cycle. A positive request that hits and meets no held
+       or parked row goes on to S2. Every other request parks.
+   * - t+2
+     - S2
+     - The slot of the cache entry is turned into its location
+       (``slot_location(slot, cfg_i.quar_base)``).
+   * - t+3
+     - S3
+     - The translated request leaves from the output register.
+
+A request is therefore compared with the held and parked rows exactly once, in
+S1, whatever its filter result. Positive and negative requests meet that
+compare in arrival order, so one row's requests cannot pass each other on the
+way to it (rule 1 of the remap ordering). Only S1 parks requests, one per
+cycle, so a row parked by one request is seen by the next request's compare in
+the following cycle (rule 3).
+
+A request leaves on ``req_o`` from S1 (negative, or reserved with ``error``
+set), from S3 (cache hit, or a parked request being released), or from the
+skid register. When ``req_ready_i`` is low, the request that would have left
+moves into the skid register, and the skid register leaves first once
+``req_ready_i`` is high. While the skid register is full, S1, S2 and S3 hold
+their requests. A negative request and a hit never compete for ``req_o``
+without backpressure, because ``req_ready_o`` is low in the cycle in which S2
+holds a hit (see below). When backpressure makes them compete, the older
+request (S3) leaves first.
+
+``req_ready_o`` is a function of registers only. It is high when all of the
+following hold:
+
+* ``open_i`` was high in the previous cycle, and the start-up clear has
+  ended;
+* no filter clear is waiting to start (see "Filter clear");
+* the skid register, S2 and S3 are empty;
+* no park entry has a request ready to be released;
+* at least two park entries are free, and no queue holds more than two
+  requests.
+
+So a negative request costs no throughput, and a hit or a released request
+closes ``req_ready_o`` for two cycles.
+
+Filters and hashes
+------------------
+
+Each half h has a filter of 65,536 bits in two parts of 32,768 bits. A row
+sets one bit in each part, chosen by a hash of the row id with one key per
+part, K(h,0) and K(h,1), each ``W`` bits. A request is positive when, in
+either half, both of its bits are set. The four parts are 1R1W RAMs
+(``rhm_ram_1r1w``) of 32,768 one-bit words, so setting a bit is a single write
+and needs no read.
+
+The hash of row id r with key K is computed in one cycle without a multiplier:
+
+#. ``u = r XOR K``;
+#. ``v[i] = u[i] XOR (NOT u[i+1] AND u[i+2])``, indices taken modulo ``W``;
+#. the index is ``v`` folded to 15 bits: bit j of the index is the XOR of
+   every ``v[i]`` with ``i mod 15 = j``.
+
+Step 2 is the nonlinear step of the Keccak permutation. Without it the hash
+would be linear, and two rows would collide under every key or under none, so
+rows chosen to collide would stay false positives across re-keying. With it,
+which rows collide depends on the key. The rows of one DRAM neighborhood
+differ in their low bits and so land on different indices.
+
+We use two hash functions. For n rows in a half, the rate of false positives
+of a half is about ``(1 - exp(-n / 32768))^2``. At the sustainable 18,750
+migrations per epoch this is 19 %, against 25 % with one function over the
+whole 65,536 bits. With 5,000 rows it is 2 % against 7 %. With a full half of
+40,960 rows two functions give 51 % against 47 %, which we accept because the
+drain empties a half every other epoch. Three functions would need six filter
+parts for a small further gain.
+
+A parity error on a filter read counts as a set bit, so the request looks up
+the cache. ``ram_inject_i[RAMI_BLOOM]`` is given to all four filter RAMs.
+
+Keys
+----
+
+A 32-bit Galois LFSR (polynomial x^32 + x^22 + x^2 + x + 1, reset value 1)
+steps in every cycle. The keys of a half are taken from it and the register
+seed ``quar_cfg_i.key_seed`` (``s``):
+
+* K(h,0) = the low ``W`` bits of ``lfsr XOR s``;
+* K(h,1) = the low ``W`` bits of ``rotl(lfsr, 16) XOR rotr(s, 8)``.
+
+After reset, the keys of both halves are loaded in every cycle until the
+first install is accepted or ``open_i`` is high, and then kept. The keys of a
+half are loaded again in the last cycle of that half's clear, so the rows
+hashed after the clear use the new keys.
+
+Pointer cache
+-------------
+
+The pointer cache is direct mapped, with 4,096 entries of one ``rhm_ram_1r1w``.
+The index of row id r is ``r[11:0] XOR r[W-1:12]`` (the high part zero
+extended), and the tag is ``r[W-1:12]``. The formal size uses a 5-bit index
+in the same way. The bank bits are at the top of the
+row id, so rows with the same row number in different banks fall in
+different entries. An entry holds a valid bit, a negative bit (the row is at
+home) and the slot.
+
+A direct-mapped cache needs no search and no read before a write, so every
+write is one cycle on the write port and never takes the read port from a
+request. Three writers share the write port, in this priority:
+
+#. the start-up clear, which writes every entry invalid;
+#. a fill from a walk that answered (slot, or negative for an empty FPT
+   entry);
+#. an install from ``rhm_quar`` (``INSTALL_MOVE``: the slot,
+   ``INSTALL_RETURN``: negative). An install waits in its register while a
+   fill writes.
+
+A fill and an install of one row never race. An install of row X happens only
+during a hold of X, and every walk of X that is in flight when the hold
+starts is discarded and fills nothing. A walk of X is not issued while X is
+held. The later of two writes to one entry wins. A parity error on a cache
+read counts as a miss, and the fill of that walk rewrites the entry.
+
+A read and a write of the same RAM address in one cycle return an undefined
+word from the wrapper. The unit compares the addresses and takes the written
+value instead (the new cache entry, or a set filter bit).
+
+Park entries and walks
+----------------------
+
+A park entry holds a row id, the state of its walk, the row's translation
+once known, and a queue of up to four requests in arrival order. A row counts
+as parked while its entry is valid. An entry is taken by a request that parks
+in S1 when no entry holds its row, and freed when its queue is empty and no
+walk of it is in flight (a discarded one included).
+
+An entry without a translation that is not held issues a walk. One walk
+request is picked per cycle, lowest entry first, into a register that drives
+``walk_req_o``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``op``
+     - ``META_RD``
+   * - ``addr``
+     - ``fpt_line(bank, row, mirror, cfg_i.table_base)``
+   * - ``data``, ``mask``, ``poison``
+     - zero
+   * - ``burst``
+     - ``BURST_NONE``
+   * - ``ctag``
+     - the index of the park entry
+
+Each entry has at most one walk request outstanding, so up to eight walks are
+in flight. Eight is the number of row-opening requests that ``rhm_meta`` lets
+out at once (``META_CREDITS`` per rank, two ranks), so more entries would not
+make walks faster, and fewer would leave the metadata port idle when misses
+come in a burst to different rows.
+
+``walk_rsp_ready_o`` is always high. The entry of a response is
+``row mod 16`` of the line (bytes ``4 * (row mod 16)`` to ``+3``), read as an
+``fpt_entry_t``. A response is good if its status is ``CRSP_OK`` or
+``CRSP_CORRECTED`` and the entry is either empty (valid clear, the row is at
+home) or names a slot below ``2 * SLOTS_PER_HALF``.
+
+.. list-table:: Handling of a walk response
+   :header-rows: 1
+
+   * - Response
+     - Action
+   * - discarded walk
+     - ignored. The entry issues a new walk if it still has no
+       translation once the hold has ended.
+   * - good, primary copy
+     - translation taken, cache filled
+   * - bad, primary copy
+     - the mirror copy is read
+   * - good, mirror copy
+     - translation taken, cache filled, and the pair (bad primary line,
+       good mirror line) is sent on ``repair_o``
+   * - bad, mirror copy
+     - the entry's requests leave with ``error`` set, untranslated.
+       ``loss_o[LOSS_PTR]`` and ``err_o[ERR_PTR_FATAL]`` pulse once. The
+       cache is not filled.
+
+A request that joins the queue of a failed entry before it is empty also
+leaves with ``error``. Once the entry is free, a later request to that row
+misses in the cache again, parks, and walks both copies again. It leaves with
+``error`` if both are still bad, and the loss and fatal error pulse again.
+
+``repair_o`` is a register. A repair found while the register still waits
+for ``repair_ready_i`` is dropped, so that ``walk_rsp_ready_o`` never has to
+fall (which would hold back the responses of ``rhm_quar``'s copy). The bad
+line is reported again by the next walk that reads it.
+
+Release
+-------
+
+An entry releases its requests when it has a translation, no walk in flight
+and its row is not held. The head of its queue is loaded into S3 with its
+bank and row replaced by the translation and ``error`` set if the walk
+failed. One request is released per cycle when S2 and S3 are empty, lowest
+entry first, and ``req_ready_o`` is low while any entry can release.
+
+Hold of a moved row
+-------------------
+
+``hold_valid_i`` and ``hold_row_i`` are registered. The hold is applied from
+the cycle after ``hold_valid_i`` rises, and it is kept until the second cycle
+after both ``hold_valid_i`` is low and the install's RAM writes are done. So X
+stays in the S1 compare in the cycle after the filter and cache writes, as
+rule 5 of the remap ordering asks, also when the install had to wait for a
+fill.
+
+While the hold is applied:
+
+* a request to X in S1 parks (taking a new entry, without a walk, if X had
+  none);
+* the entry of X, if any, releases nothing, issues no walk, and forgets its
+  translation in the first cycle of the hold. A walk of X in flight at that
+  cycle, or in the walk request register, is marked discarded (rule 7);
+* ``hold_empty_o`` is high, one cycle later, when S2, S3 and the skid
+  register hold no request to X.
+
+The install writes the translation into X's entry (the location of the slot,
+or X itself for a return), so the parked requests leave for the new location
+once the hold has ended and any discarded walk has returned. An entry whose
+hold ended without an install walks FPT.
+
+Filter clear
+------------
+
+When ``clear_valid_i`` is seen, ``req_ready_o`` falls in the next cycle. The
+clear starts, with ``clear_ready_o`` high for one cycle, when S1, S2, S3 and
+the skid register are empty. This is stricter than the rule of the
+quarantine specification and costs at most four cycles. ``req_ready_o`` is
+high again in the next cycle. From that cycle the filter of half
+``clear_half_i`` reads negative, and its two parts are written with zeros,
+one word of each per cycle, for 32,768 cycles. In the last of these cycles
+its keys are reloaded. ``clear_done_o`` pulses in the next cycle, from which
+the filter is read normally with the new keys.
+
+A clear does not wait for parked requests: they keep their place by rule 2.
+An install for the half being cleared waits until the clear has ended.
+
+Start-up
+--------
+
+After reset the filter RAMs and the pointer cache hold unknown data. The
+unit writes zeros into every filter word and every cache entry, which takes
+32,768 cycles. Until then ``req_ready_o``, ``install_ready_o`` and
+``clear_ready_o`` are low. ``rhm_quar``'s start is much longer, so this wait
+is not seen at the top.
+
+Requests inside the unit at a reset (in a stage, the skid register or a
+park entry) are lost, as the interface specification states.
+
+Install port
+------------
+
+``install_ready_o`` is high when the install register is empty and the
+start-up clear has ended. An install is taken into the register and done in
+the next cycle in which no fill writes the cache and its filter half is not
+being cleared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Filter
+     - Cache
+     - Park entry of the row
+   * - ``INSTALL_MOVE``
+     - bits of the row set in the filter of the slot's half
+     - slot
+     - translation: the slot's location
+   * - ``INSTALL_RETURN``
+     - none
+     - negative
+     - translation: the row itself
+   * - ``INSTALL_FILTER``
+     - bits of the row set in the filter of the slot's half
+     - none
+     - none
+
+Errors and statistics
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Pulses when
+   * - ``stat_o[STAT_BLOOM_NEG]``
+     - a request outside the reserved region leaves S1 with a negative
+       filter result (also if it then parks)
+   * - ``stat_o[STAT_BLOOM_POS]``
+     - a request leaves S1 with a positive filter result
+   * - ``stat_o[STAT_PCACHE_HIT]``, ``stat_o[STAT_PCACHE_MISS]``
+     - a positive request leaves S1 with a cache hit or miss
+   * - ``stat_o[STAT_WALK]``
+     - a walk request is accepted by ``rhm_meta`` (primary or mirror)
+   * - ``loss_o[LOSS_PTR]``, ``err_o[ERR_PTR_FATAL]``
+     - a walk finds both copies bad
+
+Every pulse is registered and lasts one cycle. Other bits are zero.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Leaves in cycle (accepted in t, ``req_ready_i`` high)
+   * - Reserved region
+     - t+1, with ``error``
+   * - Bloom negative
+     - t+1
+   * - Cache hit
+     - t+3
+   * - Cache miss, walk answered by the primary copy
+     - t+1 (park) + walk latency + 2 or more
+   * - Held row
+     - after the hold ends, in arrival order
+
+Ports
+-----
+
+The port list is fixed by the quarantine specification's interface between
+``rhm_quar`` and ``rhm_remap``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - clock, asynchronous active-low reset
+   * - ``cfg_i``
+     - in
+     - ``quar_base`` and ``table_base``, static while requests flow
+   * - ``quar_cfg_i``
+     - in
+     - ``key_seed``
+   * - ``ram_inject_i``
+     - in
+     - ``RAMI_BLOOM`` to the filter RAMs, ``RAMI_PCACHE`` to the cache
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``
+     - in, out, in
+     - host requests
+   * - ``req_valid_o``, ``req_ready_i``, ``req_o``
+     - out, in, out
+     - translated requests
+   * - ``walk_req_*``, ``walk_rsp_*``
+     - out, in
+     - FPT reads, client ``CLIENT_WALK`` of ``rhm_meta``
+   * - ``open_i``
+     - in
+     - level, requests may be accepted
+   * - ``hold_valid_i``, ``hold_row_i``, ``hold_empty_o``
+     - in, in, out
+     - hold of a row being moved
+   * - ``install_valid_i``, ``install_ready_o``, ``install_i``
+     - in, out, in
+     - filter and cache writes of a move
+   * - ``clear_valid_i``, ``clear_ready_o``, ``clear_half_i``,
+       ``clear_done_o``
+     - in, out, in, out
+     - clear and re-key of a filter
+   * - ``repair_valid_o``, ``repair_ready_i``, ``repair_o``
+     - out, in, out
+     - a pointer line read bad whose mirror read good
+   * - ``loss_o``, ``err_o``, ``stat_o``
+     - out
+     - event pulses
