@@ -1,0 +1,522 @@
+// Request remap of the quarantine
+//
+// Every request reads both halves' Bloom filters and the pointer cache in the
+// cycle it is accepted. In the next cycle (S1) it is compared with the held
+// and parked rows: a negative request leaves at once, a hit goes on through S2
+// (slot to location) and S3 (output register), and anything else parks. Only
+// S1 parks, so one row's requests meet the compare in arrival order. A skid
+// register takes the request that req_ready_i refuses, and req_ready_o comes
+// from registers only.
+`include "rhm_assert.svh"
+
+module rhm_remap
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  static_cfg_t cfg_i,
+    input  quar_cfg_t   quar_cfg_i,
+    input  ram_inject_t ram_inject_i,
+    // Host requests
+    input  logic        req_valid_i,
+    output logic        req_ready_o,
+    input  req_t        req_i,
+    output logic        req_valid_o,
+    input  logic        req_ready_i,
+    output req_out_t    req_o,
+    // FPT walks, client CLIENT_WALK of rhm_meta
+    output logic        walk_req_valid_o,
+    input  logic        walk_req_ready_i,
+    output meta_creq_t  walk_req_o,
+    input  logic        walk_rsp_valid_i,
+    output logic        walk_rsp_ready_o,
+    input  meta_crsp_t  walk_rsp_i,
+    // Control from rhm_quar
+    input  logic        open_i,
+    input  logic        hold_valid_i,
+    input  row_addr_t   hold_row_i,
+    output logic        hold_empty_o,
+    input  logic        install_valid_i,
+    output logic        install_ready_o,
+    input  install_t    install_i,
+    input  logic        clear_valid_i,
+    output logic        clear_ready_o,
+    input  logic        clear_half_i,
+    output logic        clear_done_o,
+    output logic        repair_valid_o,
+    input  logic        repair_ready_i,
+    output ptr_repair_t repair_o,
+    output loss_vec_t   loss_o,
+    output err_vec_t    err_o,
+    output stat_vec_t   stat_o
+);
+
+  localparam int unsigned ROWID_W = $bits(row_addr_t);
+  localparam int unsigned PC_INDEX_W = (ROWID_W > 13) ? 12 : ROWID_W - 1;
+  localparam int unsigned PC_TAG_W = ROWID_W - PC_INDEX_W;
+  localparam int unsigned PC_DEPTH = 1 << PC_INDEX_W;
+  localparam int unsigned PARK_ENTRIES = 8;
+  localparam int unsigned PARK_DEPTH = 4;
+  localparam int unsigned BOUND_W = ROW_W + 1;
+
+  typedef logic [PC_INDEX_W-1:0] pc_index_t;
+  typedef logic [PC_TAG_W-1:0] pc_tag_t;
+  typedef logic [BOUND_W-1:0] bound_t;
+
+  typedef struct packed {
+    logic valid;
+    logic negative;
+    pc_tag_t tag;
+    slot_t slot;
+  } pc_entry_t;
+
+  `RHM_ASSERT_INIT(TagFitsIndex, PC_TAG_W <= PC_INDEX_W)
+
+  function automatic pc_index_t pc_index(input row_addr_t row);
+    return pc_index_t'(row) ^ pc_index_t'(ROWID_W'(row) >> PC_INDEX_W);
+  endfunction
+
+  function automatic pc_tag_t pc_tag(input row_addr_t row);
+    return pc_tag_t'(ROWID_W'(row) >> PC_INDEX_W);
+  endfunction
+
+  function automatic logic upper_half(input slot_t slot);
+    return 32'(slot) >= SLOTS_PER_HALF;
+  endfunction
+
+  // Registered configuration and open
+  logic   open_q;
+  bound_t quar_end_q;
+  bound_t table_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q      <= 1'b0;
+      quar_end_q  <= '0;
+      table_end_q <= '0;
+    end else begin
+      open_q      <= open_i;
+      quar_end_q  <= bound_t'(cfg_i.quar_base) + bound_t'(SLOT_ROWS);
+      table_end_q <= bound_t'(cfg_i.table_base) + bound_t'(TABLE_ROWS);
+    end
+  end
+
+  // Pipeline registers
+  logic s1_valid_q;
+  req_t s1_req_q;
+  logic s1_reserved_q;
+  logic s1_pc_forward_q;
+  pc_entry_t s1_pc_word_q;
+  logic s2_valid_q;
+  req_t s2_req_q;
+  logic s2_negative_q;
+  slot_t s2_slot_q;
+  row_addr_t s2_row;
+  row_addr_t s2_dest;
+  logic s3_valid_q;
+  req_out_t s3_req_q;
+  row_addr_t s3_home_q;
+  logic skid_valid_q;
+  req_out_t skid_req_q;
+  row_addr_t skid_home_q;
+
+  // Install register and held rows
+  logic inst_valid_q;
+  install_t inst_q;
+  logic hold_q;
+  row_addr_t hold_row_q;
+  logic inst_hold_q;
+  row_addr_t inst_hold_row_q;
+  logic hold_empty_q;
+
+  // Clear control
+  logic clear_pend_q;
+  logic clear_half_q;
+  logic clear_start;
+
+  // Input stage: reserved region, RAM reads
+  logic accept;
+  logic in_reserved;
+  bound_t in_row;
+
+  row_addr_t in_row_id;
+
+  assign in_row_id = '{rank: req_i.rank, bg: req_i.bg, ba: req_i.ba, row: req_i.row};
+  assign accept = req_valid_i && req_ready_o;
+  assign in_row = bound_t'(req_i.row);
+  assign in_reserved = ((in_row >= bound_t'(cfg_i.quar_base)) && (in_row < quar_end_q)) ||
+      ((in_row >= bound_t'(cfg_i.table_base)) && (in_row < table_end_q));
+
+  // Filters
+  logic [1:0] bloom_positive;
+  logic [1:0] clearing;
+  logic init_busy;
+  logic [14:0] init_addr;
+  logic inst_exec;
+  logic inst_half;
+  logic inst_sets_bit;
+
+  rhm_remap_filter u_filter (
+      .clk_i,
+      .rst_ni,
+      .key_seed_i   (quar_cfg_i.key_seed),
+      .freeze_i     ((install_valid_i && install_ready_o) || open_i),
+      .err_inject_i (ram_inject_i[RAMI_BLOOM]),
+      .read_i       (accept),
+      .read_row_i   (in_row_id),
+      .positive_o   (bloom_positive),
+      .set_i        (inst_exec && inst_sets_bit),
+      .set_half_i   (inst_half),
+      .set_row_i    (inst_q.row),
+      .clear_start_i(clear_start),
+      .clear_half_i (clear_half_q),
+      .clearing_o   (clearing),
+      .clear_done_o,
+      .init_busy_o  (init_busy),
+      .init_addr_o  (init_addr)
+  );
+
+  // Park entries and walks
+  row_addr_t s1_row;
+  logic s1_parked;
+  logic park_push;
+  logic park_push_ok;
+  logic park_room;
+  logic rel_valid;
+  req_out_t rel_req;
+  row_addr_t rel_home;
+  logic rel_take;
+  logic fill;
+  row_addr_t fill_row;
+  logic fill_negative;
+  slot_t fill_slot;
+  logic fatal;
+  logic walk_issued;
+  row_addr_t inst_dest;
+
+  rhm_remap_park #(
+      .ENTRIES(PARK_ENTRIES),
+      .DEPTH  (PARK_DEPTH)
+  ) u_park (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .cmp_row_i      (s1_row),
+      .cmp_hit_o      (s1_parked),
+      .push_i         (park_push),
+      .push_req_i     (s1_req_q),
+      .push_ok_o      (park_push_ok),
+      .room_o         (park_room),
+      .hold_i         (hold_q),
+      .hold_row_i     (hold_row_q),
+      .inst_hold_i    (inst_hold_q),
+      .inst_hold_row_i(inst_hold_row_q),
+      .inst_i         (inst_exec && (inst_q.kind != INSTALL_FILTER)),
+      .inst_row_i     (inst_q.row),
+      .inst_dest_i    (inst_dest),
+      .rel_valid_o    (rel_valid),
+      .rel_req_o      (rel_req),
+      .rel_home_o     (rel_home),
+      .rel_take_i     (rel_take),
+      .fill_o         (fill),
+      .fill_row_o     (fill_row),
+      .fill_negative_o(fill_negative),
+      .fill_slot_o    (fill_slot),
+      .walk_req_valid_o,
+      .walk_req_ready_i,
+      .walk_req_o,
+      .walk_rsp_valid_i,
+      .walk_rsp_ready_o,
+      .walk_rsp_i,
+      .repair_valid_o,
+      .repair_ready_i,
+      .repair_o,
+      .fatal_o        (fatal),
+      .walk_o         (walk_issued)
+  );
+
+  // Pointer cache: start-up clear, then fills, then installs
+  logic pc_write;
+  pc_index_t pc_write_index;
+  pc_entry_t pc_write_word;
+  pc_index_t pc_read_index;
+  pc_entry_t pc_read_word;
+  logic pc_read_error;
+
+  always_comb begin
+    pc_write = 1'b1;
+    pc_write_index = pc_index(inst_q.row);
+    pc_write_word = '{
+        valid: 1'b1,
+        negative: inst_q.kind == INSTALL_RETURN,
+        tag: pc_tag(inst_q.row),
+        slot: inst_q.slot
+    };
+    if (init_busy) begin
+      pc_write_index = init_addr[PC_INDEX_W-1:0];
+      pc_write_word  = '0;
+    end else if (fill) begin
+      pc_write_index = pc_index(fill_row);
+      pc_write_word = '{
+          valid: 1'b1,
+          negative: fill_negative,
+          tag: pc_tag(fill_row),
+          slot: fill_slot
+      };
+    end else if (!(inst_exec && (inst_q.kind != INSTALL_FILTER))) begin
+      pc_write = 1'b0;
+    end
+  end
+
+  assign pc_read_index = pc_index(in_row_id);
+
+  rhm_ram_1r1w #(
+      .WIDTH($bits(pc_entry_t)),
+      .DEPTH(PC_DEPTH)
+  ) u_pcache (
+      .clk_i,
+      .rst_ni,
+      .re_i        (accept),
+      .raddr_i     (pc_read_index),
+      .rdata_o     (pc_read_word),
+      .rerr_o      (pc_read_error),
+      .we_i        (pc_write),
+      .waddr_i     (pc_write_index),
+      .wdata_i     (pc_write_word),
+      .err_inject_i(ram_inject_i[RAMI_PCACHE])
+  );
+
+  // Install: waits for a fill and for a clear of its half
+  assign inst_half = upper_half(inst_q.slot);
+  assign inst_sets_bit = inst_q.kind != INSTALL_RETURN;
+  assign inst_exec = inst_valid_q && !fill && !(inst_sets_bit &&
+      (clearing[inst_half] || (clear_start && (clear_half_q == inst_half))));
+  assign inst_dest = (inst_q.kind == INSTALL_MOVE) ? slot_location(
+      inst_q.slot, cfg_i.quar_base
+  ) : inst_q.row;
+  assign install_ready_o = !init_busy && !inst_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_valid_q <= 1'b0;
+    end else if (install_valid_i && install_ready_o) begin
+      inst_valid_q <= 1'b1;
+    end else if (inst_exec) begin
+      inst_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_valid_i && install_ready_o) begin
+      inst_q <= install_i;
+    end
+  end
+
+  // S1: filter and cache results, compare with held and parked rows
+  logic s1_held;
+  logic s1_positive;
+  pc_entry_t s1_pc_word;
+  logic s1_hit;
+  logic s1_leave_want;
+  logic s1_hit_want;
+  logic s1_park_want;
+  logic s1_leave;
+  logic s1_to_s2;
+  logic s1_advance;
+  req_out_t s1_out;
+
+  assign s1_row = '{rank: s1_req_q.rank, bg: s1_req_q.bg, ba: s1_req_q.ba, row: s1_req_q.row};
+  assign s1_held = (hold_q && (s1_row == hold_row_q)) ||
+      (inst_hold_q && (s1_row == inst_hold_row_q));
+  assign s1_positive = |bloom_positive;
+  assign s1_pc_word = s1_pc_forward_q ? s1_pc_word_q : pc_read_word;
+  assign s1_hit = (s1_pc_forward_q || !pc_read_error) && s1_pc_word.valid &&
+      (s1_pc_word.tag == pc_tag(
+      s1_row
+  ));
+
+  assign s1_leave_want = s1_reserved_q || (!s1_positive && !s1_held && !s1_parked);
+  assign s1_hit_want = !s1_reserved_q && s1_positive && s1_hit && !s1_held && !s1_parked;
+  assign s1_park_want = !s1_reserved_q && (s1_held || s1_parked || (s1_positive && !s1_hit));
+
+  always_comb begin
+    s1_out = '{
+        rank: s1_req_q.rank,
+        bg: s1_req_q.bg,
+        ba: s1_req_q.ba,
+        row: s1_req_q.row,
+        col: s1_req_q.col,
+        tag: s1_req_q.tag,
+        write: s1_req_q.write,
+        error: s1_reserved_q
+    };
+  end
+
+  // Output: skid register, then S3, then S1
+  logic s3_advance;
+  logic s2_advance;
+  logic to_skid;
+  row_addr_t out_home;
+
+  assign req_valid_o = skid_valid_q || s3_valid_q || (s1_valid_q && s1_leave_want);
+  assign req_o = skid_valid_q ? skid_req_q : (s3_valid_q ? s3_req_q : s1_out);
+  assign out_home = skid_valid_q ? skid_home_q : (s3_valid_q ? s3_home_q : s1_row);
+  assign to_skid = req_valid_o && !req_ready_i && !skid_valid_q;
+
+  assign s3_advance = s3_valid_q && !skid_valid_q;
+  assign s2_advance = s2_valid_q && (!s3_valid_q || s3_advance);
+  assign s1_leave = s1_valid_q && s1_leave_want && !skid_valid_q && !s3_valid_q;
+  assign s1_to_s2 = s1_valid_q && s1_hit_want && (!s2_valid_q || s2_advance);
+  assign park_push = s1_valid_q && s1_park_want && park_push_ok;
+  assign s1_advance = s1_leave || s1_to_s2 || park_push;
+  assign rel_take = rel_valid && !s2_valid_q && !s3_valid_q && !skid_valid_q;
+
+  // Ready from registers only
+  assign req_ready_o = open_q && !init_busy && !clear_pend_q && !skid_valid_q && !s2_valid_q &&
+      !(s1_valid_q && s3_valid_q) && !rel_valid && park_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q   <= accept || (s1_valid_q && !s1_advance);
+      s2_valid_q   <= s1_to_s2 || (s2_valid_q && !s2_advance);
+      s3_valid_q   <= s2_advance || rel_take || (s3_valid_q && !s3_advance);
+      skid_valid_q <= to_skid || (skid_valid_q && !req_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      s1_req_q        <= req_i;
+      s1_reserved_q   <= in_reserved;
+      s1_pc_forward_q <= pc_write && (pc_write_index == pc_read_index);
+      s1_pc_word_q    <= pc_write_word;
+    end
+    if (s1_to_s2) begin
+      s2_req_q      <= s1_req_q;
+      s2_negative_q <= s1_pc_word.negative;
+      s2_slot_q     <= s1_pc_word.slot;
+    end
+    if (s2_advance) begin
+      s3_req_q <= '{
+          rank: s2_dest.rank,
+          bg: s2_dest.bg,
+          ba: s2_dest.ba,
+          row: s2_dest.row,
+          col: s2_req_q.col,
+          tag: s2_req_q.tag,
+          write: s2_req_q.write,
+          error: 1'b0
+      };
+      s3_home_q <= s2_row;
+    end else if (rel_take) begin
+      s3_req_q  <= rel_req;
+      s3_home_q <= rel_home;
+    end
+    if (to_skid) begin
+      skid_req_q  <= req_o;
+      skid_home_q <= out_home;
+    end
+  end
+
+  // S2: slot to location
+  assign s2_row  = '{rank: s2_req_q.rank, bg: s2_req_q.bg, ba: s2_req_q.ba, row: s2_req_q.row};
+  assign s2_dest = s2_negative_q ? s2_row : slot_location(s2_slot_q, cfg_i.quar_base);
+
+  // Hold of a moved row, kept until the cycle after the install's writes
+  logic out_hold_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q          <= 1'b0;
+      hold_row_q      <= '0;
+      inst_hold_q     <= 1'b0;
+      inst_hold_row_q <= '0;
+      hold_empty_q    <= 1'b0;
+    end else begin
+      hold_q <= hold_valid_i;
+      if (hold_valid_i) begin
+        hold_row_q <= hold_row_i;
+      end
+      inst_hold_q     <= inst_valid_q && (inst_q.kind != INSTALL_FILTER);
+      inst_hold_row_q <= inst_q.row;
+      hold_empty_q    <= hold_valid_i && hold_q && !out_hold_match;
+    end
+  end
+
+  // S3 and the skid register keep the row id besides the translated row
+  assign out_hold_match = (s2_valid_q && (s2_row == hold_row_q)) ||
+      (s3_valid_q && (s3_home_q == hold_row_q)) ||
+      (skid_valid_q && (skid_home_q == hold_row_q));
+
+  assign hold_empty_o = hold_empty_q;
+
+  // Clear: wait for an empty pipeline, then start
+  assign clear_start = clear_pend_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !skid_valid_q;
+  assign clear_ready_o = clear_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_pend_q <= 1'b0;
+      clear_half_q <= 1'b0;
+    end else if (clear_start) begin
+      clear_pend_q <= 1'b0;
+    end else if (clear_valid_i && !clear_pend_q && !init_busy && (clearing == 2'b00)) begin
+      clear_pend_q <= 1'b1;
+      clear_half_q <= clear_half_i;
+    end
+  end
+
+  // Event pulses
+  stat_vec_t stat_d, stat_q;
+
+  always_comb begin
+    stat_d = '0;
+    if (s1_advance && !s1_reserved_q) begin
+      stat_d[STAT_BLOOM_NEG]   = !s1_positive;
+      stat_d[STAT_BLOOM_POS]   = s1_positive;
+      stat_d[STAT_PCACHE_HIT]  = s1_positive && s1_hit;
+      stat_d[STAT_PCACHE_MISS] = s1_positive && !s1_hit;
+    end
+    stat_d[STAT_WALK] = walk_issued;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= stat_d;
+    end
+  end
+
+  always_comb begin
+    loss_o = '0;
+    err_o = '0;
+    loss_o[LOSS_PTR] = fatal;
+    err_o[ERR_PTR_FATAL] = fatal;
+  end
+
+  assign stat_o = stat_q;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{quar_cfg_i, ram_inject_i, init_addr};
+
+  // Checks
+  `RHM_ASSERT_HANDSHAKE(ReqOut, req_valid_o, req_ready_i, req_o)
+  `RHM_ASSERT_HANDSHAKE(Install, install_valid_i, install_ready_o, install_i)
+  `RHM_ASSERT_HANDSHAKE(Clear, clear_valid_i, clear_ready_o, clear_half_i)
+  `RHM_ASSERT_IMPLY(AcceptIntoFreeS1, accept, !s1_valid_q || s1_advance)
+  `RHM_ASSERT_IMPLY(ParkNeverRefused, s1_valid_q && s1_park_want, park_push_ok)
+  `RHM_ASSERT_IMPLY(HoldRowStable, hold_valid_i && hold_q, hold_row_i == hold_row_q)
+  `RHM_ASSERT_IMPLY(NoAcceptClosed, accept, open_q)
+  `RHM_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
+  `RHM_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
+  `RHM_ASSERT_IMPLY(ReqOutKnown, req_valid_o, !$isunknown(req_o))
+
+endmodule

@@ -1,0 +1,214 @@
+// Keyed Bloom filters of the two quarantine halves
+//
+// Each half has two parts of 32,768 one-bit words, and a row sets one bit in
+// each, at a hash of the row id with the part's key. A read returns, one cycle
+// later, whether each half holds both bits of the row. After reset both
+// filters are written with zeros, and a clear does the same for one half and
+// then loads its keys afresh from the seed and a free-running LFSR.
+`include "rhm_assert.svh"
+
+module rhm_remap_filter
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+#(
+    localparam int unsigned ROWID_W = $bits(row_addr_t),
+    localparam int unsigned INDEX_W = 15,
+    localparam int unsigned DEPTH   = 1 << INDEX_W
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic [31:0] key_seed_i,
+    input logic        freeze_i,
+    input logic        err_inject_i,
+
+    // Lookup, answered in the next cycle
+    input  logic            read_i,
+    input  row_addr_t       read_row_i,
+    output logic      [1:0] positive_o,
+
+    // Bit set of an install
+    input logic      set_i,
+    input logic      set_half_i,
+    input row_addr_t set_row_i,
+
+    // Clear and re-key of one half
+    input  logic       clear_start_i,
+    input  logic       clear_half_i,
+    output logic [1:0] clearing_o,
+    output logic       clear_done_o,
+
+    // Start-up clear of both halves
+    output logic               init_busy_o,
+    output logic [INDEX_W-1:0] init_addr_o
+);
+
+  typedef logic [ROWID_W-1:0] rowid_t;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
+  localparam index_t LAST_ADDR = index_t'(DEPTH - 1);
+
+  `RHM_ASSERT_INIT(RowIdWidth, ROWID_W >= 3 && ROWID_W <= 32)
+
+  // Keyed hash: key mix, one chi step, fold to the index width
+  function automatic index_t bloom_hash(input rowid_t row, input rowid_t key);
+    rowid_t mixed;
+    rowid_t chi;
+    index_t index;
+    mixed = row ^ key;
+    for (int unsigned bit_pos = 0; bit_pos < ROWID_W; bit_pos++) begin
+      chi[bit_pos] = mixed[bit_pos] ^ (!mixed[(bit_pos+1)%ROWID_W] && mixed[(bit_pos+2)%ROWID_W]);
+    end
+    index = '0;
+    for (int unsigned bit_pos = 0; bit_pos < ROWID_W; bit_pos++) begin
+      index[bit_pos%INDEX_W] ^= chi[bit_pos];
+    end
+    return index;
+  endfunction
+
+  // Key LFSR and key derivation
+  logic [31:0] lfsr_q;
+  rowid_t key_new[2];
+  rowid_t key_q[2][2];
+  logic frozen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lfsr_q <= 32'd1;
+    end else begin
+      lfsr_q <= (lfsr_q >> 1) ^ (lfsr_q[0] ? LFSR_TAPS : 32'd0);
+    end
+  end
+
+  assign key_new[0] = rowid_t'(lfsr_q ^ key_seed_i);
+  assign key_new[1] = rowid_t'({lfsr_q[15:0], lfsr_q[31:16]} ^ {key_seed_i[7:0], key_seed_i[31:8]});
+
+  // Sweep state, shared by the start-up clear and the clear of one half
+  logic init_q;
+  logic [1:0] clearing_q;
+  index_t sweep_addr_q;
+  logic sweep_last;
+  logic clear_done_q;
+
+  assign sweep_last = (init_q || (clearing_q != 2'b00)) && (sweep_addr_q == LAST_ADDR);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q       <= 1'b1;
+      clearing_q   <= 2'b00;
+      sweep_addr_q <= '0;
+      clear_done_q <= 1'b0;
+    end else begin
+      clear_done_q <= 1'b0;
+      if (init_q || (clearing_q != 2'b00)) begin
+        sweep_addr_q <= sweep_addr_q + index_t'(1);
+      end
+      if (sweep_last) begin
+        init_q <= 1'b0;
+        clearing_q <= 2'b00;
+        clear_done_q <= !init_q;
+      end
+      if (clear_start_i) begin
+        clearing_q[clear_half_i] <= 1'b1;
+        sweep_addr_q <= '0;
+      end
+    end
+  end
+
+  // Keys follow the LFSR until frozen, and a half takes new ones at the end of its clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_q <= 1'b0;
+      for (int unsigned half = 0; half < 2; half++) begin
+        key_q[half][0] <= '0;
+        key_q[half][1] <= '0;
+      end
+    end else begin
+      if (freeze_i) begin
+        frozen_q <= 1'b1;
+      end
+      for (int unsigned half = 0; half < 2; half++) begin
+        if ((!frozen_q && !freeze_i) || (sweep_last && clearing_q[half])) begin
+          key_q[half][0] <= key_new[0];
+          key_q[half][1] <= key_new[1];
+        end
+      end
+    end
+  end
+
+  // Filter parts
+  logic [1:0][1:0] part_bit;
+  logic [1:0][1:0] forward_q;
+  logic [1:0] blank_q;
+
+  for (genvar half = 0; half < 2; half++) begin : gen_half
+    logic sweeping;
+
+    assign sweeping = init_q || clearing_q[half];
+
+    for (genvar part = 0; part < 2; part++) begin : gen_part
+      index_t read_addr;
+      index_t set_addr;
+      logic   write;
+      index_t write_addr;
+      logic   write_data;
+      logic   read_data;
+      logic   read_error;
+
+      assign read_addr = bloom_hash(read_row_i, key_q[half][part]);
+      assign set_addr = bloom_hash(set_row_i, key_q[half][part]);
+      assign write = sweeping || (set_i && (set_half_i == 1'(half)));
+      assign write_addr = sweeping ? sweep_addr_q : set_addr;
+      assign write_data = !sweeping;
+
+      rhm_ram_1r1w #(
+          .WIDTH(1),
+          .DEPTH(DEPTH)
+      ) u_ram (
+          .clk_i,
+          .rst_ni,
+          .re_i   (read_i),
+          .raddr_i(read_addr),
+          .rdata_o(read_data),
+          .rerr_o (read_error),
+          .we_i   (write),
+          .waddr_i(write_addr),
+          .wdata_i(write_data),
+          .err_inject_i
+      );
+
+      // A read of the word being set takes the set bit, because the RAM
+      // returns an undefined word for a read and write of one address
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          forward_q[half][part] <= 1'b0;
+        end else if (read_i) begin
+          forward_q[half][part] <= write && write_data && (write_addr == read_addr);
+        end
+      end
+
+      // A parity error reads as a set bit
+      assign part_bit[half][part] = forward_q[half][part] || read_data || read_error;
+    end
+
+    // A half being cleared reads as negative
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        blank_q[half] <= 1'b1;
+      end else if (read_i) begin
+        blank_q[half] <= sweeping || (clear_start_i && (clear_half_i == 1'(half)));
+      end
+    end
+
+    assign positive_o[half] = !blank_q[half] && part_bit[half][0] && part_bit[half][1];
+  end
+
+  assign clearing_o   = clearing_q;
+  assign clear_done_o = clear_done_q;
+  assign init_busy_o  = init_q;
+  assign init_addr_o  = sweep_addr_q;
+
+  `RHM_ASSERT_IMPLY(ClearIdle, clear_start_i, !init_q && (clearing_q == 2'b00))
+  `RHM_ASSERT_IMPLY(SetNotSweeping, set_i, !init_q && !clearing_q[set_half_i])
+
+endmodule
