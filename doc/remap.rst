@@ -106,13 +106,18 @@ following hold:
 * ``open_i`` was high in the previous cycle, and the start-up clear has
   ended;
 * no filter clear is waiting to start (see "Filter clear");
-* the skid register, S2 and S3 are empty;
+* the skid register and S2 are empty, and S1 and S3 are not both full;
 * no park entry has a request ready to be released;
 * at least two park entries are free, and no queue holds more than two
   requests.
 
-So a negative request costs no throughput, and a hit or a released request
-closes ``req_ready_o`` for two cycles.
+So a negative request costs no throughput, a hit closes ``req_ready_o`` for
+one cycle (while it is in S2), and a released request for one or two cycles.
+Because of these conditions, a request accepted while ``req_ready_i`` stays
+high always finds S1 free and leaves at its target latency. Under
+backpressure a stage holds its request, and the RAM outputs that S1 uses
+stay valid because nothing new is read while S1 is full and
+``req_ready_o`` is low.
 
 Filters and hashes
 ------------------
