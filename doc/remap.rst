@@ -136,6 +136,9 @@ The hash of row id r with key K is computed in one cycle without a multiplier:
 #. the index is ``v`` folded to 15 bits: bit j of the index is the XOR of
    every ``v[i]`` with ``i mod 15 = j``.
 
+For example, in the full size, row 1000 (0x3E8) of bank 17 has row id
+0x2203E8. With the key 0x37F565, ``u`` is 0x15F68D and the index is 0x724D.
+
 Step 2 is the nonlinear step of the Keccak permutation. Without it the hash
 would be linear, and two rows would collide under every key or under none, so
 rows chosen to collide would stay false positives across re-keying. With it,
@@ -174,7 +177,8 @@ Pointer cache
 The pointer cache is direct mapped, with 4,096 entries of one ``rhm_ram_1r1w``.
 The index of row id r is ``r[11:0] XOR r[W-1:12]`` (the high part zero
 extended), and the tag is ``r[W-1:12]``. The formal size uses a 5-bit index
-in the same way. The bank bits are at the top of the
+in the same way. Row id 0x2203E8 of the example above has index
+0x3E8 XOR 0x220 = 0x1C8 and tag 0x220. The bank bits are at the top of the
 row id, so rows with the same row number in different banks fall in
 different entries. An entry holds a valid bit, a negative bit (the row is at
 home) and the slot.
