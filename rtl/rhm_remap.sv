@@ -85,20 +85,27 @@ module rhm_remap
     return 32'(slot) >= SLOTS_PER_HALF;
   endfunction
 
-  // Registered configuration and open
+  // Registered configuration and open. The bases are static while requests
+  // flow, and the copies keep their adds off the paths from the ports.
   logic   open_q;
+  row_t   quar_base_q;
+  row_t   table_base_q;
   bound_t quar_end_q;
   bound_t table_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q      <= 1'b0;
-      quar_end_q  <= '0;
-      table_end_q <= '0;
+      open_q       <= 1'b0;
+      quar_base_q  <= '0;
+      table_base_q <= '0;
+      quar_end_q   <= '0;
+      table_end_q  <= '0;
     end else begin
-      open_q      <= open_i;
-      quar_end_q  <= bound_t'(cfg_i.quar_base) + bound_t'(SLOT_ROWS);
-      table_end_q <= bound_t'(cfg_i.table_base) + bound_t'(TABLE_ROWS);
+      open_q       <= open_i;
+      quar_base_q  <= cfg_i.quar_base;
+      table_base_q <= cfg_i.table_base;
+      quar_end_q   <= bound_t'(quar_base_q) + bound_t'(SLOT_ROWS);
+      table_end_q  <= bound_t'(table_base_q) + bound_t'(TABLE_ROWS);
     end
   end
 
@@ -145,8 +152,8 @@ module rhm_remap
   assign in_row_id = '{rank: req_i.rank, bg: req_i.bg, ba: req_i.ba, row: req_i.row};
   assign accept = req_valid_i && req_ready_o;
   assign in_row = bound_t'(req_i.row);
-  assign in_reserved = ((in_row >= bound_t'(cfg_i.quar_base)) && (in_row < quar_end_q)) ||
-      ((in_row >= bound_t'(cfg_i.table_base)) && (in_row < table_end_q));
+  assign in_reserved = ((in_row >= bound_t'(quar_base_q)) && (in_row < quar_end_q)) ||
+      ((in_row >= bound_t'(table_base_q)) && (in_row < table_end_q));
 
   // Filters
   logic [1:0] bloom_positive;
@@ -201,7 +208,8 @@ module rhm_remap
   ) u_park (
       .clk_i,
       .rst_ni,
-      .cfg_i,
+      .quar_base_i    (quar_base_q),
+      .table_base_i   (table_base_q),
       .cmp_row_i      (s1_row),
       .cmp_hit_o      (s1_parked),
       .push_i         (park_push),
@@ -293,7 +301,7 @@ module rhm_remap
   assign inst_exec = inst_valid_q && !fill && !(inst_sets_bit &&
       (clearing[inst_half] || (clear_start && (clear_half_q == inst_half))));
   assign inst_dest = (inst_q.kind == INSTALL_MOVE) ? slot_location(
-      inst_q.slot, cfg_i.quar_base
+      inst_q.slot, quar_base_q
   ) : inst_q.row;
   assign install_ready_o = !init_busy && !inst_valid_q;
 
@@ -355,6 +363,7 @@ module rhm_remap
 
   // Output: skid register, then S3, then S1
   logic s3_advance;
+  logic s3_free;
   logic s2_advance;
   logic to_skid;
   row_addr_t out_home;
@@ -365,6 +374,7 @@ module rhm_remap
   assign to_skid = req_valid_o && !req_ready_i && !skid_valid_q;
 
   assign s3_advance = s3_valid_q && !skid_valid_q;
+  assign s3_free = !s3_valid_q || s3_advance;
   assign s2_advance = s2_valid_q && (!s3_valid_q || s3_advance);
   assign s1_leave = s1_valid_q && s1_leave_want && !skid_valid_q && !s3_valid_q;
   assign s1_to_s2 = s1_valid_q && s1_hit_want && (!s2_valid_q || s2_advance);
@@ -402,7 +412,9 @@ module rhm_remap
       s2_negative_q <= s1_pc_word.negative;
       s2_slot_q     <= s1_pc_word.slot;
     end
-    if (s2_advance) begin
+    // S3 loads whenever it frees, so that the late release choice only
+    // steers its valid bit
+    if (s3_free && s2_valid_q) begin
       s3_req_q <= '{
           rank: s2_dest.rank,
           bg: s2_dest.bg,
@@ -414,7 +426,7 @@ module rhm_remap
           error: 1'b0
       };
       s3_home_q <= s2_row;
-    end else if (rel_take) begin
+    end else if (s3_free) begin
       s3_req_q  <= rel_req;
       s3_home_q <= rel_home;
     end
@@ -426,7 +438,7 @@ module rhm_remap
 
   // S2: slot to location
   assign s2_row  = '{rank: s2_req_q.rank, bg: s2_req_q.bg, ba: s2_req_q.ba, row: s2_req_q.row};
-  assign s2_dest = s2_negative_q ? s2_row : slot_location(s2_slot_q, cfg_i.quar_base);
+  assign s2_dest = s2_negative_q ? s2_row : slot_location(s2_slot_q, quar_base_q);
 
   // Hold of a moved row, kept until the cycle after the install's writes
   logic out_hold_match;
@@ -505,7 +517,7 @@ module rhm_remap
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{quar_cfg_i, ram_inject_i, init_addr};
+  assign unused_inputs = ^{cfg_i, quar_cfg_i, ram_inject_i, init_addr};
 
   // Checks
   `RHM_ASSERT_HANDSHAKE(ReqOut, req_valid_o, req_ready_i, req_o)

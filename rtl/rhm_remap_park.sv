@@ -18,9 +18,10 @@ module rhm_remap_park
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned QCOUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input static_cfg_t cfg_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input row_t quar_base_i,
+    input row_t table_base_i,
 
     // Compare and park from S1
     input  row_addr_t cmp_row_i,
@@ -221,7 +222,7 @@ module rhm_remap_park
           ),
           pick_row_q.row,
           pick_mirror_q,
-          cfg_i.table_base
+          table_base_i
         ),
         data: '0,
         mask: '0,
@@ -275,7 +276,7 @@ module rhm_remap_park
       (!rsp_word_q.valid || (32'(rsp_word_q.slot) < 2 * SLOTS_PER_HALF));
   assign eval_fill = rsp_valid_q && !eval_discard && eval_good;
   assign eval_fatal = rsp_valid_q && !eval_discard && !eval_good && eval_mirror;
-  assign eval_dest = rsp_word_q.valid ? slot_location(rsp_word_q.slot, cfg_i.quar_base) : eval_row;
+  assign eval_dest = rsp_word_q.valid ? slot_location(rsp_word_q.slot, quar_base_i) : eval_row;
 
   assign fill_o = eval_fill;
   assign fill_row_o = eval_row;
@@ -423,10 +424,10 @@ module rhm_remap_park
   always_ff @(posedge clk_i) begin
     if (repair_load) begin
       repair_q.bad_line <= fpt_line(
-          bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row, 1'b0, cfg_i.table_base
+          bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row, 1'b0, table_base_i
       );
       repair_q.good_line <= fpt_line(
-          bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row, 1'b1, cfg_i.table_base
+          bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row, 1'b1, table_base_i
       );
     end
   end
@@ -453,7 +454,7 @@ module rhm_remap_park
 
   logic unused_fields;
 
-  assign unused_fields = ^{cfg_i, rel_head, rsp_word_q};
+  assign unused_fields = ^{rel_head, rsp_word_q};
 
   // Checks
   `RHM_ASSERT_HANDSHAKE(WalkReq, walk_req_valid_o, walk_req_ready_i, walk_req_o)
