@@ -143,7 +143,11 @@ Step 2 is the nonlinear step of the Keccak permutation. Without it the hash
 would be linear, and two rows would collide under every key or under none, so
 rows chosen to collide would stay false positives across re-keying. With it,
 which rows collide depends on the key. The rows of one DRAM neighborhood
-differ in their low bits and so land on different indices.
+differ in their low bits and so land on different indices. One step of chi
+still leaves some pairs more likely to collide than random ones: two row ids
+that differ in bits i and i+15 share an index in a part for one key in four.
+A false positive costs only a walk, so we accept this for a hash of a few
+gate levels.
 
 We use two hash functions. For n rows in a half, the rate of false positives
 of a half is about ``(1 - exp(-n / 32768))^2``. At the sustainable 18,750
@@ -423,7 +427,8 @@ The port list is fixed by the quarantine specification's interface between
      - clock, asynchronous active-low reset
    * - ``cfg_i``
      - in
-     - ``quar_base`` and ``table_base``, static while requests flow
+     - ``quar_base`` and ``table_base``, static while requests flow. They are
+       registered inside, so a change takes effect two cycles later.
    * - ``quar_cfg_i``
      - in
      - ``key_seed``
