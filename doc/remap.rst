@@ -292,11 +292,14 @@ Hold of a moved row
 -------------------
 
 ``hold_valid_i`` and ``hold_row_i`` are registered. The hold is applied from
-the cycle after ``hold_valid_i`` rises, and it is kept until the second cycle
-after both ``hold_valid_i`` is low and the install's RAM writes are done. So X
-stays in the S1 compare in the cycle after the filter and cache writes, as
-rule 5 of the remap ordering asks, also when the install had to wait for a
-fill.
+the cycle after ``hold_valid_i`` rises. It is still applied in the cycle
+after the last one in which ``hold_valid_i`` is high, and in the cycle after
+the install's filter and cache writes, whichever is later. So X stays in the
+S1 compare in the cycle after those writes, as rule 5 of the remap ordering
+asks, also when the install had to wait for a fill. For example, with the
+install handshake in cycle i and ``hold_valid_i`` low from i+1, the writes
+are done in i+1 (or later, behind a fill), and the hold is applied up to
+i+2.
 
 While the hold is applied:
 
