@@ -103,8 +103,8 @@ request (S3) leaves first.
 ``req_ready_o`` is a function of registers only. It is high when all of the
 following hold:
 
-* ``open_i`` was high in the previous cycle, and the start-up clear has
-  ended;
+* ``open_i`` is high and was high in the previous cycle, and the start-up
+  clear has ended;
 * no filter clear is waiting to start (see "Filter clear");
 * the skid register and S2 are empty, and S1 and S3 are not both full;
 * no park entry has a request ready to be released;

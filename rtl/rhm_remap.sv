@@ -383,7 +383,7 @@ module rhm_remap
   assign rel_take = rel_valid && !s2_valid_q && !s3_valid_q && !skid_valid_q;
 
   // Ready from registers only
-  assign req_ready_o = open_q && !init_busy && !clear_pend_q && !skid_valid_q && !s2_valid_q &&
+  assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !skid_valid_q && !s2_valid_q &&
       !(s1_valid_q && s3_valid_q) && !rel_valid && park_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
