@@ -84,7 +84,7 @@ module rhm_remap_park
 
   // Entry state
   logic [ENTRIES-1:0] valid_d, valid_q;
-  logic [ENTRIES-1:0] seen_d, seen_q;
+  logic [ENTRIES-1:0] hold_seen_d, hold_seen_q;  // the hold of the row has been applied
   logic [ENTRIES-1:0] busy_d, busy_q;
   logic [ENTRIES-1:0] mirror_d, mirror_q;
   logic [ENTRIES-1:0] discard_d, discard_q;
@@ -286,7 +286,7 @@ module rhm_remap_park
   // Entry updates, in the order response, install, hold, pick, release, park
   always_comb begin
     valid_d = valid_q;
-    seen_d = hold_match & valid_q;
+    hold_seen_d = hold_match & valid_q;
     busy_d = busy_q;
     mirror_d = mirror_q;
     discard_d = discard_q;
@@ -329,7 +329,7 @@ module rhm_remap_park
       end
 
       // First cycle of a hold: forget the translation, discard the walk
-      if (valid_q[entry] && hold_match[entry] && !seen_q[entry]) begin
+      if (valid_q[entry] && hold_match[entry] && !hold_seen_q[entry]) begin
         done_d[entry] = 1'b0;
         if (busy_d[entry]) begin
           discard_d[entry] = 1'b1;
@@ -347,14 +347,14 @@ module rhm_remap_park
 
       if (push_i && (push_idx == index_t'(entry))) begin
         if (!valid_q[entry]) begin
-          valid_d[entry]   = 1'b1;
-          seen_d[entry]    = hold_i && (cmp_row_i == hold_row_i);
-          busy_d[entry]    = 1'b0;
-          mirror_d[entry]  = 1'b0;
-          discard_d[entry] = 1'b0;
-          done_d[entry]    = 1'b0;
-          error_d[entry]   = 1'b0;
-          row_d[entry]     = cmp_row_i;
+          valid_d[entry]     = 1'b1;
+          hold_seen_d[entry] = hold_i && (cmp_row_i == hold_row_i);
+          busy_d[entry]      = 1'b0;
+          mirror_d[entry]    = 1'b0;
+          discard_d[entry]   = 1'b0;
+          done_d[entry]      = 1'b0;
+          error_d[entry]     = 1'b0;
+          row_d[entry]       = cmp_row_i;
         end
         tail_d[entry]  = tail_q[entry] + ptr_t'(1);
         count_d[entry] = count_d[entry] + count_t'(1);
@@ -369,7 +369,7 @@ module rhm_remap_park
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= '0;
-      seen_q    <= '0;
+      hold_seen_q    <= '0;
       busy_q    <= '0;
       mirror_q  <= '0;
       discard_q <= '0;
@@ -382,17 +382,17 @@ module rhm_remap_park
         count_q[entry] <= '0;
       end
     end else begin
-      valid_q   <= valid_d;
-      seen_q    <= seen_d;
-      busy_q    <= busy_d;
-      mirror_q  <= mirror_d;
-      discard_q <= discard_d;
-      done_q    <= done_d;
-      error_q   <= error_d;
-      row_q     <= row_d;
-      head_q    <= head_d;
-      tail_q    <= tail_d;
-      count_q   <= count_d;
+      valid_q     <= valid_d;
+      hold_seen_q <= hold_seen_d;
+      busy_q      <= busy_d;
+      mirror_q    <= mirror_d;
+      discard_q   <= discard_d;
+      done_q      <= done_d;
+      error_q     <= error_d;
+      row_q       <= row_d;
+      head_q      <= head_d;
+      tail_q      <= tail_d;
+      count_q     <= count_d;
     end
   end
 
@@ -464,6 +464,10 @@ module rhm_remap_park
   `RHM_ASSERT_IMPLY(RspToBusyEntry, walk_rsp_valid_i, busy_q[capture_idx] && valid_q[capture_idx])
   `RHM_ASSERT_IMPLY(ReleaseReady, rel_take_i, rel_valid_o)
   `RHM_ASSERT_ONEHOT0(OneEntryPerRow, match)
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_check
+    `RHM_ASSERT_IMPLY(EmptyQueuePointers, count_q[entry] == '0, head_q[entry] == tail_q[entry])
+    `RHM_ASSERT_IMPLY(FreeEntryIdle, !valid_q[entry], !busy_q[entry] && (count_q[entry] == '0))
+  end
   `RHM_ASSERT_KNOWN(WalkReqValidKnown, walk_req_valid_o)
   `RHM_ASSERT_KNOWN(RepairValidKnown, repair_valid_o)
 
