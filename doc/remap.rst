@@ -94,14 +94,14 @@ A request leaves on ``req_o`` from S1 (negative, or reserved with ``error``
 set), from S3 (cache hit, or a parked request being released), or from the
 skid register. When ``req_ready_i`` is low, the request that would have left
 moves into the skid register, and the skid register leaves first once
-``req_ready_i`` is high. While the skid register is full, S1, S2 and S3 hold
-their requests. A negative request and a hit never compete for ``req_o``
+``req_ready_i`` is high. While the skid register is full, no other request
+leaves, and S1, S2 and S3 move on only into free stages. A negative request and a hit never compete for ``req_o``
 without backpressure, because ``req_ready_o`` is low in the cycle in which S2
 holds a hit (see below). When backpressure makes them compete, the older
 request (S3) leaves first.
 
-``req_ready_o`` is a function of registers only. It is high when all of the
-following hold:
+``req_ready_o`` is a function of registers and ``open_i`` only. It is high
+when all of the following hold:
 
 * ``open_i`` is high and was high in the previous cycle, and the start-up
   clear has ended;
@@ -112,12 +112,12 @@ following hold:
   requests.
 
 So a negative request costs no throughput, a hit closes ``req_ready_o`` for
-one cycle (while it is in S2), and a released request for one or two cycles.
+one cycle (while it is in S2), and a released request for one cycle.
 Because of these conditions, a request accepted while ``req_ready_i`` stays
 high always finds S1 free and leaves at its target latency. Under
-backpressure a stage holds its request, and the RAM outputs that S1 uses
-stay valid because nothing new is read while S1 is full and
-``req_ready_o`` is low.
+backpressure S1 can hold its request for some cycles. It does so only while
+``req_ready_o`` is low, so nothing new is read and the RAM outputs that S1
+uses stay valid.
 
 Filters and hashes
 ------------------
@@ -285,8 +285,9 @@ Release
 An entry releases its requests when it has a translation, no walk in flight
 and its row is not held. The head of its queue is loaded into S3 with its
 bank and row replaced by the translation and ``error`` set if the walk
-failed. One request is released per cycle when S2 and S3 are empty, lowest
-entry first, and ``req_ready_o`` is low while any entry can release.
+failed. One request is released per cycle while S2 and the skid register
+are empty, lowest entry first, and ``req_ready_o`` is low while any entry can
+release.
 
 Hold of a moved row
 -------------------
@@ -408,8 +409,10 @@ Latencies
      - t+1
    * - Cache hit
      - t+3
-   * - Cache miss, walk answered by the primary copy
-     - t+1 (park) + walk latency + 2 or more
+   * - Cache miss
+     - r+3 at the earliest, where r is the cycle in which the walk response
+       with the translation arrives. The row's further parked requests
+       follow one per cycle.
    * - Held row
      - after the hold ends, in arrival order
 

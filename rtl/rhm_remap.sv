@@ -380,7 +380,9 @@ module rhm_remap
   assign s1_to_s2 = s1_valid_q && s1_hit_want && (!s2_valid_q || s2_advance);
   assign park_push = s1_valid_q && s1_park_want && park_push_ok;
   assign s1_advance = s1_leave || s1_to_s2 || park_push;
-  assign rel_take = rel_valid && !s2_valid_q && !s3_valid_q && !skid_valid_q;
+  // S3 always moves on while the skid register is empty, so a release can
+  // follow the previous one in the next cycle
+  assign rel_take = rel_valid && !s2_valid_q && !skid_valid_q;
 
   // Ready from registers only
   assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !skid_valid_q && !s2_valid_q &&
