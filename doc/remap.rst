@@ -310,7 +310,9 @@ While the hold is applied:
   translation in the first cycle of the hold. A walk of X in flight at that
   cycle, or in the walk request register, is marked discarded (rule 7);
 * ``hold_empty_o`` is high, one cycle later, when S2, S3 and the skid
-  register hold no request to X.
+  register hold no request to X. It is low in the cycle after one in which
+  ``hold_valid_i`` is low, so it is first high two cycles after the hold
+  rises if no request to X is in flight.
 
 The install writes the translation into X's entry (the location of the slot,
 or X itself for a return), so the parked requests leave for the new location
