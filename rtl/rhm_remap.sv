@@ -5,8 +5,8 @@
 // and parked rows: a negative request leaves at once, a hit goes on through S2
 // (slot to location) and S3 (output register), and anything else parks. Only
 // S1 parks, so one row's requests meet the compare in arrival order. A skid
-// register takes the request that req_ready_i refuses, and req_ready_o comes
-// from registers only.
+// register takes the request that req_ready_i refuses, and req_ready_o depends
+// on no input but open_i.
 `include "rhm_assert.svh"
 
 module rhm_remap
@@ -384,7 +384,7 @@ module rhm_remap
   // follow the previous one in the next cycle
   assign rel_take = rel_valid && !s2_valid_q && !skid_valid_q;
 
-  // Ready from registers only
+  // Ready from registers and open_i
   assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !skid_valid_q && !s2_valid_q &&
       !(s1_valid_q && s3_valid_q) && !rel_valid && park_room;
 
