@@ -145,7 +145,8 @@ rows chosen to collide would stay false positives across re-keying. With it,
 which rows collide depends on the key. The rows of one DRAM neighborhood
 differ in their low bits and so land on different indices. One step of chi
 still leaves some pairs more likely to collide than random ones: two row ids
-that differ in bits i and i+15 share an index in a part for one key in four.
+that differ in bits i and i+15 share an index in a part for up to one key in
+four, against one in 32,768 for a random pair.
 A false positive costs only a walk, so we accept this for a hash of a few
 gate levels.
 
