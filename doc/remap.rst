@@ -133,20 +133,23 @@ The hash of row id r with key K is computed in one cycle without a multiplier:
 
 #. ``u = r XOR K``;
 #. ``v[i] = u[i] XOR (NOT u[i+1] AND u[i+2])``, indices taken modulo ``W``;
-#. the index is ``v`` folded to 15 bits: bit j of the index is the XOR of
-   every ``v[i]`` with ``i mod 15 = j``.
+#. the index is ``v`` folded to 15 bits: ``v[i]`` for i below 15 goes to
+   index bit i, and ``v[i]`` for i from 15 up to index bit
+   ``(i - 8) mod 15``, XORed with what is there.
 
 For example, in the full size, row 1000 (0x3E8) of bank 17 has row id
-0x2203E8. With the key 0x37F565, ``u`` is 0x15F68D and the index is 0x724D.
+0x2203E8. With the key 0x37F565, ``u`` is 0x15F68D and the index is 0x42AC.
 
 Step 2 is the nonlinear step of the Keccak permutation. Without it the hash
 would be linear, and two rows would collide under every key or under none, so
 rows chosen to collide would stay false positives across re-keying. With it,
-which rows collide depends on the key. The rows of one DRAM neighborhood
-differ in their low bits and so land on different indices. One step of chi
-still leaves some pairs more likely to collide than random ones: two row ids
-that differ in bits i and i+15 share an index in a part for up to one key in
-four, against one in 32,768 for a random pair.
+which rows collide depends on the key. Bit i from 15 up is folded onto bit
+i - 8 (bits 7 to 14 in the full size) rather than onto bit i - 15, so that no
+single term of step 2 reaches two bits that fold together. Row ids that differ in one bit therefore never
+collide. One step of chi still leaves some pairs more likely to collide than
+random ones: two row ids that differ in bits i and i+8 (i from 7 to 14 in the
+full size) share an index in a part for up to one key in four, against one in
+32,768 for a random pair.
 A false positive costs only a walk, so we accept this for a hash of a few
 gate levels.
 

@@ -47,6 +47,7 @@ module rhm_remap_filter
 
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
   localparam index_t LAST_ADDR = index_t'(DEPTH - 1);
+  localparam int unsigned FOLD_SHIFT = 8;
 
   `RHM_ASSERT_INIT(RowIdWidth, ROWID_W >= 3 && ROWID_W <= 32)
 
@@ -59,9 +60,15 @@ module rhm_remap_filter
     for (int unsigned bit_pos = 0; bit_pos < ROWID_W; bit_pos++) begin
       chi[bit_pos] = mixed[bit_pos] ^ (!mixed[(bit_pos+1)%ROWID_W] && mixed[(bit_pos+2)%ROWID_W]);
     end
+    // The upper bits fold in eight places down, so that no single chi term
+    // reaches two bits that fold together
     index = '0;
     for (int unsigned bit_pos = 0; bit_pos < ROWID_W; bit_pos++) begin
-      index[bit_pos%INDEX_W] ^= chi[bit_pos];
+      if (bit_pos < INDEX_W) begin
+        index[bit_pos] ^= chi[bit_pos];
+      end else begin
+        index[(bit_pos-FOLD_SHIFT)%INDEX_W] ^= chi[bit_pos];
+      end
     end
     return index;
   endfunction
