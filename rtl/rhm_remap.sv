@@ -325,6 +325,7 @@ module rhm_remap
   logic s1_held;
   logic s1_positive;
   pc_entry_t s1_pc_word;
+  pc_tag_t s1_tag;
   logic s1_hit;
   logic s1_leave_want;
   logic s1_hit_want;
@@ -339,10 +340,9 @@ module rhm_remap
       (inst_hold_q && (s1_row == inst_hold_row_q));
   assign s1_positive = |bloom_positive;
   assign s1_pc_word = s1_pc_forward_q ? s1_pc_word_q : pc_read_word;
+  assign s1_tag = pc_tag(s1_row);
   assign s1_hit = (s1_pc_forward_q || !pc_read_error) && s1_pc_word.valid &&
-      (s1_pc_word.tag == pc_tag(
-      s1_row
-  ));
+      (s1_pc_word.tag == s1_tag);
 
   assign s1_leave_want = s1_reserved_q || (!s1_positive && !s1_held && !s1_parked);
   assign s1_hit_want = !s1_reserved_q && s1_positive && s1_hit && !s1_held && !s1_parked;
@@ -385,8 +385,11 @@ module rhm_remap
   assign rel_take = rel_valid && !s2_valid_q && !skid_valid_q;
 
   // Ready from registers and open_i
-  assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !skid_valid_q && !s2_valid_q &&
-      !(s1_valid_q && s3_valid_q) && !rel_valid && park_room;
+  logic pipe_blocked;
+
+  assign pipe_blocked = skid_valid_q || s2_valid_q || (s1_valid_q && s3_valid_q) || rel_valid;
+  assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !pipe_blocked &&
+      park_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
