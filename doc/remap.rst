@@ -168,11 +168,11 @@ Keys
 ----
 
 A 32-bit Galois LFSR (polynomial x^32 + x^22 + x^2 + x + 1, reset value 1)
-steps in every cycle. The keys of a half are taken from it and the register
-seed ``quar_cfg_i.key_seed`` (``s``):
-
-* K(h,0) = the low ``W`` bits of ``lfsr XOR s``;
-* K(h,1) = the low ``W`` bits of ``rotl(lfsr, 16) XOR rotr(s, 8)``.
+steps in every cycle. The four keys are taken from it and the register seed
+``quar_cfg_i.key_seed`` (``s``). With k = 2h + p, key K(h,p) is the low ``W``
+bits of ``rotl(lfsr, 8k) XOR rotr(s, 4k)``, where rotl and rotr turn a 32-bit
+word left and right. So K(0,0) is the low bits of ``lfsr XOR s`` and K(1,1)
+those of ``rotl(lfsr, 24) XOR rotr(s, 12)``.
 
 After reset, the keys of both halves are loaded in every cycle until the
 first install is accepted or ``open_i`` is high, and then kept. The keys of a

@@ -75,7 +75,7 @@ module rhm_remap_filter
 
   // Key LFSR and key derivation
   logic [31:0] lfsr_q;
-  rowid_t key_new[2];
+  rowid_t key_new[2][2];
   rowid_t key_q[2][2];
   logic frozen_q;
 
@@ -87,8 +87,17 @@ module rhm_remap_filter
     end
   end
 
-  assign key_new[0] = rowid_t'(lfsr_q ^ key_seed_i);
-  assign key_new[1] = rowid_t'({lfsr_q[15:0], lfsr_q[31:16]} ^ {key_seed_i[7:0], key_seed_i[31:8]});
+  // Key k = 2 * half + part takes the LFSR turned left by 8k bits and the
+  // seed turned right by 4k bits, so that the four keys differ
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        key_new[half][part] = rowid_t'(
+            ((lfsr_q << (16 * half + 8 * part)) | (lfsr_q >> (32 - 16 * half - 8 * part))) ^
+            ((key_seed_i >> (8 * half + 4 * part)) | (key_seed_i << (32 - 8 * half - 4 * part))));
+      end
+    end
+  end
 
   // Sweep state, shared by the start-up clear and the clear of one half
   logic init_q;
@@ -136,8 +145,8 @@ module rhm_remap_filter
       end
       for (int unsigned half = 0; half < 2; half++) begin
         if ((!frozen_q && !freeze_i) || (sweep_last && clearing_q[half])) begin
-          key_q[half][0] <= key_new[0];
-          key_q[half][1] <= key_new[1];
+          key_q[half][0] <= key_new[half][0];
+          key_q[half][1] <= key_new[half][1];
         end
       end
     end
