@@ -422,6 +422,14 @@ Latencies
    * - Held row
      - after the hold ends, in arrival order
 
+A row that is in no filter can still read positive. It then takes the cache
+path: three cycles if the cache holds its negative entry, a walk otherwise.
+The keys are internal, so a testbench cannot tell in advance which rows do
+this. With n rows set in a half, a random row reads positive in that half
+with a probability of about ``(n / 32768)^2`` (below 10^-6 for 30 rows), and
+a test that checks the one-cycle target should use rows that are not close
+to the quarantined ones in the sense of the hash section.
+
 Ports
 -----
 
