@@ -119,7 +119,9 @@ package rhm_cfg_pkg;
   localparam int unsigned TABLE_IDX_W = clog2_min1(TABLE_ROWS);
   localparam int unsigned PTR_BYTES = 4;
   localparam int unsigned SLOTS_PER_HALF = QUAR_ROWS_PER_HALF * NUM_BANKS;
-  localparam int unsigned SLOT_W = clog2_min1(2 * SLOTS_PER_HALF);
+  // At least one slot-row bit above the bank bits, also in the formal size
+  localparam int unsigned SLOT_W = (clog2_min1(2 * SLOTS_PER_HALF) > BANK_W) ?
+      clog2_min1(2 * SLOTS_PER_HALF) : BANK_W + 1;
   localparam int unsigned FPT_DRAM_ROWS = (ROWS_PER_BANK * PTR_BYTES + ROW_BYTES - 1) / ROW_BYTES;
   localparam int unsigned RPT_DRAM_ROWS =
       (2 * SLOTS_PER_HALF * PTR_BYTES + NUM_BANKS * ROW_BYTES - 1) / (NUM_BANKS * ROW_BYTES);

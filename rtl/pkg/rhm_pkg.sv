@@ -444,8 +444,8 @@ package rhm_pkg;
   // Location of a quarantine slot
   function automatic row_addr_t slot_location(input slot_t slot, input row_t quar_base);
     row_t row;
-    row = quar_base + row_t'(slot[SLOT_W-1:BANK_W]);
-    return row_addr_t'({slot[BANK_W-1:0], row});
+    row = quar_base + row_t'(slot >> BANK_W);
+    return row_addr_t'({bank_t'(slot), row});
   endfunction
 
   // Line of FPT[home], primary or mirror copy; the entry is home row bits
@@ -456,8 +456,8 @@ package rhm_pkg;
     row_t row;
     line_bank = mirror ? partner_bank(bank) : bank;
     row = table_base + row_t'(mirror ? FPT_MIRROR_ROW_OFFSET : FPT_ROW_OFFSET) +
-        row_t'(home_row[ROW_W-1:PTR_PER_ROW_W]);
-    return line_addr_t'({line_bank, row, home_row[PTR_PER_LINE_W+COL_W-1:PTR_PER_LINE_W]});
+        row_t'({{PTR_PER_ROW_W{1'b0}}, home_row} >> PTR_PER_ROW_W);
+    return line_addr_t'({line_bank, row, col_t'({{COL_W{1'b0}}, home_row} >> PTR_PER_LINE_W)});
   endfunction
 
   // Line of RPT[slot], primary or mirror copy; the entry is slot bits
@@ -467,9 +467,9 @@ package rhm_pkg;
                                           input row_t table_base);
     bank_t line_bank;
     row_t row;
-    line_bank = mirror ? partner_bank(slot[BANK_W-1:0]) : slot[BANK_W-1:0];
+    line_bank = mirror ? partner_bank(bank_t'(slot)) : bank_t'(slot);
     row = table_base + row_t'(mirror ? RPT_MIRROR_ROW_OFFSET : RPT_ROW_OFFSET);
-    return line_addr_t'({line_bank, row, col_t'(slot[SLOT_W-1:BANK_W+PTR_PER_LINE_W])});
+    return line_addr_t'({line_bank, row, col_t'({{COL_W{1'b0}}, slot} >> (BANK_W + PTR_PER_LINE_W))});
   endfunction
 
 endpackage
