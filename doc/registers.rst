@@ -153,6 +153,55 @@ their fields. Reset values are those of the full configuration.
      - static
      - 0x1FA00
      - [16:0] first quarantine row
+   * - 0x060
+     - ``QUAR_CTRL``
+     - static
+     - 0
+     - [0] ``ENABLE`` admits migrations, [1] ``WARM`` selects a warm start
+       (1) or a cold start (0) when ``CTRL.ENABLE`` rises
+   * - 0x064
+     - ``QUAR_KEY``
+     - static
+     - 0x9E3779B9
+     - [31:0] key seed of the Bloom filter hashes
+   * - 0x070
+     - ``PRAC_CTRL``
+     - static
+     - 0
+     - [0] ``ALERT_EN``, [1] ``RAA_EN``, [2] ``PRO_EN``, [3] ``FIXED_EN``,
+       [5:4] ``RFM_PER_ALERT`` (0: one RFMab per rank, 1: two, 2: four),
+       3 in [5:4] fails
+   * - 0x074
+     - ``PRAC_WINDOW``
+     - static
+     - 108
+     - [7:0] cycles from the alert to ``act_stop_o``
+   * - 0x078
+     - ``PRAC_STUCK``
+     - static
+     - 4096
+     - [15:0] cycles an alert may stay high before ``ERR_ALERT_STUCK``,
+       not 0
+   * - 0x0C0
+     - ``RAAIMT``
+     - static
+     - 32
+     - [9:0], not 0 and not above ``RAAMMT``
+   * - 0x0C4
+     - ``RAAMMT``
+     - static
+     - 96
+     - [9:0], not below ``RAAIMT``
+   * - 0x0C8
+     - ``PRO_LEVEL``
+     - static
+     - 24
+     - [9:0] rolling count at which a proactive RFM is requested
+   * - 0x0CC
+     - ``FIXED_INTERVAL``
+     - static
+     - 2340
+     - [15:0] cycles between fixed-interval RFMab to each rank, not 0
    * - 0x080 + 0x20 r + 4 w
      - ``SWZ_PERM``
      - static
@@ -178,7 +227,7 @@ their fields. Reset values are those of the full configuration.
      - ``STAT``
      - RC
      - 0
-     - counter of ``stat_e`` value ``s`` (0 to 23); a write clears it
+     - counter of ``stat_e`` value ``s`` (0 to 27); a write clears it
    * - 0x300
      - ``LOG_POP``
      - RO pop
@@ -206,6 +255,18 @@ The permutation field ``SWZ_PERM`` index ``i`` is ``perm[i]`` of
 ``swizzle_t``, the logical row bit that goes to physical bit ``i``. A write
 refuses an index at or above ``ROW_W``, but does not check that the indices
 form a permutation. Software must write one.
+
+Quarantine and PRAC registers
+-----------------------------
+
+The quarantine and PRAC registers are in the map of every build. In a build
+without the feature (``HWCFG`` bit 16 or 17 clear) they read their reset
+values. A write there is checked as in the full build, with the same
+``PSLVERR`` cases, but changes nothing. ``RAAIMT`` and ``RAAMMT`` are checked
+against each other, so software that raises both writes ``RAAMMT`` first, and
+software that lowers both writes ``RAAIMT`` first. The value checks look at
+the field bits only, so a write of 0x10000 to ``PRAC_STUCK`` fails as a write
+of 0 does. Bits outside the fields are dropped.
 
 Thresholds
 ----------
@@ -279,7 +340,7 @@ Outputs
      - Timing
    * - ``thr_o``
      - register, loaded at the epoch boundary edge
-   * - ``cfg_o``
+   * - ``cfg_o``, ``quar_cfg_o``, ``prac_cfg_o``
      - registers, from the edge that completes the write
    * - ``cold_boot_exit_o``, ``ram_inject_o``
      - one-cycle pulse in the cycle after the completing edge
@@ -291,8 +352,9 @@ Verification
 
 The testbench (dv/unit/regs) runs a cycle model of this document beside the
 register file. It compares ``PRDATA``, ``PSLVERR`` and ``PREADY`` on every
-transfer and every other output on every cycle, with random ``err_i``,
-``stat_i``, log events and epoch boundaries.
+transfer and ``thr_o``, ``cfg_o``, ``irq_o`` and the pulses on every cycle,
+with random ``err_i``, ``stat_i``, log events and epoch boundaries. It does
+not compare ``quar_cfg_o`` and ``prac_cfg_o`` with its model.
 
 .. list-table::
    :header-rows: 1

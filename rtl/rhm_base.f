@@ -25,5 +25,7 @@ rtl/rhm_meta.sv
 rtl/rhm_mitq_bank.sv
 rtl/rhm_mitq.sv
 rtl/rhm_vref.sv
+rtl/rhm_regs_stat.sv
+rtl/rhm_regs_cfg.sv
 rtl/rhm_regs.sv
 rtl/rhm_top.sv

@@ -5,13 +5,17 @@
 // data and PSLVERR, and the second completes with PRDATA from a flop, so every
 // transfer has one wait state. Thresholds are written to shadow registers and
 // reach thr_o on the clock edge where epoch_i.boundary is high. Static
-// registers refuse writes while CTRL.ENABLE is set.
+// registers refuse writes while CTRL.ENABLE is set. The quarantine and PRAC
+// registers keep their reset values in a build without the feature.
 `include "rhm_assert.svh"
 
 module rhm_regs
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
-(
+#(
+    parameter bit QUAR_EN = HAS_QUAR,
+    parameter bit PRAC_EN = HAS_PRAC
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -31,6 +35,8 @@ module rhm_regs
     input  epoch_info_t epoch_i,
     output thr_t        thr_o,
     output static_cfg_t cfg_o,
+    output quar_cfg_t   quar_cfg_o,
+    output prac_cfg_t   prac_cfg_o,
     output logic        cold_boot_exit_o,
     output ram_inject_t ram_inject_o,
     input  err_vec_t    err_i,
@@ -145,17 +151,20 @@ module rhm_regs
   row_t table_base_q;
   row_t quar_base_q;
   swizzle_t [NUM_RANKS-1:0] swizzle_q;
+  quar_cfg_t quar_cfg;
+  prac_cfg_t prac_cfg;
+  logic feature_hit;
+  word_t feature_rdata;
+  logic feature_ok;
   err_vec_t irq_status_q;
   err_vec_t irq_enable_q;
   logic irq_q;
-  stat_vec_t stat_q;
-  word_t [NUM_STAT-1:0] stat_count_q;
-  logic [ROW_W-1:0] log_row_q;
-  logic log_row_valid_q;
-  word_t log_dropped_q;
+  word_t [NUM_STAT-1:0] stat_count;
+  logic [ROW_W-1:0] log_row;
+  logic log_row_valid;
+  word_t log_dropped;
 
   // Event log
-  logic log_in_ready;
   logic log_out_valid;
   logic log_pop;
   log_evt_t log_head;
@@ -238,8 +247,8 @@ module rhm_regs
       A_HWCFG: begin
         rdata_d[7:0] = 8'(ROW_W);
         rdata_d[15:8] = 8'(BANK_W);
-        rdata_d[16] = HAS_QUAR;
-        rdata_d[17] = HAS_PRAC;
+        rdata_d[16] = QUAR_EN;
+        rdata_d[17] = PRAC_EN;
         read_only = 1'b1;
       end
       A_CTRL: begin
@@ -336,12 +345,12 @@ module rhm_regs
         read_only = 1'b1;
       end
       A_LOG_ROW: begin
-        rdata_d[31] = log_row_valid_q;
-        rdata_d[ROW_W-1:0] = log_row_q;
+        rdata_d[31] = log_row_valid;
+        rdata_d[ROW_W-1:0] = log_row;
         read_only = 1'b1;
       end
       A_LOG_DROPPED: begin
-        rdata_d = log_dropped_q;
+        rdata_d = log_dropped;
       end
       A_LOG_LEVEL: begin
         rdata_d[LOG_CNT_W-1:0] = log_level;
@@ -350,11 +359,19 @@ module rhm_regs
       default: begin
         mapped = 1'b0;
 
+        // Quarantine and PRAC
+        if (feature_hit) begin
+          mapped = 1'b1;
+          is_static = 1'b1;
+          rdata_d = feature_rdata;
+          value_ok = feature_ok;
+        end
+
         // Statistics
         for (int unsigned index = 0; index < NUM_STAT; index++) begin
           if (addr_q == A_STAT + word_addr_t'(index)) begin
             mapped  = 1'b1;
-            rdata_d = stat_count_q[index];
+            rdata_d = stat_count[index];
           end
         end
 
@@ -508,6 +525,27 @@ module rhm_regs
     end
   end
 
+  // Quarantine and PRAC registers
+  rhm_regs_cfg #(
+      .QUAR_EN(QUAR_EN),
+      .PRAC_EN(PRAC_EN)
+  ) u_cfg (
+      .clk_i,
+      .rst_ni,
+      .addr_i    (addr_q),
+      .wdata_i   (wdata_q),
+      .strobe_i  (strobe_q),
+      .commit_i  (commit),
+      .hit_o     (feature_hit),
+      .rdata_o   (feature_rdata),
+      .value_ok_o(feature_ok),
+      .quar_cfg_o(quar_cfg),
+      .prac_cfg_o(prac_cfg)
+  );
+
+  assign quar_cfg_o = quar_cfg;
+  assign prac_cfg_o = prac_cfg;
+
   // Active thresholds, loaded from the shadows at the epoch boundary
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -560,18 +598,13 @@ module rhm_regs
 
   assign irq_o = irq_q;
 
-  // Statistics, saturating. A clear wins over an event in the same cycle.
-  // The counter to clear is chosen in the decode cycle, to keep the address
-  // compare off the incrementer path. A counter write fails only when
-  // unaligned, so the clear does not wait for the value checks. Each counter
-  // counts in two halves, and flags mark the top of the low half and of the
-  // whole counter, so no carry chain runs through all 32 bits.
-  localparam int unsigned HALF_W = DATA_W / 2;
-
+  // Statistics and event log. The counter to clear is chosen in the decode
+  // cycle, to keep the address compare off the incrementer path. A counter
+  // write fails only when unaligned, so the clear does not wait for the value
+  // checks.
   stat_vec_t stat_clear_q;
-  stat_vec_t stat_low_full_q;
-  stat_vec_t stat_full_q;
   logic dropped_clear_q;
+  logic log_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,96 +619,50 @@ module rhm_regs
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stat_q <= '0;
-      stat_count_q <= '0;
-      stat_low_full_q <= '0;
-      stat_full_q <= '0;
-    end else begin
-      stat_q <= stat_i;
-      for (int unsigned index = 0; index < NUM_STAT; index++) begin
-        if (complete && stat_clear_q[index]) begin
-          stat_count_q[index] <= '0;
-          stat_low_full_q[index] <= 1'b0;
-          stat_full_q[index] <= 1'b0;
-        end else if (stat_q[index] && !stat_full_q[index]) begin
-          stat_count_q[index][HALF_W-1:0] <= stat_count_q[index][HALF_W-1:0] + 1'b1;
-          if (stat_low_full_q[index]) begin
-            stat_count_q[index][DATA_W-1:HALF_W] <= stat_count_q[index][DATA_W-1:HALF_W] + 1'b1;
-          end
-          stat_low_full_q[index] <= stat_count_q[index][HALF_W-1:0] == {{(HALF_W - 1) {1'b1}}, 1'b0};
-          stat_full_q[index] <= stat_count_q[index] == {{(DATA_W - 1) {1'b1}}, 1'b0};
-        end
-      end
-    end
-  end
-
-  // Event log. An event that finds the log full is counted and dropped. The
-  // drop counter is built like the statistics counters.
-  logic log_push;
-  logic log_drop;
-  logic dropped_low_full_q;
-  logic dropped_full_q;
-
   assign log_pop  = complete && log_pop_valid_q;
-  assign log_push = log_valid_i && log_in_ready;
-  assign log_drop = log_valid_i && !log_in_ready;
+  assign log_read = complete && !write_q && !error_q && (addr_q == A_LOG_POP);
 
-  rhm_fifo #(
-      .WIDTH($bits(log_evt_t)),
-      .DEPTH(LOG_DEPTH)
-  ) u_log (
+  rhm_regs_stat #(
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_stat (
       .clk_i,
       .rst_ni,
-      .flush_i    (1'b0),
-      .in_valid_i (log_push),
-      .in_ready_o (log_in_ready),
-      .in_data_i  (log_i),
-      .out_valid_o(log_out_valid),
-      .out_ready_i(log_pop),
-      .out_data_o (log_head),
-      .count_o    (log_level)
+      .stat_i          (stat_i),
+      .stat_clear_i    (stat_clear_q & {NUM_STAT{complete}}),
+      .stat_count_o    (stat_count),
+      .log_valid_i     (log_valid_i),
+      .log_i           (log_i),
+      .log_pop_i       (log_pop),
+      .log_read_i      (log_read),
+      .dropped_clear_i (complete && dropped_clear_q),
+      .log_head_valid_o(log_out_valid),
+      .log_head_o      (log_head),
+      .log_level_o     (log_level),
+      .log_row_o       (log_row),
+      .log_row_valid_o (log_row_valid),
+      .log_dropped_o   (log_dropped)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_row_q <= '0;
-      log_row_valid_q <= 1'b0;
-      log_dropped_q <= '0;
-      dropped_low_full_q <= 1'b0;
-      dropped_full_q <= 1'b0;
-    end else begin
-      if (complete && !write_q && !error_q && (addr_q == A_LOG_POP)) begin
-        log_row_valid_q <= log_pop_valid_q;
-        log_row_q <= log_pop_valid_q ? log_head.row : '0;
-      end
-
-      if (complete && dropped_clear_q) begin
-        log_dropped_q <= '0;
-        dropped_low_full_q <= 1'b0;
-        dropped_full_q <= 1'b0;
-      end else if (log_drop && !dropped_full_q) begin
-        log_dropped_q[HALF_W-1:0] <= log_dropped_q[HALF_W-1:0] + 1'b1;
-        if (dropped_low_full_q) begin
-          log_dropped_q[DATA_W-1:HALF_W] <= log_dropped_q[DATA_W-1:HALF_W] + 1'b1;
-        end
-        dropped_low_full_q <= log_dropped_q[HALF_W-1:0] == {{(HALF_W - 1) {1'b1}}, 1'b0};
-        dropped_full_q <= log_dropped_q == {{(DATA_W - 1) {1'b1}}, 1'b0};
-      end
-    end
-  end
-
-  // Protection attributes are accepted and ignored
+  // Protection attributes are accepted and ignored, and u_stat latches the
+  // row of the log head itself
   logic unused_ok;
 
-  assign unused_ok = ^{pprot_i, merged_wdata[DATA_W-1:ROW_W], epoch_i};
+  assign unused_ok = ^{pprot_i, merged_wdata[DATA_W-1:ROW_W], epoch_i, log_head.row};
 
   // Assertions
-  logic [$bits(static_cfg_t)-2:0] static_fields;
+  logic [$bits(static_cfg_t)+$bits(quar_cfg_t)+$bits(prac_cfg_t)-2:0] static_fields;
 
   assign static_fields = {
-    refs_q, fgr_q, trefi_q, postpone_q, timeout_q, table_base_q, quar_base_q, swizzle_q
+    refs_q,
+    fgr_q,
+    trefi_q,
+    postpone_q,
+    timeout_q,
+    table_base_q,
+    quar_base_q,
+    swizzle_q,
+    quar_cfg,
+    prac_cfg
   };
 
   `RHM_ASSERT_KNOWN(PselKnown, psel_i)
@@ -688,18 +675,11 @@ module rhm_regs
   `RHM_ASSERT(ThresholdsSafe, (thr_q.t_h >= count_t'(2)) && (thr_q.t_g < thr_q.t_h))
   `RHM_ASSERT_IMPLY(ColdBootDone, cold_pulse_q, cold_done_q)
   `RHM_ASSERT(ColdBootSingle, cold_pulse_q |=> !cold_pulse_q)
-  `RHM_ASSERT_IMPLY(LogPopValid, log_pop, log_out_valid)
   `RHM_ASSERT_IMPLY(ReadyOnlyInAccess, pready_o, psel_i && penable_i)
   `RHM_ASSERT(OneWaitState, decode |=> (!(psel_i && penable_i) || pready_o))
   `RHM_ASSERT_IMPLY(HeldToCompletion, phase_q != PHASE_IDLE, psel_i && penable_i)
   `RHM_ASSERT_KNOWN(PhaseKnown, phase_q)
-  for (genvar index = 0; index < NUM_STAT; index++) begin : g_stat_check
-    `RHM_ASSERT(StatFullFlag, stat_full_q[index] == (stat_count_q[index] == '1))
-    `RHM_ASSERT(StatLowFullFlag, stat_low_full_q[index] == (stat_count_q[index][HALF_W-1:0] == '1))
-  end
   `RHM_ASSERT_IMPLY(StatClearCommits, complete && (stat_clear_q != '0), commit)
   `RHM_ASSERT_IMPLY(DroppedClearCommits, complete && dropped_clear_q, commit)
-  `RHM_ASSERT(DroppedFullFlag, dropped_full_q == (log_dropped_q == '1))
-  `RHM_ASSERT(DroppedLowFullFlag, dropped_low_full_q == (log_dropped_q[HALF_W-1:0] == '1))
 
 endmodule

@@ -85,6 +85,8 @@ module rhm_top
   epoch_info_t epoch;
   thr_t thr;
   static_cfg_t cfg;
+  quar_cfg_t quar_cfg;
+  prac_cfg_t prac_cfg;
   logic cold_boot_exit;
   ram_inject_t ram_inject;
 
@@ -346,7 +348,10 @@ module rhm_top
   );
 
   // Registers
-  rhm_regs u_regs (
+  rhm_regs #(
+    .QUAR_EN(QUAR_EN),
+    .PRAC_EN(PRAC_EN)
+  ) u_regs (
     .clk_i,
     .rst_ni,
     .psel_i,
@@ -362,6 +367,8 @@ module rhm_top
     .epoch_i         (epoch),
     .thr_o           (thr),
     .cfg_o           (cfg),
+    .quar_cfg_o      (quar_cfg),
+    .prac_cfg_o      (prac_cfg),
     .cold_boot_exit_o(cold_boot_exit),
     .ram_inject_o    (ram_inject),
     .err_i           (err_all),
@@ -440,6 +447,8 @@ module rhm_top
 
   assign unused_build = ^{
       prac_alert_i,
+      quar_cfg,
+      prac_cfg,
       creq_ready[NUM_META_CLIENTS-1:1],
       crsp_valid[NUM_META_CLIENTS-1:1],
       crsp[NUM_META_CLIENTS-1:1],

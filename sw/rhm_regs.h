@@ -85,6 +85,45 @@
 #define RHM_QUAR_BASE_MASK        0x0001FFFFu
 #define RHM_QUAR_BASE_RESET       0x0001FA00u
 
+/* Quarantine and remap, static; reset values only in a build without them */
+#define RHM_QUAR_CTRL             0x060u
+#define RHM_QUAR_CTRL_ENABLE      (1u << 0)
+#define RHM_QUAR_CTRL_WARM        (1u << 1)
+#define RHM_QUAR_CTRL_RESET       0x00000000u
+#define RHM_QUAR_KEY              0x064u
+#define RHM_QUAR_KEY_RESET        0x9E3779B9u
+
+/* PRAC and RFM, static; reset values only in a build without them */
+#define RHM_PRAC_CTRL             0x070u
+#define RHM_PRAC_CTRL_ALERT_EN    (1u << 0)
+#define RHM_PRAC_CTRL_RAA_EN      (1u << 1)
+#define RHM_PRAC_CTRL_PRO_EN      (1u << 2)
+#define RHM_PRAC_CTRL_FIXED_EN    (1u << 3)
+#define RHM_PRAC_CTRL_RFM_SHIFT   4u
+#define RHM_PRAC_CTRL_RFM_MASK    0x00000030u
+#define RHM_PRAC_CTRL_RFM_1       0u
+#define RHM_PRAC_CTRL_RFM_2       1u
+#define RHM_PRAC_CTRL_RFM_4       2u
+#define RHM_PRAC_CTRL_RESET       0x00000000u
+#define RHM_PRAC_WINDOW           0x074u
+#define RHM_PRAC_WINDOW_MASK      0x000000FFu
+#define RHM_PRAC_WINDOW_RESET     108u
+#define RHM_PRAC_STUCK            0x078u
+#define RHM_PRAC_STUCK_MASK       0x0000FFFFu
+#define RHM_PRAC_STUCK_RESET      4096u
+#define RHM_RAAIMT                0x0C0u
+#define RHM_RAAIMT_MASK           0x000003FFu
+#define RHM_RAAIMT_RESET          32u
+#define RHM_RAAMMT                0x0C4u
+#define RHM_RAAMMT_MASK           0x000003FFu
+#define RHM_RAAMMT_RESET          96u
+#define RHM_PRO_LEVEL             0x0C8u
+#define RHM_PRO_LEVEL_MASK        0x000003FFu
+#define RHM_PRO_LEVEL_RESET       24u
+#define RHM_FIXED_INTERVAL        0x0CCu
+#define RHM_FIXED_INTERVAL_MASK   0x0000FFFFu
+#define RHM_FIXED_INTERVAL_RESET  2340u
+
 /* Row swizzle per rank: four 5-bit permutation indices per word, one per byte */
 #define RHM_SWZ_PERM(rank, word)  (0x080u + 0x20u * (rank) + 4u * (word))
 #define RHM_SWZ_PERM_WORDS        5u
@@ -135,7 +174,11 @@
 #define RHM_STAT_RSP_POISONED     21u
 #define RHM_STAT_FAILSAFE         22u
 #define RHM_STAT_EPOCH            23u
-#define RHM_NUM_STAT              24u
+#define RHM_STAT_WALK             24u
+#define RHM_STAT_BLOOM_POS        25u
+#define RHM_STAT_PTR_REPAIR       26u
+#define RHM_STAT_QUAR_REFUSED     27u
+#define RHM_NUM_STAT              28u
 
 /* Hot-row event log */
 #define RHM_LOG_POP               0x300u

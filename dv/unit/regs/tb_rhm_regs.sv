@@ -48,6 +48,8 @@ module tb_rhm_regs;
   epoch_info_t epoch;
   thr_t thr;
   static_cfg_t cfg;
+  quar_cfg_t quar_cfg;
+  prac_cfg_t prac_cfg;
   logic cold_boot_exit;
   ram_inject_t ram_inject;
   err_vec_t err;
@@ -74,6 +76,8 @@ module tb_rhm_regs;
       .epoch_i         (epoch),
       .thr_o           (thr),
       .cfg_o           (cfg),
+      .quar_cfg_o      (quar_cfg),
+      .prac_cfg_o      (prac_cfg),
       .cold_boot_exit_o(cold_boot_exit),
       .ram_inject_o    (ram_inject),
       .err_i           (err),
@@ -168,6 +172,15 @@ module tb_rhm_regs;
     add_reg('h050, K_STATIC, 32'hFFFF, 4096, "META_TIMEOUT");
     add_reg('h054, K_STATIC, field_mask(ROW_W), TABLE_BASE_DEFAULT, "TABLE_BASE");
     add_reg('h058, K_STATIC, field_mask(ROW_W), QUAR_BASE_DEFAULT, "QUAR_BASE");
+    add_reg('h060, K_STATIC, 32'h3, 0, "QUAR_CTRL");
+    add_reg('h064, K_STATIC, '1, 32'h9E37_79B9, "QUAR_KEY");
+    add_reg('h070, K_STATIC, 32'h3F, 0, "PRAC_CTRL");
+    add_reg('h074, K_STATIC, 32'hFF, 108, "PRAC_WINDOW");
+    add_reg('h078, K_STATIC, 32'hFFFF, 4096, "PRAC_STUCK");
+    add_reg('h0C0, K_STATIC, field_mask(RAA_W), 32, "RAAIMT");
+    add_reg('h0C4, K_STATIC, field_mask(RAA_W), 96, "RAAMMT");
+    add_reg('h0C8, K_STATIC, field_mask(RAA_W), 24, "PRO_LEVEL");
+    add_reg('h0CC, K_STATIC, 32'hFFFF, 2340, "FIXED_INTERVAL");
     for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
       for (int unsigned word = 0; word < PERM_WORDS; word++) begin
         logic [31:0] mask;
@@ -290,6 +303,10 @@ module tb_rhm_regs;
       'h01C: error = merged > 255;
       'h020: error = merged != 1 && merged != 2;
       'h040, 'h048: error = error || merged == 0 || (merged & ~entry.mask) != 0;
+      'h070: error = error || ((merged >> 4) & 3) == 3;
+      'h078, 'h0CC: error = error || (merged & entry.mask) == 0;
+      'h0C0: error = error || (merged & entry.mask) == 0 || (merged & entry.mask) > value['h0C4];
+      'h0C4: error = error || (merged & entry.mask) < value['h0C0];
       default: ;
     endcase
     if (entry.addr >= 'h080 && entry.addr < 'h080 + 'h20 * NUM_RANKS &&
@@ -701,17 +718,17 @@ module tb_rhm_regs;
           p_log  = 90;
           @(negedge clk);
           dropped_start = (phase == 0) ? 32'h0000_FFF8 : 32'hFFFF_FFF8;
-          dut.log_dropped_q = dropped_start;
-          dut.dropped_low_full_q = 1'b0;
-          dut.dropped_full_q = 1'b0;
+          dut.u_stat.log_dropped_q = dropped_start;
+          dut.u_stat.dropped_low_full_q = 1'b0;
+          dut.u_stat.dropped_full_q = 1'b0;
           m_dropped = dropped_start;
           for (int unsigned index = 0; index < NUM_STAT; index++) begin
             logic [31:0] start;
             start = (phase == 0) ? {16'(index * 'h0111), 16'hFFF0 + 16'(index[3:0])} :
                 32'hFFFF_FFF0 + index[3:0];
-            dut.stat_count_q[index] = start;
-            dut.stat_low_full_q[index] = start[15:0] == '1;
-            dut.stat_full_q[index] = start == '1;
+            dut.u_stat.stat_count_q[index] = start;
+            dut.u_stat.stat_low_full_q[index] = start[15:0] == '1;
+            dut.u_stat.stat_full_q[index] = start == '1;
             m_stat[index] = start;
           end
           @(posedge clk);
