@@ -37,6 +37,13 @@ response path treat the tag as not yet written. The request reaches the front
 end only in the cycle after the grant, and its response passes the response
 input register, so a real response always finds the entry in the table.
 
+The unit is split in three modules. rhm_meta holds the client heads, the
+grant, the credits and the response path. rhm_meta_region registers the
+region bounds and checks each head row against them. rhm_meta_tags holds the
+tag table with ``alloc_q``, the free-tag choice, the time-out scan, the
+zombie and dead bits and the start-up period. Their shared types are in
+``rhm_meta_pkg``.
+
 Ports
 -----
 

@@ -21,6 +21,9 @@ rtl/rhm_rcc_count.sv
 rtl/rhm_rcc_issue.sv
 rtl/rhm_rcc_rank.sv
 rtl/rhm_rcc.sv
+rtl/rhm_meta_pkg.sv
+rtl/rhm_meta_region.sv
+rtl/rhm_meta_tags.sv
 rtl/rhm_meta.sv
 rtl/rhm_mitq_bank.sv
 rtl/rhm_mitq.sv

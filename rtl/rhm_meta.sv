@@ -14,6 +14,7 @@
 module rhm_meta
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
+  import rhm_meta_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -48,45 +49,15 @@ module rhm_meta
 );
 
   localparam int unsigned NC = NUM_META_CLIENTS;
-  localparam int unsigned CLIENT_W = clog2_min1(NC);
-  localparam int unsigned STAMP_W = 17;
-  localparam int unsigned BOUND_W = ROW_W + 1;
   localparam int unsigned OPEN_W = META_TAG_W + 1;
   localparam int unsigned ROOM_W = clog2_min1(META_CREDITS + 1);
   localparam int unsigned CMP_W = (ROOM_W > EVT_CNT_W ? ROOM_W : EVT_CNT_W);
-  localparam int unsigned RANGES = 2;
-  localparam int unsigned QUIET_W = 2;
-  localparam logic [QUIET_W-1:0] QUIET_CYCLES = 2'd2;
 
-  typedef logic [META_TAG_W-1:0] tag_t;
-  typedef logic [CLIENT_W-1:0] client_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
-  typedef logic [BOUND_W-1:0] bound_t;
+  typedef meta_tag_t tag_t;
+  typedef meta_client_t client_t;
   typedef logic [OPEN_W-1:0] open_cnt_t;
   typedef logic [ROOM_W-1:0] room_t;
   typedef logic [CMP_W-1:0] cmp_t;
-
-  typedef struct packed {
-    line_addr_t line;
-    client_t client;
-    logic [META_CTAG_W-1:0] ctag;
-    stamp_t stamp;
-    logic opens;
-  } entry_t;
-
-  // One tag on its way through the time-out scan
-  typedef struct packed {
-    logic same;
-    tag_t tag;
-    client_t client;
-    logic [META_CTAG_W-1:0] ctag;
-    rank_t rank;
-    logic opens;
-    stamp_t age;
-    logic expired;
-    logic zombie;
-    logic dead;
-  } scan_t;
 
   // Credits left on a rank with a given number of requests in flight
   function automatic room_t credit_room(open_cnt_t count);
@@ -94,10 +65,6 @@ module rhm_meta
       return '0;
     end
     return room_t'(open_cnt_t'(META_CREDITS) - count);
-  endfunction
-
-  function automatic bound_t offset_row(row_t base, bound_t offset);
-    return bound_t'(base) + offset;
   endfunction
 
   function automatic bank_t bank_of_line(rank_t rank, bg_t bg, ba_t ba);
@@ -139,71 +106,16 @@ module rhm_meta
     end
   end
 
-  // Region bounds and time-out, one register stage after the static configuration
-  bound_t [NC-1:0][RANGES-1:0] region_lo_q;
-  bound_t [NC-1:0][RANGES-1:0] region_hi_q;
-  bound_t table_lo_q;
-  bound_t table_hi_q;
-  stamp_t timeout_q;
-  logic timeout_en_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      region_lo_q  <= '0;
-      region_hi_q  <= '0;
-      table_lo_q   <= '0;
-      table_hi_q   <= '0;
-      timeout_q    <= '0;
-      timeout_en_q <= 1'b0;
-    end else begin
-      timeout_q <= stamp_t'(cfg_i.meta_timeout);
-      timeout_en_q <= cfg_i.meta_timeout != '0;
-      table_lo_q <= bound_t'(cfg_i.table_base);
-      table_hi_q <= offset_row(cfg_i.table_base, bound_t'(TABLE_ROWS));
-
-      region_lo_q[CLIENT_RCC][0] <= offset_row(cfg_i.table_base, bound_t'(RCT_ROW_OFFSET));
-      region_hi_q[CLIENT_RCC][0] <= offset_row(
-          cfg_i.table_base, bound_t'(RCT_ROW_OFFSET + RCT_DRAM_ROWS)
-      );
-      region_lo_q[CLIENT_RCC][1] <= '0;
-      region_hi_q[CLIENT_RCC][1] <= '0;
-
-      region_lo_q[CLIENT_WALK][0] <= offset_row(cfg_i.table_base, bound_t'(FPT_ROW_OFFSET));
-      region_hi_q[CLIENT_WALK][0] <= offset_row(
-          cfg_i.table_base, bound_t'(FPT_ROW_OFFSET + 2 * FPT_DRAM_ROWS)
-      );
-      region_lo_q[CLIENT_WALK][1] <= '0;
-      region_hi_q[CLIENT_WALK][1] <= '0;
-
-      // Home rows and both quarantine halves form one range from row 0
-      region_lo_q[CLIENT_COPY][0] <= '0;
-      region_hi_q[CLIENT_COPY][0] <= offset_row(cfg_i.quar_base, bound_t'(2 * QUAR_ROWS_PER_HALF));
-      region_lo_q[CLIENT_COPY][1] <= offset_row(cfg_i.table_base, bound_t'(FPT_ROW_OFFSET));
-      region_hi_q[CLIENT_COPY][1] <= offset_row(cfg_i.table_base, bound_t'(TABLE_ROWS_USED));
-
-      region_lo_q[CLIENT_INIT][0] <= bound_t'(cfg_i.table_base);
-      region_hi_q[CLIENT_INIT][0] <= offset_row(cfg_i.table_base, bound_t'(TABLE_ROWS));
-      region_lo_q[CLIENT_INIT][1] <= '0;
-      region_hi_q[CLIENT_INIT][1] <= '0;
-    end
-  end
-
   // Tag table
-  logic [META_TAGS-1:0] ent_valid_q;
-  logic [META_TAGS-1:0] ent_zombie_q;
-  entry_t [META_TAGS-1:0] ent_q;
-  tag_t free_tag_q;
-  logic free_avail_q;
+  logic [META_TAGS-1:0] ent_valid;
+  logic [META_TAGS-1:0] ent_zombie;
+  meta_entry_t [META_TAGS-1:0] ent;
+  tag_t free_tag;
+  logic free_avail;
+  logic startup;
   open_cnt_t [NUM_RANKS-1:0] open_cnt_q;
   room_t [NUM_RANKS-1:0] room_q;
   logic [NUM_RANKS-1:0] credit_hint_q;
-  stamp_t now_q;
-
-  // Issue control
-  logic startup_q;
-  logic [META_TAGS-1:0] dead_q;
-  logic [QUIET_W-1:0] quiet_q;
-  logic port_quiet;
 
   // Client heads
   logic [NC-1:0] in_valid_q;
@@ -221,9 +133,9 @@ module rhm_meta
   client_t due_ptr_q;
   logic due_asked_q;
   client_t due_client_q;
-  logic alloc_valid_q;
-  tag_t alloc_tag_q;
-  entry_t alloc_q;
+  logic alloc_valid;
+  tag_t alloc_tag;
+  meta_entry_t alloc;
   logic [META_TAGS-1:0] ent_written;
 
   logic [NC-1:0] accept;
@@ -271,7 +183,7 @@ module rhm_meta
   logic rsp_ready;
   meta_rsp_t rsp;
   tag_t rsp_tag;
-  entry_t rsp_entry;
+  meta_entry_t rsp_entry;
   logic rsp_known;
   logic rsp_live;
   logic rsp_deliver;
@@ -280,12 +192,8 @@ module rhm_meta
   logic [NC-1:0] out_free;
 
   // Time-out scan
-  tag_t scan_tag_q;
-  scan_t scan1_q;
-  scan_t scan2_q;
-  scan_t scan3_q;
-  logic scan_now;
-  logic scan_same_rsp;
+  meta_scan_t scan;
+  logic scan_expired;
   logic timeout_fire;
   logic drain_free;
 
@@ -304,15 +212,29 @@ module rhm_meta
     assign rank_credit[rank] = cmp_t'(fifo_meta_i[rank]) < cmp_t'(room_q[rank]);
   end
 
+  // Regions and table rows of the heads
+  row_t [NC-1:0] head_row;
+
+  for (genvar client = 0; client < NC; client++) begin : g_head_row
+    assign head_row[client] = head_q[client].addr.row;
+  end
+
+  rhm_meta_region u_region (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .row_i      (head_row),
+      .region_ok_o(region_ok_d),
+      .table_row_o(table_row_d)
+  );
+
   // Per-client input, head and checks
   for (genvar client = 0; client < NC; client++) begin : g_client
     line_addr_t line;
-    bound_t row;
     logic [META_TAGS-1:0] line_match;
     logic [NC-1:0] lock_hit;
 
     assign line = head_q[client].addr;
-    assign row = bound_t'(line.row);
     assign continues[client] = (head_q[client].burst == BURST_NEXT) ||
         (head_q[client].burst == BURST_LAST);
 
@@ -321,25 +243,14 @@ module rhm_meta
     assign head_free[client] = !head_valid_q[client] || head_pop[client];
     assign head_load[client] = head_free[client] && (in_valid_q[client] || accept[client]);
 
-    always_comb begin
-      region_ok_d[client] = 1'b0;
-      for (int unsigned range = 0; range < RANGES; range++) begin
-        if ((row >= region_lo_q[client][range]) && (row < region_hi_q[client][range])) begin
-          region_ok_d[client] = 1'b1;
-        end
-      end
-    end
-
-    assign table_row_d[client] = (row >= table_lo_q) && (row < table_hi_q);
-
     for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_match
-      assign line_match[tag] = ent_written[tag] && (ent_q[tag].line == line);
+      assign line_match[tag] = ent_written[tag] && (ent[tag].line == line);
     end
 
     // The table holds a granted entry only from the second cycle after the
     // grant, so both compares also look at the entry still on its way
-    assign conflict_d[client]   = |line_match || (alloc_valid_q && (alloc_q.line == line));
-    assign conflict_now[client] = conflict_q[client] || (alloc_valid_q && (alloc_q.line == line));
+    assign conflict_d[client]   = |line_match || (alloc_valid && (alloc.line == line));
+    assign conflict_now[client] = conflict_q[client] || (alloc_valid && (alloc.line == line));
 
     for (genvar other = 0; other < NC; other++) begin : g_lock
       if (other == client) begin : g_own
@@ -443,7 +354,7 @@ module rhm_meta
   end
 
   // Grant and refusal
-  assign can_issue = run_q && !startup_q && free_avail_q && issue_ready;
+  assign can_issue = run_q && !startup && free_avail && issue_ready;
   assign pick = can_issue ? round_robin(grant_request, grant_ptr_q) : '0;
   assign picked = |pick;
   assign pick_vetoed = |(pick & veto);
@@ -470,7 +381,7 @@ module rhm_meta
     assign refuse_ready[client] = head_valid_q[client] && checked_q[client] &&
         !region_ok_q[client] && !crsp_valid_q[client] &&
         !(rsp_live && (rsp_entry.client == client_t'(client))) &&
-        !(timeout_fire && (scan3_q.client == client_t'(client)));
+        !(timeout_fire && (scan.client == client_t'(client)));
   end
 
   assign head_pop = grant | refuse;
@@ -483,7 +394,7 @@ module rhm_meta
         mask: grant_req.mask,
         poison: grant_req.poison,
         burst: grant_req.burst,
-        tag: free_tag_q
+        tag: free_tag
     };
   end
 
@@ -520,14 +431,11 @@ module rhm_meta
   assign meta_req_valid_o = issue_valid_q;
   assign meta_req_o = issue_q;
 
-  // Entry on its way to the tag table
+  // Round-robin pointer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grant_ptr_q   <= '0;
-      alloc_valid_q <= 1'b0;
+      grant_ptr_q <= '0;
     end else begin
-      alloc_valid_q <= granted;
-
       // A vetoed client also loses its turn, so a due head that is picked
       // first every cycle cannot starve the others
       if (picked) begin
@@ -536,24 +444,43 @@ module rhm_meta
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    alloc_tag_q <= free_tag_q;
-    alloc_q <= '{
-        line: grant_req.addr,
-        client: grant_client,
-        ctag: grant_req.ctag,
-        stamp: now_q,
-        opens: !continues[grant_client]
-    };
-  end
+  // Tag table and time-out scan
+  meta_entry_t grant_entry;
 
-  // Tags whose entry has reached the table
-  always_comb begin
-    ent_written = ent_valid_q;
-    if (alloc_valid_q) begin
-      ent_written[alloc_tag_q] = 1'b0;
-    end
-  end
+  assign grant_entry = '{
+          line: grant_req.addr,
+          client: grant_client,
+          ctag: grant_req.ctag,
+          stamp: '0,
+          opens: !continues[grant_client]
+      };
+
+  rhm_meta_tags u_tags (
+      .clk_i,
+      .rst_ni,
+      .cfg_i,
+      .grant_i         (granted),
+      .grant_entry_i   (grant_entry),
+      .free_tag_o      (free_tag),
+      .free_avail_o    (free_avail),
+      .ent_valid_o     (ent_valid),
+      .ent_written_o   (ent_written),
+      .ent_zombie_o    (ent_zombie),
+      .ent_o           (ent),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_tag_o     (alloc_tag),
+      .alloc_o         (alloc),
+      .rsp_valid_i     (rsp_valid),
+      .rsp_tag_i       (rsp_tag),
+      .rsp_free_i      (rsp_free),
+      .timeout_fire_i  (timeout_fire),
+      .scan_o          (scan),
+      .scan_expired_o  (scan_expired),
+      .drain_free_o    (drain_free),
+      .meta_req_valid_i(meta_req_valid_o),
+      .meta_idle_i,
+      .startup_o       (startup)
+  );
 
   // Response input
   rhm_reg_slice #(
@@ -576,68 +503,19 @@ module rhm_meta
   // Responses before the front end reports idle after reset are discarded
   // without a report, because they belong to requests from before the reset.
   assign rsp_tag = rsp.tag;
-  assign rsp_entry = ent_q[rsp_tag];
+  assign rsp_entry = ent[rsp_tag];
   assign rsp_known = ent_written[rsp_tag];
-  assign rsp_live = rsp_valid && !startup_q && rsp_known && !ent_zombie_q[rsp_tag];
+  assign rsp_live = rsp_valid && !startup && rsp_known && !ent_zombie[rsp_tag];
   assign rsp_deliver = rsp_live && out_free[rsp_entry.client];
   assign rsp_drop = rsp_valid && !rsp_live;
   assign rsp_ready = rsp_deliver || rsp_drop;
   assign rsp_free = rsp_valid && rsp_known && rsp_ready;
 
-  // Time-out scan, one tag per cycle in four stages: read the entry, take its
-  // age, compare, then fire. A freed tag stays invalid for at least one cycle
-  // before it is granted again, so a tag found valid in every stage still
-  // holds the entry that was read. Only a response can free a tag outside
-  // the scan, so a tag that meets no response in the third and last stages
-  // is still valid when it fires.
-  assign scan_now = scan3_q.same;
-  assign scan_same_rsp = rsp_valid && (rsp_tag == scan3_q.tag);
-  assign timeout_fire = scan_now && scan3_q.expired && !scan3_q.zombie && !scan_same_rsp &&
-      !crsp_valid_q[scan3_q.client] && !(rsp_live && (rsp_entry.client == scan3_q.client));
-  assign drain_free = scan_now && scan3_q.dead && !scan_same_rsp;
+  // A time-out waits for the client's response register, like a refusal
+  assign timeout_fire = scan_expired && !crsp_valid_q[scan.client] &&
+      !(rsp_live && (rsp_entry.client == scan.client));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_tag_q <= '0;
-      scan1_q    <= '0;
-      scan2_q    <= '0;
-      scan3_q    <= '0;
-      now_q      <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-      scan_tag_q <= scan_tag_q + 1'b1;
-
-      scan1_q <= '{
-          same: ent_written[scan_tag_q],
-          tag: scan_tag_q,
-          client: ent_q[scan_tag_q].client,
-          ctag: ent_q[scan_tag_q].ctag,
-          rank: ent_q[scan_tag_q].line.rank,
-          opens: ent_q[scan_tag_q].opens,
-          age: ent_q[scan_tag_q].stamp,
-          expired: 1'b0,
-          zombie: 1'b0,
-          dead: 1'b0
-      };
-
-      scan2_q <= scan1_q;
-      scan2_q.same <= scan1_q.same && ent_valid_q[scan1_q.tag];
-      scan2_q.age <= now_q - scan1_q.age;
-
-      scan3_q <= scan2_q;
-      scan3_q.same <= scan2_q.same && ent_valid_q[scan2_q.tag] &&
-          !(rsp_valid && (rsp_tag == scan2_q.tag));
-      scan3_q.zombie <= ent_zombie_q[scan2_q.tag];
-      scan3_q.dead <= dead_q[scan2_q.tag];
-      scan3_q.expired <= timeout_en_q && (scan2_q.age >= timeout_q);
-    end
-  end
-
-  // Tag table update
-  logic [META_TAGS-1:0] ent_valid_d;
-  logic [META_TAGS-1:0] ent_zombie_d;
-  logic [META_TAGS-1:0] free_mask;
-  tag_t free_tag_d;
+  // Credits
   open_cnt_t [NUM_RANKS-1:0] open_cnt_d;
   room_t [NUM_RANKS-1:0] room_d;
   logic [NUM_RANKS-1:0] credit_hint_d;
@@ -660,7 +538,7 @@ module rhm_meta
     assign pick_here = picked && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank));
     assign grant_here = pick_here && !pick_vetoed;
     assign rsp_dec = rsp_free && rsp_entry.opens && (rsp_entry.line.rank == rank_t'(rank));
-    assign drain_dec = drain_free && scan3_q.opens && (scan3_q.rank == rank_t'(rank));
+    assign drain_dec = drain_free && scan.opens && (scan.rank == rank_t'(rank));
 
     for (genvar step = 0; step < 4; step++) begin : g_step
       assign count[step] = open_cnt_q[rank] + open_cnt_t'(step) - open_cnt_t'(2);
@@ -686,88 +564,15 @@ module rhm_meta
     assign credit_hint_d[rank] = grant_here ? hint[grow_step] : hint[keep_step];
   end
 
-  always_comb begin
-    ent_valid_d  = ent_valid_q;
-    ent_zombie_d = ent_zombie_q;
-
-    if (rsp_free) begin
-      ent_valid_d[rsp_tag]  = 1'b0;
-      ent_zombie_d[rsp_tag] = 1'b0;
-    end
-    if (drain_free) begin
-      ent_valid_d[scan3_q.tag]  = 1'b0;
-      ent_zombie_d[scan3_q.tag] = 1'b0;
-    end
-    if (timeout_fire) begin
-      ent_zombie_d[scan3_q.tag] = 1'b1;
-    end
-    if (granted) begin
-      ent_valid_d[free_tag_q] = 1'b1;
-    end
-
-    // The tag offered this cycle is left out, because it may be taken now
-    free_mask = ~ent_valid_q;
-    free_mask[free_tag_q] = 1'b0;
-    free_tag_d = '0;
-    for (int tag = META_TAGS - 1; tag >= 0; tag--) begin
-      if (free_mask[tag]) begin
-        free_tag_d = tag_t'(tag);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q   <= '0;
-      ent_zombie_q  <= '0;
-      free_tag_q    <= '0;
-      free_avail_q  <= 1'b0;
       open_cnt_q    <= '0;
       room_q        <= '0;
       credit_hint_q <= '0;
     end else begin
-      ent_valid_q   <= ent_valid_d;
-      ent_zombie_q  <= ent_zombie_d;
-      free_tag_q    <= free_tag_d;
-      free_avail_q  <= |free_mask;
       open_cnt_q    <= open_cnt_d;
       room_q        <= room_d;
       credit_hint_q <= credit_hint_d;
-    end
-  end
-
-  // Entries are written one cycle after the grant from alloc_q, because the
-  // grant is too late to fan out to every write enable of the table
-  always_ff @(posedge clk_i) begin
-    if (alloc_valid_q) begin
-      ent_q[alloc_tag_q] <= alloc_q;
-    end
-  end
-
-  // Start-up and dead zombies. Once nothing has left the issue slice for
-  // QUIET_CYCLES, the front end reports idle and no response waits in our
-  // input register, every zombie of that moment can never be answered. Those
-  // are marked dead and freed as the scan passes them. Zombies made later
-  // wait for the next such moment.
-  assign port_quiet = !meta_req_valid_o && (quiet_q == QUIET_CYCLES) && meta_idle_i && !rsp_valid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      startup_q <= 1'b1;
-      quiet_q   <= '0;
-      dead_q    <= '0;
-    end else begin
-      if (meta_idle_i) begin
-        startup_q <= 1'b0;
-      end
-
-      if (meta_req_valid_o) begin
-        quiet_q <= '0;
-      end else if (quiet_q != QUIET_CYCLES) begin
-        quiet_q <= quiet_q + 1'b1;
-      end
-
-      dead_q <= (port_quiet ? ent_zombie_q : dead_q) & ent_zombie_d;
     end
   end
 
@@ -778,7 +583,7 @@ module rhm_meta
         crsp_valid_q[client] <= 1'b0;
       end else if (rsp_deliver && (rsp_entry.client == client_t'(client))) begin
         crsp_valid_q[client] <= 1'b1;
-      end else if (timeout_fire && (scan3_q.client == client_t'(client))) begin
+      end else if (timeout_fire && (scan.client == client_t'(client))) begin
         crsp_valid_q[client] <= 1'b1;
       end else if (refuse[client]) begin
         crsp_valid_q[client] <= 1'b1;
@@ -794,8 +599,8 @@ module rhm_meta
             data: rsp.data,
             status: crsp_status_e'({1'b0, rsp.status})
         };
-      end else if (timeout_fire && (scan3_q.client == client_t'(client))) begin
-        crsp_q[client] <= '{ctag: scan3_q.ctag, data: '0, status: CRSP_TIMEOUT};
+      end else if (timeout_fire && (scan.client == client_t'(client))) begin
+        crsp_q[client] <= '{ctag: scan.ctag, data: '0, status: CRSP_TIMEOUT};
       end else if (refuse[client]) begin
         crsp_q[client] <= '{ctag: head_q[client].ctag, data: '0, status: CRSP_REFUSED};
       end
@@ -810,7 +615,7 @@ module rhm_meta
     err_d = '0;
     stat_d = '0;
     err_d[ERR_META_REGION] = |refuse;
-    err_d[ERR_META_TAG] = rsp_drop && !startup_q;
+    err_d[ERR_META_TAG] = rsp_drop && !startup;
     err_d[ERR_META_TIMEOUT] = timeout_fire;
     if (rsp_deliver) begin
       case (rsp.status)
@@ -838,7 +643,9 @@ module rhm_meta
   // Fields read by other units only
   logic unused_ok;
 
-  assign unused_ok = ^{cfg_i, rsp_entry.stamp, scan3_q.age, due_line.col};
+  assign unused_ok = ^{cfg_i, rsp_entry.stamp, alloc.client, alloc.ctag, alloc.stamp, alloc.opens,
+                       scan.same, scan.tag, scan.age, scan.expired, scan.zombie, scan.dead,
+                       due_line.col};
 
   // Assertions
 `ifndef RHM_NO_ASSERT
@@ -851,12 +658,12 @@ module rhm_meta
     line_addr_t line;
     logic opens;
 
-    assign on_way = alloc_valid_q && (alloc_tag_q == tag_t'(tag));
-    assign line = on_way ? alloc_q.line : ent_q[tag].line;
-    assign opens = on_way ? alloc_q.opens : ent_q[tag].opens;
-    assign grant_line_match[tag] = ent_valid_q[tag] && (line == grant_req.addr);
+    assign on_way = alloc_valid && (alloc_tag == tag_t'(tag));
+    assign line = on_way ? alloc.line : ent[tag].line;
+    assign opens = on_way ? alloc.opens : ent[tag].opens;
+    assign grant_line_match[tag] = ent_valid[tag] && (line == grant_req.addr);
     for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
-      assign open_match[rank][tag] = ent_valid_q[tag] && opens && (line.rank == rank_t'(rank));
+      assign open_match[rank][tag] = ent_valid[tag] && opens && (line.rank == rank_t'(rank));
     end
   end
 
@@ -883,19 +690,12 @@ module rhm_meta
   `RHM_ASSERT_HANDSHAKE(RspHandshake, meta_rsp_valid_i, meta_rsp_ready_o, meta_rsp_i)
   `RHM_ASSERT_KNOWN(ReqValidKnown, meta_req_valid_o)
   `RHM_ASSERT_KNOWN(RspValidKnown, meta_rsp_valid_i)
-  `RHM_ASSERT_KNOWN(IdleKnown, meta_idle_i)
   `RHM_ASSERT_ONEHOT0(GrantOnehot, grant)
-  `RHM_ASSERT_IMPLY(NoIssueAtStartup, granted || meta_req_valid_o, !startup_q)
+  `RHM_ASSERT_IMPLY(NoIssueAtStartup, granted || meta_req_valid_o, !startup)
   `RHM_ASSERT_IMPLY(SkidBehindIssue, skid_valid_q, issue_valid_q)
   `RHM_ASSERT_IMPLY(NoGrantIntoFullSkid, granted, !skid_valid_q)
   `RHM_ASSERT_HANDSHAKE(ReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
-  `RHM_ASSERT_IMPLY(TagFree, granted, !ent_valid_q[free_tag_q])
   `RHM_ASSERT_IMPLY(OneRequestPerLine, granted, !(|grant_line_match))
-  `RHM_ASSERT(ZombieIsValid, (ent_zombie_q & ~ent_valid_q) == '0)
-  `RHM_ASSERT(DeadIsZombie, (dead_q & ~ent_zombie_q) == '0)
-  `RHM_ASSERT_IMPLY(TimeoutIsLive, timeout_fire,
-                    ent_valid_q[scan3_q.tag] && !ent_zombie_q[scan3_q.tag])
-  `RHM_ASSERT_IMPLY(DrainIsDead, drain_free, ent_valid_q[scan3_q.tag] && dead_q[scan3_q.tag])
 `endif
 
 endmodule

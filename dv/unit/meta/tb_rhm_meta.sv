@@ -713,8 +713,9 @@ module tb_rhm_meta;
     $display(
         "dut head %b in %b checked %b region %b conflict %b due_clear %b lock %b startup %b valid %h zombies %h dead %h free %b open %p fifo %p idle %b",
         dut.head_valid_q, dut.in_valid_q, dut.checked_q, dut.region_ok_q, dut.conflict_q,
-        dut.due_clear_q, dut.lock_valid_q, dut.startup_q, dut.ent_valid_q, dut.ent_zombie_q,
-        dut.dead_q, dut.free_avail_q, dut.open_cnt_q, fifo_meta, meta_idle);
+        dut.due_clear_q, dut.lock_valid_q, dut.u_tags.startup_q, dut.u_tags.ent_valid_q,
+        dut.u_tags.ent_zombie_q, dut.u_tags.dead_q, dut.u_tags.free_avail_q, dut.open_cnt_q,
+        fifo_meta, meta_idle);
     fail($sformatf("no progress: %0d requests open, %0d held", recs.size(), held.size()));
   endtask
 
