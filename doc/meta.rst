@@ -151,6 +151,22 @@ granted. A head in a due table row waits, while heads of other clients to
 other rows go ahead. Requests to rows outside the table rows never wait for
 a due row, because the copy engine must read a due home row to migrate it.
 
+The hold is safe only if the mitigation of a table row never waits for the
+row-count cache, since the cache itself waits here. The current design does
+not meet this. A job's injections need injection credits, and every injected
+ACT to a hot group holds its credit in the tracker's RCC queue until the
+cache takes it. So the following cycle can form (seen in ``top_meta_errors``
+after poisoned RCT reads):
+
+1. The cache's head request is to table row X, whose job is in flight, so it
+   waits here and holds back every later request of the cache.
+2. The cache stops taking operations from the tracker, and the injected ACTs
+   queued there keep all ``INJ_CREDITS`` of both ranks.
+3. X's job cannot issue its last victim and never retires, so X stays due.
+
+The decrement path can close the same cycle, because the tracker refuses
+decrements once its queues near the watermark.
+
 Row bursts
 ----------
 
