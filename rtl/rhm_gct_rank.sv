@@ -99,7 +99,6 @@ module rhm_gct_rank
     row_t row;
     count_t amount;
     epoch_t dec_epoch;
-    logic failsafe;
   } op_t;
 
   typedef enum logic [1:0] {
@@ -212,7 +211,6 @@ module rhm_gct_rank
       issue_op.src = act_src_i;
       issue_op.bank = act_bank_i;
       issue_op.row = act_row_i;
-      issue_op.failsafe = epoch_i.failsafe;
     end else if (take_dec) begin
       issue_op.op = OP_DEC;
       issue_op.is_table = dec_is_table;
@@ -437,9 +435,8 @@ module rhm_gct_rank
     result.bank = update_op_q.bank;
 
     // A seen entry with bad parity, or any entry without seen state in
-    // fail-safe mode, is taken as hot at t_h - 1. An ACT seen in fail-safe
-    // mode stays careful when the mode ends before it reaches this stage.
-    careful = seen_word_err || (seen && entry_err) || ((failsafe || update_op_q.failsafe) && !seen);
+    // fail-safe mode, is taken as hot at t_h - 1.
+    careful = seen_word_err || (seen && entry_err) || (failsafe && !seen);
     trusted = seen && !entry_err && !seen_word_err && !stale;
     count = trusted ? entry.count : '0;
     hot = trusted && entry.hot;
