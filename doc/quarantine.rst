@@ -96,6 +96,64 @@ twice, in different banks. An entry is written with a byte mask, so writes to
 different entries of one line do not interact. rhm_meta never has two
 requests to one line outstanding.
 
+Table layout
+~~~~~~~~~~~~
+
+Slot s, from 0 to ``2 * SLOTS_PER_HALF - 1``, lies in bank ``s mod
+NUM_BANKS`` at row ``quar_base + s / NUM_BANKS`` (``slot_location``). Half 0
+holds slots ``[0, SLOTS_PER_HALF)`` and half 1 the rest. In the full
+configuration a half is 640 rows in each of the 64 banks, 40,960 slots, and
+in the reduced one 32 rows in each of 8 banks, 256 slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Primary copy
+     - Mirror
+     - Entry in the line
+   * - FPT[X], X = (bank b, row r)
+     - bank b, line ``fpt_line(b, r, 0, table_base)``
+     - bank ``partner_bank(b)``, line ``fpt_line(b, r, 1, table_base)``
+     - ``r mod 16``
+   * - RPT[s]
+     - bank ``s mod NUM_BANKS``, line ``rpt_line(s, 0, table_base)``
+     - its partner bank, line ``rpt_line(s, 1, table_base)``
+     - ``(s / NUM_BANKS) mod 16``
+
+``partner_bank`` flips the top bit of the bank index, so the two copies of a
+line are in different ranks. Entry k of a line is bytes ``4k`` to ``4k + 3``,
+little-endian, and is written with byte mask ``0xF << 4k``. The entries are
+the packed structs of ``rhm_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Bit 31
+     - Middle bits
+     - Low bits
+   * - ``fpt_entry_t``
+     - valid
+     - zero
+     - slot (``SLOT_W`` bits)
+   * - ``rpt_entry_t``
+     - valid
+     - zero
+     - home row, ``{rank, bg, ba, row}``
+
+An empty entry is all zero. For example, row 0x1234 of bank 5 in the full
+configuration has its FPT entry in entry 4 of column 0x23 of row
+``table_base + 18`` of bank 5 (FPT starts at row ``table_base + 16``, and
+each FPT row holds 2,048 entries), and its mirror in the same place of row
+``table_base + 82`` of bank 37.
+
+An entry is malformed when it is not valid but has a bit set, when its
+middle bits are not zero, when an FPT entry names a slot at or above ``2 *
+SLOTS_PER_HALF``, or when an RPT entry names a home row at or above
+``quar_base`` (inside the reserved region). A line with a malformed entry
+counts as uncorrectable, like a line read with status ``CRSP_UNCORR``.
+
 .. list-table:: When each entry changes
    :header-rows: 1
 
@@ -109,11 +167,319 @@ requests to one line outstanding.
      - step 5 of a migration or onward move, after both RPT[S] acknowledgements
      - step 5 of a return, before the release
 
+Migration engine
+----------------
+
+rhm_quar takes mitigation jobs from rhm_mitq, decides for each whether to
+move its row or to refresh the victims, and runs the moves, the drain, the
+start and the table repairs. It is the only writer of FPT and RPT and runs
+one of these at a time, so its own reads of the tables always see its own
+last writes. A sequencer picks the next piece of work when it is idle, in
+this order: a waiting job, a repair reported by rhm_remap, a filter clear,
+one return of the drain. The copy and pointer accesses go through client
+``CLIENT_COPY`` of rhm_meta, and the start uses ``CLIENT_INIT``.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cfg_i``, ``quar_cfg_i``
+     - in
+     - ``enable``, ``fgr``, ``refs_per_epoch``, ``quar_base`` and
+       ``table_base``; ``quar_cfg_i.enable`` admits migrations and
+       ``quar_cfg_i.warm`` chooses the start
+   * - ``epoch_i``
+     - in
+     - epoch number (bit 0 names the current half), boundary pulse and
+       fail-safe level
+   * - ``obs_valid_i``, ``obs_i``
+     - in
+     - observed stream, for the REF count of the epoch
+   * - ``job_valid_i``, ``job_ready_o``, ``job_i``
+     - in, out, in
+     - jobs from rhm_mitq (``quar_job``); ``job_ready_o`` is high while the
+       job register is empty
+   * - ``job_take_o``
+     - out
+     - registered, see below
+   * - ``mitq_vref_*``, ``vref_*``
+     - in, out
+     - rhm_mitq's victim-refresh jobs pass through to rhm_vref, merged with
+       the engine's own
+   * - ``copy_req_*``, ``copy_rsp_*``
+     - out, in
+     - client ``CLIENT_COPY``
+   * - ``init_req_*``, ``init_rsp_*``
+     - out, in
+     - client ``CLIENT_INIT``
+   * - ``open_o``, ``hold_*``, ``install_*``, ``clear_*``, ``repair_*``
+     - out, in
+     - control of rhm_remap
+   * - ``loss_o``, ``err_o``, ``stat_o``
+     - out
+     - one-cycle pulses, listed under Reports
+
+Jobs
+~~~~
+
+``job_take_o`` is a register that is 1 when all of the following held in
+the previous cycle: the start has ended, fail-safe mode is off,
+``quar_cfg_i.enable`` is 1, the job register is empty, the sequencer is idle,
+the current half takes migrations and is not full, and the admission test
+below passes. rhm_mitq then routes a due job here instead of to rhm_vref.
+A job is taken into a one-entry register whenever ``job_ready_o`` is 1, and
+it waits there while a move or a return is running.
+
+The job's bank and row name the location P that is due. A row in
+``[quar_base, quar_base + 2 * QUAR_ROWS_PER_HALF)`` is slot ``s = (row -
+quar_base) * NUM_BANKS + bank``, and any other row is a home row. The engine
+reads RPT[s] or FPT[P] (with the mirror fallback below) and decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - Entry
+     - Action
+   * - home row
+     - FPT[P] empty
+     - migration of P to the next slot of the current half
+   * - home row
+     - FPT[P] valid
+     - victim refresh (the data is in quarantine)
+   * - slot s
+     - RPT[s] names X
+     - onward move of X from s to the next slot of the current half
+   * - slot s
+     - RPT[s] empty
+     - victim refresh (the slot is empty)
+   * - either
+     - both copies of the line bad
+     - victim refresh, and the loss is reported
+
+A migration or onward move also needs, when it is chosen, that fail-safe
+mode is off, ``quar_cfg_i.enable`` is 1, the current half is free or in use
+and not full, and the admission test passes. Otherwise the job goes to
+victim refresh and ``STAT_QUAR_REFUSED`` pulses. A job that goes to victim
+refresh leaves on ``vref_o`` unchanged except for kind ``MIT_VREF``. A job
+whose move runs leaves on ``vref_o`` in the same form at step 9, after the
+old RPT entry is cleared. So every job that is taken leaves on ``vref_o``
+exactly once, and rhm_vref's retirement of its id retires it in rhm_mitq.
+
+The victim-refresh output is a register. The engine's own jobs go first and
+rhm_mitq's pass-through jobs take the other cycles. The engine sends at most
+one job per move, so the pass-through is never held for long.
+
+Admission
+~~~~~~~~~
+
+A move copies 16 KiB (8 KiB read and 8 KiB written) over the 19.2 GB/s of
+the subchannel, so it takes at least 853 ns. One tREFI of 3.9 us holds at
+most 4.57 moves, and we budget 4.5 moves per REF, which is ``(n << 2) + (n
+>> 1)`` for n REFs. With ``cfg.fgr`` set, tREFI is 1.95 us and the budget is
+2.25 moves per REF, ``(n << 1) + (n >> 2)``.
+
+The engine counts the REFs of the epoch per rank from the observed stream:
+a REFab counts ``BANKS_PER_GROUP`` units and a REFsb one unit, and each
+counter restarts at the boundary. The REFs done in the epoch are the larger
+rank count shifted down by ``log2(BANKS_PER_GROUP)``, and the REFs left are
+``refs_per_epoch`` minus that, or 0. A migration or onward move is admitted
+when
+
+``migrations of this epoch + returns owed + 1 <= budget(REFs left)``
+
+where the migrations of this epoch are the slots taken from the current half
+since it became free, and the returns owed are the occupied slots of the
+other half while it is being drained. The test is pipelined over five
+registers (count, maximum, subtraction, budget, compare), so it lags the REF
+count by a few cycles, which only matters for the move after a REF.
+
+With no return owed the test admits 36,864 migrations in an epoch of 8,192
+REFs. If every epoch migrates at the same rate, its returns take the same
+copy time in the next epoch, so the rate that is kept up is half of that,
+18,432 per epoch, against the 18,750 of the exact figure.
+
+Slots and halves
+~~~~~~~~~~~~~~~~
+
+In epoch e the current half is ``e mod 2`` (bit 0 of ``epoch_i.epoch``).
+Slots are taken in order from the start of the half, one counter per half,
+and a half that has taken ``SLOTS_PER_HALF`` slots refuses further moves.
+
+.. list-table:: Half states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Next
+   * - wait
+     - empty, but may have been used in the current refresh window
+     - free at the next boundary
+   * - free
+     - empty and cleared, its slot counter at 0
+     - in use at its first move
+   * - in use
+     - has taken a move in this epoch
+     - drain at the next boundary
+   * - drain
+     - its rows are returned home
+     - clear when its scan finds no row left
+   * - clear
+     - its filter is cleared through rhm_remap
+     - free at ``clear_done_i``
+   * - lost
+     - a pointer line of the half is bad in both copies
+     - only a cold start leaves it
+
+Only the current half takes moves, and only while it is free or in use. A
+half that is still draining or clearing when its epoch comes takes no move
+in that epoch. A half cleared during epoch e+1 takes moves again in epoch
+e+2, a full refresh window after its slots were last filled, so no slot is
+used twice in one window.
+
+Copy
+~~~~
+
+The copy buffer is 128 lines of 512 bits in a ``rhm_ram_1r1w``. The read of P
+is one row burst of 128 line reads, the first ``BURST_FIRST``, the last
+``BURST_LAST``, in column order. The ctag of a line is its column mod 64, and
+a line is sent only when the line 64 columns earlier has been answered, so
+at most 64 lines are outstanding and every ctag names one line. A response
+writes its line into the buffer in the cycle after it arrives. When all 128
+are in, the write of S follows the same way: the buffer is read ahead into a
+two-entry queue in front of the request register, so the port sees a line
+every cycle that rhm_meta takes one. Each line goes out with a full byte
+mask. A move takes about 256 metadata transfers, and its ACTs (one for P,
+one for S) are counted by the tracker like any other.
+
+A read line answered ``CRSP_UNCORR`` or ``CRSP_POISONED`` is written to S with
+``poison`` set, so the host sees the same error at the new location. A
+parity error on the buffer read likewise sends the line with ``poison`` set,
+and it is not read again. A read answered ``CRSP_TIMEOUT`` or
+``CRSP_REFUSED``, or a write acknowledged with any status other than
+``CRSP_OK`` or ``CRSP_CORRECTED``, abandons the move after all its lines
+have been answered: the pointer writes are skipped, the install names the
+row's present location (``INSTALL_RETURN`` for a home row, ``INSTALL_MOVE``
+with P for a slot), and the hold is released. The slot taken for it stays
+unused. A job then goes to victim refresh, and a return is tried again by
+the next scan of the drain.
+
+Pointer accesses
+~~~~~~~~~~~~~~~~
+
+A pointer read reads the primary line. If it is bad (``CRSP_UNCORR``,
+``CRSP_POISONED``, ``CRSP_TIMEOUT``, ``CRSP_REFUSED`` or a malformed entry),
+the mirror line is read. A good mirror is used, and the primary is rewritten
+with the whole mirror line (full byte mask) before the read completes, and
+``STAT_PTR_REPAIR`` pulses. The same holds with the roles exchanged. A line
+bad in both copies is lost: ``LOSS_PTR`` and ``ERR_PTR_FATAL`` pulse, and
+neither copy is written.
+
+A pointer write sends both copies at once with the entry's byte mask and
+waits for both acknowledgements. A copy acknowledged with ``CRSP_TIMEOUT`` is
+sent again; rhm_meta holds the new write until the old one has landed or is
+known to be lost. Any other status counts as written.
+
+A repair from rhm_remap names a bad line and its good copy. It waits in a
+one-entry register until the sequencer is idle, and the engine then reads the
+good line again and writes it over the bad one. If the good line now reads
+bad, the bad line is read instead and, when good, written back over the other
+copy. If both read bad, the loss is reported.
+
+Drain
+~~~~~
+
+A half in the drain state is scanned line by line: its RPT lines are columns
+``[h * QUAR_ROWS_PER_HALF / 16, (h + 1) * QUAR_ROWS_PER_HALF / 16)`` of the
+RPT row, in every bank. The engine reads a line, and if an entry names a
+row X, it returns X from that slot to its home and then reads the same line
+again, so an onward move that emptied a slot of the line in the meantime is
+seen. A line with no row left moves the scan on. When the scan has passed
+every line, the half goes to the clear state if no slot is occupied, and the
+scan starts again otherwise (after an abandoned return). A line lost in both
+copies puts the half in the lost state. A drain step starts only when the
+sequencer is idle, and a job waiting in the job register goes first.
+
+A return is a move with S = X's home and no step 4: the copy, FPT[X] cleared
+in both copies, ``INSTALL_RETURN``, the release and RPT[s] cleared in both
+copies. It has no job and no step 9, because the slot is an ordinary row for
+the tracker. ``STAT_RETURN`` pulses when it ends.
+
+Reports
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Pulses when
+   * - ``STAT_MIGRATE``
+     - a migration or onward move reaches step 9
+   * - ``STAT_RETURN``
+     - a return clears its old RPT entry
+   * - ``STAT_PTR_REPAIR``
+     - a bad pointer line is rewritten from its good copy
+   * - ``STAT_QUAR_REFUSED``
+     - a job that needed a move goes to victim refresh because of fail-safe
+       mode, a disabled or unavailable half, a full half or the admission test
+   * - ``LOSS_PTR``, ``ERR_PTR_FATAL``
+     - a pointer line is bad in both copies, or the warm start finds a table
+       fault
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - pointer line bad in one copy (engine read)
+     - the other copy is used and the bad one rewritten with it
+   * - pointer line bad in one copy (rhm_remap walk)
+     - rhm_remap uses the good copy and reports the pair on ``repair_*``,
+       and the engine rewrites the bad line between moves
+   * - pointer line bad in both copies
+     - ``LOSS_PTR`` and ``ERR_PTR_FATAL`` pulse, which puts the block in
+       fail-safe mode. Requests whose translation needs the line leave with
+       ``error`` set (rhm_remap). A job that needed it goes to victim
+       refresh. A drain or start that meets it puts the half in the lost
+       state, which keeps the slots and their filter bits until a cold start
+   * - pointer write acknowledged with ``CRSP_TIMEOUT``
+     - sent again
+   * - copy read line uncorrectable or poisoned
+     - written to S with ``poison`` set
+   * - copy buffer parity error
+     - the line is written to S with ``poison`` set
+   * - copy line timed out or refused, or copy write not acknowledged OK
+     - the move is abandoned before its pointer writes, as under Copy
+   * - table fault in a warm start
+     - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
+       name them, and the halves concerned are lost
+
 Cold and warm start
 -------------------
 
+After reset ``open_o`` is low, so rhm_remap accepts no request. The start
+runs once, when ``cfg_i.enable`` first rises after reset, and
+``quar_cfg_i.warm`` chooses which. Both use client ``CLIENT_INIT``. When the
+start has ended, ``open_o`` rises and stays high until the next reset. A
+half that is empty after a start is in the wait state and becomes free at
+the next boundary, because the start cannot tell whether it was used in the
+current refresh window. Fail-safe mode lasts past that boundary anyway after
+a reset, so no migration is lost by it.
+
 A cold start writes both copies of both tables empty before requests are
-accepted.
+accepted. It writes every line of the FPT rows, both copies, in every bank,
+as row bursts of zero lines with full byte masks, up to 64 outstanding, and
+only when all of them are acknowledged does it write the RPT rows the same
+way. FPT goes first so that a reset during the cold start never leaves an
+FPT entry that no RPT entry names, in case the next start is warm. A write
+acknowledged with ``CRSP_TIMEOUT`` is sent again. Both halves end empty. In
+the full configuration the cold start writes 1,064,960 lines (about 3.5 ms
+at one line per two cycles), and in the reduced one 10,240.
 
 A warm start keeps DRAM. After a reset, rhm_meta issues nothing until
 ``meta_idle_i`` is high, so every pointer write and copy that the front end
@@ -136,6 +502,32 @@ repair short. When every repair is acknowledged, the filters are rebuilt from
 the kept entries, the pointer cache starts empty, the halves that hold rows
 are marked for draining, and only then does ``req_ready_o`` rise.
 
+The engine runs this as two scans of every RPT line, both halves, each line
+read in both copies. A copy that reads bad is rewritten from the other one
+first, and a line bad in both copies puts its half in the lost state and
+reports the loss.
+
+1. First scan. For every distinct row X that the two copies of an entry
+   name, FPT[X] is read (primary, with the mirror fallback), and if it names
+   slot t, both copies of RPT[t]'s line are read to check that one names X.
+   Both copies of FPT[X] are then written with the value read. A row whose
+   FPT line is lost, or a failed check (a table fault), reports
+   ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows concerned are left as they
+   are and the halves of the slots involved are put in the lost state.
+2. Second scan, after every write of the first is acknowledged. For every
+   slot s, the target of RPT[s] is the row X named by a copy whose FPT[X]
+   now names s, or empty. Two such rows are a table fault as above. Both
+   copies of RPT[s] are written with the target when either differs from
+   it. A kept entry sends ``INSTALL_FILTER`` for X and s to rhm_remap and
+   counts the slot as occupied.
+3. When every write is acknowledged, a half with an occupied slot goes to
+   the drain state, a lost half stays lost and an empty one waits for the
+   next boundary, and ``open_o`` rises.
+
+The warm start reads each RPT line four times and, for each row a slot
+holds, FPT[X] twice. With the tables empty it takes 4 x 2,560 line reads per
+half in the full configuration.
+
 After a warm start, every row's two FPT copies agree, every slot's two RPT
 copies agree, FPT[X] = S exactly when RPT[S] = X, every row in a slot has its
 bit in that half's filter, and the location that the tables name holds the
@@ -146,9 +538,77 @@ held) are lost. Transfers already accepted by the front end are performed as
 usual.
 
 The reset also loses the epoch, so the warm start cannot tell whether a half
-that is empty was drained earlier in the current refresh window. Whether such
-a half may take migrations at once, or only after the next epoch boundary, is
-for the epoch specification to settle, and the model does not check it.
+that is empty was drained earlier in the current refresh window. Such a half
+therefore waits for the next epoch boundary (see above). The model does not
+check this.
+
+Reset in the middle of a move
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Writes that rhm_meta had sent to the front end before the reset land, and
+those still inside rhm_meta are lost. So a copy of the tables in DRAM can
+hold any prefix of the writes of a step, in each copy separately. The table
+gives what a reset at each step leaves in DRAM and what the warm start that
+follows does with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset during
+     - DRAM
+     - Warm start
+   * - steps 1 to 3
+     - S partly written, tables unchanged
+     - no entry names S, X stays at P
+   * - step 4
+     - RPT[S] = X in none, one or both copies, FPT[X] unchanged
+     - FPT[X] does not name S, so RPT[S] is cleared and X stays at P
+   * - step 5
+     - both RPT[S] = X, FPT[X] = S in none, one or both copies
+     - the primary FPT decides between P and S, both hold X's data, and both
+       tables are made to agree
+   * - steps 6 and 7
+     - both tables name S
+     - X is in S
+   * - step 8
+     - RPT[P] cleared in none, one or both copies
+     - FPT[X] names S, so what is left of RPT[P] is cleared
+   * - step 5 of a return
+     - FPT[X] cleared in none, one or both copies, RPT[s] = X
+     - the primary FPT decides between s and home, both hold X's data
+   * - step 8 of a return
+     - RPT[s] cleared in none, one or both copies
+     - FPT[X] is empty, so RPT[s] is cleared and X is at home
+   * - the cold start
+     - FPT partly empty, RPT unchanged, or FPT empty and RPT partly empty
+     - every row an RPT entry names is placed by its FPT entry; a cold start
+       should be run again
+   * - either scan of the warm start
+     - FPT or RPT copies partly repaired
+     - the repairs are idempotent and FPT is repaired first, so the next
+       warm start reaches the same decision
+
+Note that from step 1 to step 7 the host cannot write X's data, because
+its requests are held, so P and S hold the same data until the release.
+
+Region size
+-----------
+
+AQUA bounds the migrations in one refresh window by ``tREFW / (t_AGG / B +
+t_mov)``, where ``t_AGG / B`` is the time for the attacker to bring the next
+of B banks' rows to the threshold and ``t_mov`` is the time of one move. We
+take the hammering term as zero, the most conservative form, so the bound
+depends on the copy alone. Here ``t_mov`` is 16 KiB over 19.2 GB/s, 853 ns,
+and ``tREFW`` is 32 ms, which gives 37,500 moves in a window.
+
+A half must hold the migrations of one epoch. The admission test allows at
+most 4.5 moves per REF, 36,864 in an epoch of 8,192 REFs, and the full
+check refuses the rest when ``refs_per_epoch`` is programmed higher or
+epochs run long. We round 37,500 up to whole rows in each of the 64 banks
+and to whole groups of 128 rows: 640 rows per bank, 40,960 slots per half,
+81,920 in all, or 1,280 of the 131,072 rows of each bank (0.98%). With
+returns counted, the sustained rate is about 18,750 migrations per epoch, so
+a half is normally less than half full.
 
 Remap ordering
 --------------
