@@ -1,0 +1,966 @@
+// Migration engine of the quarantine
+//
+// Jobs from rhm_mitq name a due location. We read what it holds and either
+// move its row into the next slot of the current half or send the job to
+// victim refresh. A move holds the row in rhm_remap, copies it through the
+// copy buffer, writes the pointer tables in the order that keeps a warm start
+// safe, installs the new translation and releases the row, and a job leaves
+// for victim refresh only after its move. Between jobs the sequencer rewrites
+// pointer lines that rhm_remap found bad, clears drained halves and returns
+// the rows of the half drained in this epoch, one move at a time.
+`include "rhm_assert.svh"
+
+module rhm_quar
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_quar_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input static_cfg_t cfg_i,
+    input quar_cfg_t   quar_cfg_i,
+    input epoch_info_t epoch_i,
+    input ram_inject_t ram_inject_i,
+    input logic        obs_valid_i,
+    input obs_t        obs_i,
+
+    // Jobs from rhm_mitq
+    input  logic     job_valid_i,
+    output logic     job_ready_o,
+    output logic     job_take_o,
+    input  mit_job_t job_i,
+
+    // Victim refresh
+    input  logic     mitq_vref_valid_i,
+    output logic     mitq_vref_ready_o,
+    input  mit_job_t mitq_vref_i,
+    output logic     vref_valid_o,
+    input  logic     vref_ready_i,
+    output mit_job_t vref_o,
+
+    // Metadata clients CLIENT_COPY and CLIENT_INIT
+    output logic       copy_req_valid_o,
+    input  logic       copy_req_ready_i,
+    output meta_creq_t copy_req_o,
+    input  logic       copy_rsp_valid_i,
+    output logic       copy_rsp_ready_o,
+    input  meta_crsp_t copy_rsp_i,
+    output logic       init_req_valid_o,
+    input  logic       init_req_ready_i,
+    output meta_creq_t init_req_o,
+    input  logic       init_rsp_valid_i,
+    output logic       init_rsp_ready_o,
+    input  meta_crsp_t init_rsp_i,
+
+    // rhm_remap control
+    output logic        open_o,
+    output logic        hold_valid_o,
+    output row_addr_t   hold_row_o,
+    input  logic        hold_empty_i,
+    output logic        install_valid_o,
+    input  logic        install_ready_i,
+    output install_t    install_o,
+    output logic        clear_valid_o,
+    input  logic        clear_ready_i,
+    output logic        clear_half_o,
+    input  logic        clear_done_i,
+    input  logic        repair_valid_i,
+    output logic        repair_ready_o,
+    input  ptr_repair_t repair_i,
+
+    // Reports
+    output loss_vec_t loss_o,
+    output err_vec_t  err_o,
+    output stat_vec_t stat_o
+);
+
+  localparam int unsigned BPG_W = $clog2(BANKS_PER_GROUP);
+  localparam int unsigned UNITS_W = REF_CNT_W + BPG_W + 1;
+  localparam int unsigned BUDGET_W = REF_CNT_W + 3;
+
+  typedef logic [UNITS_W-1:0] units_t;
+  typedef logic [REF_CNT_W-1:0] refs_t;
+  typedef logic [BUDGET_W-1:0] budget_t;
+
+  typedef enum logic [4:0] {
+    Q_IDLE,
+    Q_LOOKUP,
+    Q_LOOKUP_WAIT,
+    Q_HOLD,
+    Q_COPY_READ,
+    Q_COPY_WRITE,
+    Q_RPT_NEW,
+    Q_RPT_NEW_WAIT,
+    Q_FPT,
+    Q_FPT_WAIT,
+    Q_INSTALL,
+    Q_RELEASE,
+    Q_RPT_OLD,
+    Q_RPT_OLD_WAIT,
+    Q_VICTIM,
+    Q_REPAIR,
+    Q_REPAIR_WAIT,
+    Q_CLEAR,
+    Q_DRAIN,
+    Q_DRAIN_WAIT
+  } seq_e;
+
+  // Ports accept nothing in reset
+  logic alive_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign copy_rsp_ready_o = alive_q;
+  assign init_rsp_ready_o = alive_q;
+
+  // Start, once after reset
+  logic started_q;
+  logic open_q;
+  logic start;
+  logic start_done;
+  slot_cnt_t [1:0] start_occupied;
+  logic [1:0] start_lost;
+  logic start_loss;
+  logic start_repair;
+  logic start_install_valid;
+  install_t start_install;
+
+  assign start = alive_q && cfg_i.enable && !started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      open_q    <= 1'b0;
+    end else begin
+      if (start) begin
+        started_q <= 1'b1;
+      end
+      if (start_done) begin
+        open_q <= 1'b1;
+      end
+    end
+  end
+
+  assign open_o = open_q;
+
+  rhm_quar_start u_start (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .start_i        (start),
+      .warm_i         (quar_cfg_i.warm),
+      .done_o         (start_done),
+      .occupied_o     (start_occupied),
+      .lost_o         (start_lost),
+      .loss_o         (start_loss),
+      .repair_o       (start_repair),
+      .install_valid_o(start_install_valid),
+      .install_ready_i(install_ready_i && !open_q),
+      .install_o      (start_install),
+      .req_valid_o    (init_req_valid_o),
+      .req_ready_i    (init_req_ready_i),
+      .req_o          (init_req_o),
+      .rsp_valid_i    (init_rsp_valid_i && alive_q),
+      .rsp_i          (init_rsp_i)
+  );
+
+  seq_e state_q, state_d;
+
+  // Job register
+  logic job_valid_q;
+  mit_job_t job_q;
+  logic job_slot_q;
+  slot_t job_slot_index_q;
+  logic job_in;
+  logic job_out;
+  row_t slot_row_offset;
+
+  assign job_ready_o = alive_q && !job_valid_q;
+  assign job_in = job_valid_i && job_ready_o;
+  assign job_out = state_q == Q_IDLE && open_q && job_valid_q;
+  assign slot_row_offset = job_i.row - cfg_i.quar_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q      <= 1'b0;
+      job_q            <= '0;
+      job_slot_q       <= 1'b0;
+      job_slot_index_q <= '0;
+    end else begin
+      if (job_out) begin
+        job_valid_q <= 1'b0;
+      end
+      if (job_in) begin
+        job_valid_q      <= 1'b1;
+        job_q            <= job_i;
+        job_slot_q       <= job_i.row >= cfg_i.quar_base && slot_row_offset < row_t'(SLOT_ROWS);
+        job_slot_index_q <= slot_t'({slot_row_offset[SLOT_W-BANK_W-1:0], job_i.bank});
+      end
+    end
+  end
+
+  // Repair register
+  logic repair_valid_q;
+  ptr_repair_t repair_q;
+  logic repair_rpt_q;
+  logic repair_out;
+
+  assign repair_ready_o = alive_q && !repair_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_valid_q <= 1'b0;
+      repair_q       <= '0;
+      repair_rpt_q   <= 1'b0;
+    end else begin
+      if (repair_out) begin
+        repair_valid_q <= 1'b0;
+      end
+      if (repair_valid_i && repair_ready_o) begin
+        repair_valid_q <= 1'b1;
+        repair_q       <= repair_i;
+        repair_rpt_q   <= repair_i.good_line.row >= cfg_i.table_base + row_t'(RPT_ROW_OFFSET);
+      end
+    end
+  end
+
+  // Halves
+  logic cur;
+  half_e [1:0] half_q, half_d;
+  slot_cnt_t [1:0] alloc_q, alloc_d;
+  slot_cnt_t [1:0] occupied_q, occupied_d;
+  logic  clear_half_q;
+  logic  clear_sent_q;
+  logic  half_open;
+  logic  half_full;
+  logic  can_move;
+  slot_t next_slot_q;
+
+  assign cur = epoch_i.epoch[0];
+  assign half_open = half_q[cur] inside {HALF_FREE, HALF_USED};
+  assign half_full = alloc_q[cur] == slot_cnt_t'(SLOTS_PER_HALF);
+
+  // Admission: REF units per rank, the epoch's REFs, the REFs left, the move
+  // budget, then the compare, one register each
+  units_t [NUM_RANKS-1:0] units_q;
+  units_t elapsed_q;
+  refs_t left_q;
+  budget_t budget_q;
+  budget_t need_q;
+  logic admit_q;
+  logic [REF_CNT_W:0] left_diff;
+  slot_cnt_t owed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      units_q <= '0;
+    end else begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        if (epoch_i.boundary) begin
+          units_q[rank] <= '0;
+        end else if (obs_valid_i && obs_i.rank == rank_t'(rank) && obs_i.cmd == CMD_REFAB) begin
+          units_q[rank] <= units_q[rank] + units_t'(BANKS_PER_GROUP);
+        end else if (obs_valid_i && obs_i.rank == rank_t'(rank) && obs_i.cmd == CMD_REFSB) begin
+          units_q[rank] <= units_q[rank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign left_diff = {1'b0, cfg_i.refs_per_epoch} - (REF_CNT_W + 1)'(elapsed_q >> BPG_W);
+  assign owed = (half_q[!cur] == HALF_DRAIN) ? occupied_q[!cur] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_q <= '0;
+      left_q    <= '0;
+      budget_q  <= '0;
+      need_q    <= '0;
+      admit_q   <= 1'b0;
+    end else begin
+      elapsed_q <= '0;
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        if (units_q[rank] > elapsed_q) begin
+          elapsed_q <= units_q[rank];
+        end
+      end
+      left_q <= left_diff[REF_CNT_W] ? '0 : left_diff[REF_CNT_W-1:0];
+      if (cfg_i.fgr) begin
+        budget_q <= (budget_t'(left_q) << 1) + (budget_t'(left_q) >> 2);
+      end else begin
+        budget_q <= (budget_t'(left_q) << 2) + (budget_t'(left_q) >> 1);
+      end
+      need_q  <= budget_t'(alloc_q[cur]) + budget_t'(owed) + 1'b1;
+      admit_q <= need_q <= budget_q;
+    end
+  end
+
+  // The slot register follows the current half one cycle late, so nothing is
+  // allocated in the boundary cycle
+  assign can_move = !epoch_i.failsafe && !epoch_i.boundary && quar_cfg_i.enable && half_open &&
+      !half_full && admit_q;
+
+  // Take: routing a job here is worth it now
+  logic take_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= open_q && can_move && state_q == Q_IDLE && !job_valid_q && !job_in;
+    end
+  end
+
+  assign job_take_o = take_q;
+
+  // Pointer-access unit and copy engine on CLIENT_COPY
+  logic ptr_valid;
+  logic ptr_ready;
+  ptr_cmd_t ptr_cmd;
+  logic ptr_done;
+  logic ptr_lost;
+  line_t ptr_line_a;
+  line_t ptr_line_b;
+  logic ptr_repair;
+  logic ptr_req_valid;
+  meta_creq_t ptr_req;
+  logic copy_start;
+  copy_op_e copy_op;
+  row_addr_t copy_row;
+  logic copy_done;
+  logic copy_failed;
+  logic copy_req_valid;
+  meta_creq_t copy_req;
+  logic copy_sel_q;
+
+  rhm_quar_ptr u_ptr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .quar_base_i(cfg_i.quar_base),
+      .cmd_valid_i(ptr_valid),
+      .cmd_ready_o(ptr_ready),
+      .cmd_i      (ptr_cmd),
+      .done_o     (ptr_done),
+      .lost_o     (ptr_lost),
+      .line_a_o   (ptr_line_a),
+      .line_b_o   (ptr_line_b),
+      .repair_o   (ptr_repair),
+      .req_valid_o(ptr_req_valid),
+      .req_ready_i(copy_req_ready_i && !copy_sel_q),
+      .req_o      (ptr_req),
+      .rsp_valid_i(copy_rsp_valid_i && alive_q && !copy_sel_q),
+      .rsp_i      (copy_rsp_i)
+  );
+
+  rhm_quar_copy u_copy (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ram_inject_i(ram_inject_i[RAMI_COPY]),
+      .start_i     (copy_start),
+      .op_i        (copy_op),
+      .row_i       (copy_row),
+      .done_o      (copy_done),
+      .failed_o    (copy_failed),
+      .req_valid_o (copy_req_valid),
+      .req_ready_i (copy_req_ready_i && copy_sel_q),
+      .req_o       (copy_req),
+      .rsp_valid_i (copy_rsp_valid_i && alive_q && copy_sel_q),
+      .rsp_i       (copy_rsp_i)
+  );
+
+  assign copy_req_valid_o = copy_sel_q ? copy_req_valid : ptr_req_valid;
+  assign copy_req_o = copy_sel_q ? copy_req : ptr_req;
+
+  // Move record
+  row_addr_t move_row_q;
+  logic move_src_slot_q;
+  slot_t move_src_q;
+  slot_t move_dst_q;
+  logic move_return_q;
+  logic move_job_q;
+  logic move_failed_q;
+  logic moved_q;
+  mit_job_t move_mit_q;
+  row_addr_t src_row;
+  row_addr_t dst_row;
+
+  assign src_row = move_src_slot_q ? slot_location(move_src_q, cfg_i.quar_base) : move_row_q;
+  assign dst_row = move_return_q ? move_row_q : slot_location(move_dst_q, cfg_i.quar_base);
+
+  // Lookup of the job's location
+  entry_t lookup_entry;
+  fpt_entry_t lookup_fpt;
+  rpt_entry_t lookup_rpt;
+  logic want_move;
+  row_addr_t want_row;
+
+  assign lookup_entry = line_entry(
+      ptr_line_a,
+      move_src_slot_q ? move_src_q[BANK_W+:PTR_PER_LINE_W] : move_row_q.row[PTR_PER_LINE_W-1:0]
+  );
+  assign lookup_fpt = fpt_entry_t'(lookup_entry);
+  assign lookup_rpt = rpt_entry_t'(lookup_entry);
+  assign want_move = !ptr_lost && (move_src_slot_q ? lookup_rpt.valid : !lookup_fpt.valid);
+  assign want_row = move_src_slot_q ? lookup_rpt.home : move_row_q;
+
+  // Drain position
+  logic drain_half_q;
+  logic drain_active_q;
+  rpt_col_t drain_col_q;
+  bank_t drain_bank_q;
+  logic drain_pick;
+  logic drain_half;
+  logic drain_found;
+  entry_idx_t drain_entry;
+  rpt_entry_t drain_rpt;
+  logic drain_last;
+  slot_t drain_slot;
+
+  assign drain_pick = half_q[!cur] == HALF_DRAIN || half_q[cur] == HALF_DRAIN;
+  assign drain_half = drain_active_q ? drain_half_q : ((half_q[!cur] == HALF_DRAIN) ? !cur : cur);
+  assign drain_slot = rpt_slot(drain_col_q, '0, drain_bank_q);
+  assign drain_last = drain_bank_q == bank_t'(NUM_BANKS - 1) &&
+      drain_col_q == (drain_half_q ? rpt_col_t'(RPT_COLS - 1) : rpt_col_t'(COLS_PER_HALF - 1));
+
+  always_comb begin
+    drain_found = 1'b0;
+    drain_entry = '0;
+    for (int k = PTR_PER_LINE - 1; k >= 0; k--) begin
+      if (ptr_line_a[k*ENTRY_W+ENTRY_W-1]) begin
+        drain_found = 1'b1;
+        drain_entry = entry_idx_t'(k);
+      end
+    end
+  end
+
+  assign drain_rpt = rpt_entry_t'(line_entry(ptr_line_a, drain_entry));
+
+  // Clear of a drained half
+  logic clear_pick;
+  logic clear_pick_half;
+
+  assign clear_pick = !clear_sent_q && (half_q[0] == HALF_CLEAR || half_q[1] == HALF_CLEAR);
+  assign clear_pick_half = half_q[1] == HALF_CLEAR && half_q[0] != HALF_CLEAR;
+
+  // Own victim-refresh job
+  logic own_valid_q;
+  mit_job_t own_q;
+  logic own_push;
+
+  // Sequencer
+  logic stat_refused;
+  logic stat_migrate;
+  logic stat_return;
+  logic allocate;
+
+  always_comb begin
+    state_d = state_q;
+    ptr_valid = 1'b0;
+    ptr_cmd = '0;
+    copy_start = 1'b0;
+    copy_op = COPY_READ;
+    copy_row = src_row;
+    own_push = 1'b0;
+    stat_refused = 1'b0;
+    stat_migrate = 1'b0;
+    stat_return = 1'b0;
+    allocate = 1'b0;
+    repair_out = 1'b0;
+
+    case (state_q)
+      Q_IDLE: begin
+        if (open_q && job_valid_q) begin
+          state_d = Q_LOOKUP;
+        end else if (open_q && repair_valid_q) begin
+          state_d = Q_REPAIR;
+        end else if (open_q && clear_pick) begin
+          state_d = Q_CLEAR;
+        end else if (open_q && drain_pick) begin
+          state_d = Q_DRAIN;
+        end
+      end
+
+      Q_LOOKUP: begin
+        ptr_valid   = 1'b1;
+        ptr_cmd.op  = PTR_READ;
+        ptr_cmd.rpt = move_src_slot_q;
+        if (move_src_slot_q) begin
+          ptr_cmd.line_a = rpt_line(move_src_q, 1'b0, cfg_i.table_base);
+          ptr_cmd.line_b = rpt_line(move_src_q, 1'b1, cfg_i.table_base);
+        end else begin
+          ptr_cmd.line_a = fpt_line(
+            bank_t'({
+              move_row_q.rank, move_row_q.bg, move_row_q.ba
+            }),
+            move_row_q.row,
+            1'b0,
+            cfg_i.table_base
+          );
+          ptr_cmd.line_b = fpt_line(
+            bank_t'({
+              move_row_q.rank, move_row_q.bg, move_row_q.ba
+            }),
+            move_row_q.row,
+            1'b1,
+            cfg_i.table_base
+          );
+        end
+        if (ptr_ready) begin
+          state_d = Q_LOOKUP_WAIT;
+        end
+      end
+
+      Q_LOOKUP_WAIT: begin
+        if (ptr_done) begin
+          if (want_move && can_move) begin
+            allocate = 1'b1;
+            state_d  = Q_HOLD;
+          end else begin
+            stat_refused = want_move;
+            state_d = Q_VICTIM;
+          end
+        end
+      end
+
+      Q_HOLD: begin
+        if (hold_empty_i) begin
+          copy_start = 1'b1;
+          state_d = Q_COPY_READ;
+        end
+      end
+
+      Q_COPY_READ: begin
+        if (copy_done && !copy_failed) begin
+          copy_start = 1'b1;
+          copy_op = COPY_WRITE;
+          copy_row = dst_row;
+          state_d = Q_COPY_WRITE;
+        end else if (copy_done) begin
+          state_d = Q_INSTALL;
+        end
+      end
+
+      Q_COPY_WRITE: begin
+        if (copy_done && !copy_failed) begin
+          state_d = move_return_q ? Q_FPT : Q_RPT_NEW;
+        end else if (copy_done) begin
+          state_d = Q_INSTALL;
+        end
+      end
+
+      Q_RPT_NEW: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_WRITE;
+        ptr_cmd.rpt = 1'b1;
+        ptr_cmd.line_a = rpt_line(move_dst_q, 1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = rpt_line(move_dst_q, 1'b1, cfg_i.table_base);
+        ptr_cmd.entry = move_dst_q[BANK_W+:PTR_PER_LINE_W];
+        ptr_cmd.value = entry_t'(rpt_entry_t'{valid: 1'b1, unused: '0, home: move_row_q});
+        if (ptr_ready) begin
+          state_d = Q_RPT_NEW_WAIT;
+        end
+      end
+
+      Q_RPT_NEW_WAIT: begin
+        if (ptr_done) begin
+          state_d = Q_FPT;
+        end
+      end
+
+      Q_FPT: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_WRITE;
+        ptr_cmd.line_a = fpt_line(
+          bank_t'({
+            move_row_q.rank, move_row_q.bg, move_row_q.ba
+          }),
+          move_row_q.row,
+          1'b0,
+          cfg_i.table_base
+        );
+        ptr_cmd.line_b = fpt_line(
+          bank_t'({
+            move_row_q.rank, move_row_q.bg, move_row_q.ba
+          }),
+          move_row_q.row,
+          1'b1,
+          cfg_i.table_base
+        );
+        ptr_cmd.entry = move_row_q.row[PTR_PER_LINE_W-1:0];
+        if (!move_return_q) begin
+          ptr_cmd.value = entry_t'(fpt_entry_t'{valid: 1'b1, unused: '0, slot: move_dst_q});
+        end
+        if (ptr_ready) begin
+          state_d = Q_FPT_WAIT;
+        end
+      end
+
+      Q_FPT_WAIT: begin
+        if (ptr_done) begin
+          state_d = Q_INSTALL;
+        end
+      end
+
+      Q_INSTALL: begin
+        if (install_ready_i) begin
+          state_d = Q_RELEASE;
+        end
+      end
+
+      // The hold falls in the cycle after the install
+      Q_RELEASE: begin
+        state_d = (move_src_slot_q && !move_failed_q) ? Q_RPT_OLD : Q_VICTIM;
+      end
+
+      Q_RPT_OLD: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_WRITE;
+        ptr_cmd.rpt = 1'b1;
+        ptr_cmd.line_a = rpt_line(move_src_q, 1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = rpt_line(move_src_q, 1'b1, cfg_i.table_base);
+        ptr_cmd.entry = move_src_q[BANK_W+:PTR_PER_LINE_W];
+        if (ptr_ready) begin
+          state_d = Q_RPT_OLD_WAIT;
+        end
+      end
+
+      Q_RPT_OLD_WAIT: begin
+        if (ptr_done) begin
+          state_d = Q_VICTIM;
+        end
+      end
+
+      // Step 9, or victim refresh instead of a move
+      Q_VICTIM: begin
+        if (!move_job_q) begin
+          stat_return = moved_q && !move_failed_q;
+          state_d = Q_IDLE;
+        end else if (!own_valid_q) begin
+          own_push = 1'b1;
+          stat_migrate = moved_q && !move_failed_q;
+          state_d = Q_IDLE;
+        end
+      end
+
+      Q_REPAIR: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_READ;
+        ptr_cmd.rpt = repair_rpt_q;
+        ptr_cmd.force_b = 1'b1;
+        ptr_cmd.line_a = repair_q.good_line;
+        ptr_cmd.line_b = repair_q.bad_line;
+        if (ptr_ready) begin
+          repair_out = 1'b1;
+          state_d = Q_REPAIR_WAIT;
+        end
+      end
+
+      Q_REPAIR_WAIT: begin
+        if (ptr_done) begin
+          state_d = Q_IDLE;
+        end
+      end
+
+      Q_CLEAR: begin
+        if (clear_ready_i) begin
+          state_d = Q_IDLE;
+        end
+      end
+
+      Q_DRAIN: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_READ;
+        ptr_cmd.rpt = 1'b1;
+        ptr_cmd.line_a = rpt_line(drain_slot, 1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = rpt_line(drain_slot, 1'b1, cfg_i.table_base);
+        if (ptr_ready) begin
+          state_d = Q_DRAIN_WAIT;
+        end
+      end
+
+      Q_DRAIN_WAIT: begin
+        if (ptr_done && !ptr_lost && drain_found) begin
+          state_d = Q_HOLD;
+        end else if (ptr_done) begin
+          state_d = Q_IDLE;
+        end
+      end
+
+      default: begin
+        state_d = Q_IDLE;
+      end
+    endcase
+  end
+
+  assign hold_valid_o = state_q inside {Q_HOLD, Q_COPY_READ, Q_COPY_WRITE, Q_RPT_NEW,
+                                        Q_RPT_NEW_WAIT, Q_FPT, Q_FPT_WAIT, Q_INSTALL};
+  assign hold_row_o = move_row_q;
+
+  // Install: the new location, or the present one of a move that failed
+  install_t move_install;
+
+  always_comb begin
+    move_install.row  = move_row_q;
+    move_install.slot = move_dst_q;
+    move_install.kind = INSTALL_MOVE;
+    if (move_failed_q) begin
+      move_install.slot = move_src_q;
+      move_install.kind = move_src_slot_q ? INSTALL_MOVE : INSTALL_RETURN;
+    end else if (move_return_q) begin
+      move_install.slot = '0;
+      move_install.kind = INSTALL_RETURN;
+    end
+  end
+
+  assign install_valid_o = open_q ? state_q == Q_INSTALL : start_install_valid;
+  assign install_o = open_q ? move_install : start_install;
+
+  assign clear_valid_o = state_q == Q_CLEAR;
+  assign clear_half_o = clear_half_q;
+
+  // Sequencer and move registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= Q_IDLE;
+      move_row_q      <= '0;
+      move_src_slot_q <= 1'b0;
+      move_src_q      <= '0;
+      move_dst_q      <= '0;
+      move_return_q   <= 1'b0;
+      move_job_q      <= 1'b0;
+      move_failed_q   <= 1'b0;
+      moved_q         <= 1'b0;
+      move_mit_q      <= '0;
+      copy_sel_q      <= 1'b0;
+      drain_half_q    <= 1'b0;
+      drain_active_q  <= 1'b0;
+      drain_col_q     <= '0;
+      drain_bank_q    <= '0;
+      clear_half_q    <= 1'b0;
+      clear_sent_q    <= 1'b0;
+    end else begin
+      state_q <= state_d;
+
+      if (copy_start) begin
+        copy_sel_q <= 1'b1;
+      end else if (copy_done) begin
+        copy_sel_q <= 1'b0;
+      end
+
+      // A job names the location to look up
+      if (state_q == Q_IDLE && state_d == Q_LOOKUP) begin
+        move_mit_q      <= job_q;
+        move_job_q      <= 1'b1;
+        move_return_q   <= 1'b0;
+        move_failed_q   <= 1'b0;
+        moved_q         <= 1'b0;
+        move_src_slot_q <= job_slot_q;
+        move_src_q      <= job_slot_index_q;
+        move_row_q      <= row_addr_t'({job_q.bank, job_q.row});
+      end
+      if (allocate) begin
+        moved_q    <= 1'b1;
+        move_row_q <= want_row;
+        move_dst_q <= next_slot_q;
+      end
+
+      if (state_q inside {Q_COPY_READ, Q_COPY_WRITE} && copy_done && copy_failed) begin
+        move_failed_q <= 1'b1;
+      end
+
+      // Drain: a line with a row starts its return, an empty one moves on
+      if (state_q == Q_IDLE && state_d == Q_DRAIN && !drain_active_q) begin
+        drain_active_q <= 1'b1;
+        drain_half_q   <= drain_half;
+        drain_col_q    <= drain_half ? rpt_col_t'(COLS_PER_HALF) : '0;
+        drain_bank_q   <= '0;
+      end
+      if (state_q == Q_DRAIN_WAIT && ptr_done) begin
+        if (!ptr_lost && drain_found) begin
+          move_job_q      <= 1'b0;
+          move_return_q   <= 1'b1;
+          move_failed_q   <= 1'b0;
+          moved_q         <= 1'b1;
+          move_src_slot_q <= 1'b1;
+          move_src_q      <= rpt_slot(drain_col_q, drain_entry, drain_bank_q);
+          move_row_q      <= drain_rpt.home;
+        end else if (ptr_lost || drain_last) begin
+          drain_active_q <= 1'b0;
+        end else if (drain_bank_q == bank_t'(NUM_BANKS - 1)) begin
+          drain_bank_q <= '0;
+          drain_col_q  <= drain_col_q + 1'b1;
+        end else begin
+          drain_bank_q <= drain_bank_q + 1'b1;
+        end
+      end
+
+      if (state_q == Q_IDLE && state_d == Q_CLEAR) begin
+        clear_half_q <= clear_pick_half;
+      end
+      if (state_q == Q_CLEAR && clear_ready_i) begin
+        clear_sent_q <= 1'b1;
+      end
+      if (clear_done_i) begin
+        clear_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  // Half states, slot counters and occupancy
+  logic drain_end;
+  logic drain_lost;
+
+  assign drain_end = state_q == Q_DRAIN_WAIT && ptr_done && !ptr_lost && !drain_found && drain_last;
+  assign drain_lost = state_q == Q_DRAIN_WAIT && ptr_done && ptr_lost;
+
+  always_comb begin
+    half_d = half_q;
+    alloc_d = alloc_q;
+    occupied_d = occupied_q;
+
+    if (epoch_i.boundary) begin
+      for (int half = 0; half < 2; half++) begin
+        if (half_q[half] == HALF_USED) begin
+          half_d[half] = HALF_DRAIN;
+        end else if (half_q[half] == HALF_WAIT) begin
+          half_d[half] = HALF_FREE;
+        end
+      end
+    end
+
+    if (allocate) begin
+      half_d[cur]  = HALF_USED;
+      alloc_d[cur] = alloc_q[cur] + 1'b1;
+    end
+
+    // Occupancy follows the install of a move that completed
+    if (state_q == Q_INSTALL && install_ready_i && !move_failed_q) begin
+      if (!move_return_q) begin
+        occupied_d[slot_half(move_dst_q)] = occupied_d[slot_half(move_dst_q)] + 1'b1;
+      end
+      if (move_src_slot_q) begin
+        occupied_d[slot_half(move_src_q)] = occupied_d[slot_half(move_src_q)] - 1'b1;
+      end
+    end
+
+    if (drain_end) begin
+      half_d[drain_half_q] = (occupied_q[drain_half_q] == '0) ? HALF_CLEAR : HALF_DRAIN;
+    end
+    if (drain_lost) begin
+      half_d[drain_half_q] = HALF_LOST;
+    end
+    if (clear_done_i) begin
+      half_d[clear_half_q]  = HALF_FREE;
+      alloc_d[clear_half_q] = '0;
+    end
+
+    if (start_done) begin
+      for (int half = 0; half < 2; half++) begin
+        alloc_d[half] = '0;
+        occupied_d[half] = start_occupied[half];
+        if (start_lost[half]) begin
+          half_d[half] = HALF_LOST;
+        end else if (start_occupied[half] != '0) begin
+          half_d[half] = HALF_DRAIN;
+        end else begin
+          half_d[half] = HALF_WAIT;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q      <= {HALF_WAIT, HALF_WAIT};
+      alloc_q     <= '0;
+      occupied_q  <= '0;
+      next_slot_q <= '0;
+    end else begin
+      half_q      <= half_d;
+      alloc_q     <= alloc_d;
+      occupied_q  <= occupied_d;
+      next_slot_q <= slot_t'(alloc_d[cur]) + (cur ? slot_t'(SLOTS_PER_HALF) : '0);
+    end
+  end
+
+  // Victim refresh: own jobs first, then rhm_mitq's
+  logic vref_valid_q;
+  mit_job_t vref_q;
+  logic vref_free;
+
+  assign vref_free = !vref_valid_q || vref_ready_i;
+  assign mitq_vref_ready_o = alive_q && vref_free && !own_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_valid_q  <= 1'b0;
+      own_q        <= '0;
+      vref_valid_q <= 1'b0;
+      vref_q       <= '0;
+    end else begin
+      if (vref_free) begin
+        vref_valid_q <= own_valid_q || (mitq_vref_valid_i && mitq_vref_ready_o);
+        vref_q       <= own_valid_q ? own_q : mitq_vref_i;
+        if (own_valid_q) begin
+          own_valid_q <= 1'b0;
+        end
+      end
+      if (own_push) begin
+        own_valid_q <= 1'b1;
+        own_q       <= move_mit_q;
+        own_q.kind  <= MIT_VREF;
+      end
+    end
+  end
+
+  assign vref_valid_o = vref_valid_q;
+  assign vref_o = vref_q;
+
+  // Reports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_o <= '0;
+      err_o  <= '0;
+      stat_o <= '0;
+    end else begin
+      loss_o <= '0;
+      err_o <= '0;
+      stat_o <= '0;
+      loss_o[LOSS_PTR] <= (ptr_done && ptr_lost) || start_loss;
+      err_o[ERR_PTR_FATAL] <= (ptr_done && ptr_lost) || start_loss;
+      stat_o[STAT_MIGRATE] <= stat_migrate;
+      stat_o[STAT_RETURN] <= stat_return;
+      stat_o[STAT_PTR_REPAIR] <= ptr_repair || start_repair;
+      stat_o[STAT_QUAR_REFUSED] <= stat_refused;
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, quar_cfg_i.key_seed, epoch_i, ram_inject_i, obs_i,
+                           ptr_line_b, move_mit_q.kind, lookup_fpt, lookup_rpt, drain_rpt};
+
+  `RHM_ASSERT_INIT(whole_rpt_lines, QUAR_ROWS_PER_HALF % PTR_PER_LINE == 0)
+  `RHM_ASSERT_HANDSHAKE(copy_req_hs, copy_req_valid_o, copy_req_ready_i, copy_req_o)
+  `RHM_ASSERT_HANDSHAKE(init_req_hs, init_req_valid_o, init_req_ready_i, init_req_o)
+  `RHM_ASSERT_HANDSHAKE(vref_hs, vref_valid_o, vref_ready_i, vref_o)
+  `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
+  `RHM_ASSERT_HANDSHAKE(clear_hs, clear_valid_o, clear_ready_i, clear_half_o)
+  `RHM_ASSERT_HANDSHAKE(job_in_hs, job_valid_i, job_ready_o, job_i)
+  `RHM_ASSERT_KNOWN(copy_req_valid_known, copy_req_valid_o)
+  `RHM_ASSERT_KNOWN(hold_valid_known, hold_valid_o)
+  `RHM_ASSERT_IMPLY(hold_row_stable, hold_valid_o && $past(hold_valid_o), $stable(hold_row_o))
+  `RHM_ASSERT_IMPLY(no_take_in_failsafe, epoch_i.failsafe && $past(epoch_i.failsafe), !job_take_o)
+  `RHM_ASSERT_IMPLY(copy_one_user, copy_sel_q, !ptr_req_valid)
+  `RHM_ASSERT(own_vref_kind, !own_valid_q || own_q.kind == MIT_VREF)
+  `RHM_ASSERT(
+      slots_in_half,
+      alloc_q[0] <= slot_cnt_t'(SLOTS_PER_HALF) && alloc_q[1] <= slot_cnt_t'(SLOTS_PER_HALF))
+  `RHM_ASSERT_IMPLY(closed_idle, !open_q, state_q == Q_IDLE)
+
+endmodule

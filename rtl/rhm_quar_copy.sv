@@ -1,0 +1,263 @@
+// Row copy through the copy buffer
+//
+// A read copies one row into the 128-line buffer as one row burst, and a
+// write sends the buffer to another row as one row burst. The ctag of a line
+// is its column mod 64, and a line goes out only when the line 64 columns
+// earlier has been answered. For the write the buffer is read ahead into a
+// two-entry queue, which sends two lines every three cycles, more than
+// rhm_meta takes from one client. A read line that is uncorrectable or poisoned, or a buffer parity
+// error, makes its written line poisoned. A time-out or refusal, or a write
+// acknowledged with an error, marks the copy as failed once every line has
+// been answered.
+`include "rhm_assert.svh"
+
+module rhm_quar_copy
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_quar_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ram_inject_i,
+
+    // Command: read a row into the buffer or write the buffer to a row
+    input  logic      start_i,
+    input  copy_op_e  op_i,
+    input  row_addr_t row_i,
+    output logic      done_o,
+    output logic      failed_o,
+
+    // Metadata client
+    output logic       req_valid_o,
+    input  logic       req_ready_i,
+    output meta_creq_t req_o,
+    input  logic       rsp_valid_i,
+    input  meta_crsp_t rsp_i
+);
+
+  localparam int unsigned CTAGS = 1 << META_CTAG_W;
+  localparam int unsigned QUEUE_W = 2;
+
+  typedef logic [META_CTAG_W-1:0] ctag_t;
+
+  logic busy_q;
+  copy_op_e op_q;
+  row_addr_t row_q;
+  logic failed_q;
+  line_cnt_t sent_q;
+  line_cnt_t answered_q;
+  logic [CTAGS-1:0] outstanding_q;
+  logic [CTAGS-1:0] upper_q;
+  logic [LINES_PER_ROW-1:0] poison_q;
+
+  // Buffer
+  logic ram_re;
+  col_t ram_raddr;
+  line_t ram_rdata;
+  logic ram_rerr;
+  logic ram_we;
+  col_t ram_waddr;
+  line_t ram_wdata;
+
+  rhm_ram_1r1w #(
+      .WIDTH(LINE_BITS),
+      .DEPTH(LINES_PER_ROW)
+  ) u_buffer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .re_i        (ram_re),
+      .raddr_i     (ram_raddr),
+      .rdata_o     (ram_rdata),
+      .rerr_o      (ram_rerr),
+      .we_i        (ram_we),
+      .waddr_i     (ram_waddr),
+      .wdata_i     (ram_wdata),
+      .err_inject_i(ram_inject_i)
+  );
+
+  // Response register
+  logic rsp_valid_q;
+  ctag_t rsp_ctag_q;
+  crsp_status_e rsp_status_q;
+  line_t rsp_data_q;
+  col_t rsp_col;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_ctag_q   <= '0;
+      rsp_status_q <= CRSP_OK;
+    end else begin
+      rsp_valid_q <= rsp_valid_i && busy_q;
+      if (rsp_valid_i) begin
+        rsp_ctag_q   <= rsp_i.ctag;
+        rsp_status_q <= rsp_i.status;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      rsp_data_q <= rsp_i.data;
+    end
+  end
+
+  assign rsp_col = col_t'({upper_q[rsp_ctag_q], rsp_ctag_q});
+
+  // Read data into the buffer
+  assign ram_we = rsp_valid_q && op_q == COPY_READ;
+  assign ram_waddr = rsp_col;
+  assign ram_wdata = rsp_data_q;
+
+  // Read-ahead queue of the write
+  typedef struct packed {
+    col_t  col;
+    line_t data;
+    logic  poison;
+  } queued_t;
+
+  queued_t [QUEUE_W-1:0] queue_q;
+  logic [1:0] queue_count_q;
+  logic ram_pending_q;
+  col_t ram_col_q;
+  line_cnt_t fetched_q;
+  logic queue_push;
+  logic queue_pop;
+  queued_t queue_in;
+
+  assign ram_re = busy_q && op_q == COPY_WRITE && fetched_q < line_cnt_t'(LINES_PER_ROW) &&
+      (queue_count_q + 2'(ram_pending_q) < 2'(QUEUE_W));
+  assign ram_raddr = col_t'(fetched_q);
+  assign queue_push = ram_pending_q;
+  assign queue_in = '{col: ram_col_q, data: ram_rdata, poison: ram_rerr || poison_q[ram_col_q]};
+
+  // Request of the next line
+  col_t issue_col;
+  logic issue_ready;
+  logic issue;
+
+  assign issue_col = (op_q == COPY_READ) ? col_t'(sent_q) : queue_q[0].col;
+  assign issue_ready = (op_q == COPY_READ) ? sent_q < line_cnt_t'(LINES_PER_ROW) :
+      queue_count_q != '0;
+  assign req_valid_o = busy_q && issue_ready && !outstanding_q[ctag_t'(issue_col)];
+  assign issue = req_valid_o && req_ready_i;
+  assign queue_pop = issue && op_q == COPY_WRITE;
+
+  always_comb begin
+    req_o = '0;
+    req_o.op = (op_q == COPY_READ) ? META_RD : META_WR;
+    req_o.addr = '{
+        rank: row_q.rank,
+        bg: row_q.bg,
+        ba: row_q.ba,
+        row: row_q.row,
+        col: issue_col
+    };
+    if (op_q == COPY_WRITE) begin
+      req_o.data   = queue_q[0].data;
+      req_o.mask   = '1;
+      req_o.poison = queue_q[0].poison;
+    end
+    if (issue_col == '0) begin
+      req_o.burst = BURST_FIRST;
+    end else if (issue_col == col_t'(LINES_PER_ROW - 1)) begin
+      req_o.burst = BURST_LAST;
+    end else begin
+      req_o.burst = BURST_NEXT;
+    end
+    req_o.ctag = ctag_t'(issue_col);
+  end
+
+  // Line bookkeeping
+  logic rsp_failed;
+  logic finish;
+
+  assign rsp_failed = (op_q == COPY_READ) ?
+      (rsp_status_q inside {CRSP_TIMEOUT, CRSP_REFUSED}) :
+      !(rsp_status_q inside {CRSP_OK, CRSP_CORRECTED});
+  assign finish = busy_q && answered_q == line_cnt_t'(LINES_PER_ROW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= 1'b0;
+      op_q          <= COPY_READ;
+      row_q         <= '0;
+      failed_q      <= 1'b0;
+      sent_q        <= '0;
+      answered_q    <= '0;
+      outstanding_q <= '0;
+      upper_q       <= '0;
+      poison_q      <= '0;
+      queue_count_q <= '0;
+      ram_pending_q <= 1'b0;
+      ram_col_q     <= '0;
+      fetched_q     <= '0;
+      done_o        <= 1'b0;
+      failed_o      <= 1'b0;
+    end else begin
+      done_o   <= finish;
+      failed_o <= finish && failed_q;
+      if (finish) begin
+        busy_q <= 1'b0;
+      end
+
+      if (start_i) begin
+        busy_q     <= 1'b1;
+        op_q       <= op_i;
+        row_q      <= row_i;
+        failed_q   <= 1'b0;
+        sent_q     <= '0;
+        answered_q <= '0;
+        fetched_q  <= '0;
+        if (op_i == COPY_READ) begin
+          poison_q <= '0;
+        end
+      end else begin
+        if (issue) begin
+          sent_q <= sent_q + 1'b1;
+          outstanding_q[ctag_t'(issue_col)] <= 1'b1;
+          upper_q[ctag_t'(issue_col)] <= issue_col[COL_W-1];
+        end
+        if (rsp_valid_q) begin
+          answered_q <= answered_q + 1'b1;
+          outstanding_q[rsp_ctag_q] <= 1'b0;
+          if (rsp_failed) begin
+            failed_q <= 1'b1;
+          end
+          if (op_q == COPY_READ && rsp_status_q inside {CRSP_UNCORR, CRSP_POISONED}) begin
+            poison_q[rsp_col] <= 1'b1;
+          end
+        end
+        if (ram_re) begin
+          fetched_q <= fetched_q + 1'b1;
+        end
+      end
+
+      ram_pending_q <= ram_re;
+      ram_col_q     <= ram_raddr;
+      queue_count_q <= queue_count_q + 2'(queue_push) - 2'(queue_pop);
+    end
+  end
+
+  // Queue entries: the head leaves, the next moves up, a fetched line joins
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      queue_q[0] <= queue_q[1];
+    end
+    if (queue_push) begin
+      if (queue_count_q == 2'd0 || (queue_count_q == 2'd1 && queue_pop)) begin
+        queue_q[0] <= queue_in;
+      end else begin
+        queue_q[1] <= queue_in;
+      end
+    end
+  end
+
+  `RHM_ASSERT_INIT(buffer_lines, LINES_PER_ROW == 2 * CTAGS)
+  `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
+  `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
+  `RHM_ASSERT_IMPLY(start_idle, start_i, !busy_q)
+  `RHM_ASSERT_IMPLY(rsp_owned, rsp_valid_q, outstanding_q[rsp_ctag_q])
+  `RHM_ASSERT(queue_bound, queue_count_q <= 2'(QUEUE_W))
+
+endmodule

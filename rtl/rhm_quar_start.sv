@@ -1,0 +1,535 @@
+// Cold and warm start of the pointer tables
+//
+// A cold start writes every line of the FPT rows, then of the RPT rows, in
+// every bank with zeros as row bursts, and writes a phase again whole if one
+// of its writes timed out. A warm start scans every RPT line twice through a
+// pointer-access unit: the first scan makes both FPT copies of every row that
+// RPT names agree with the entry read, the second makes both RPT copies agree
+// with FPT, sends the filter bit of every kept entry to rhm_remap and counts
+// the occupied slots of each half.
+`include "rhm_assert.svh"
+
+module rhm_quar_start
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_quar_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input static_cfg_t cfg_i,
+
+    input  logic            start_i,
+    input  logic            warm_i,
+    output logic            done_o,
+    output slot_cnt_t [1:0] occupied_o,
+    output logic      [1:0] lost_o,
+    output logic            loss_o,
+    output logic            repair_o,
+
+    // Filter bits of the kept entries
+    output logic     install_valid_o,
+    input  logic     install_ready_i,
+    output install_t install_o,
+
+    // Metadata client CLIENT_INIT
+    output logic       req_valid_o,
+    input  logic       req_ready_i,
+    output meta_creq_t req_o,
+    input  logic       rsp_valid_i,
+    input  meta_crsp_t rsp_i
+);
+
+  localparam int unsigned CTAGS = 1 << META_CTAG_W;
+  localparam int unsigned FPT_ROWS = 2 * FPT_DRAM_ROWS;
+  localparam int unsigned RPT_ROWS = 2 * RPT_DRAM_ROWS;
+  localparam int unsigned PHASE_ROWS_W = clog2_min1(FPT_ROWS + 1);
+  localparam int unsigned OUT_W = $clog2(CTAGS + 1);
+
+  typedef logic [META_CTAG_W-1:0] ctag_t;
+  typedef logic [PHASE_ROWS_W-1:0] phase_row_t;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_COLD,
+    ST_LINE,
+    ST_LINE_WAIT,
+    ST_ENTRY,
+    ST_FPT_READ,
+    ST_FPT_WAIT,
+    ST_CHECK_READ,
+    ST_CHECK_WAIT,
+    ST_FPT_WRITE,
+    ST_FPT_WRITE_WAIT,
+    ST_TARGET,
+    ST_RPT_WRITE,
+    ST_RPT_WRITE_WAIT,
+    ST_INSTALL,
+    ST_NEXT,
+    ST_DONE
+  } state_e;
+
+  state_e state_q, state_d;
+
+  // Pointer-access unit
+  logic ptr_valid;
+  logic ptr_ready;
+  ptr_cmd_t ptr_cmd;
+  logic ptr_done;
+  logic ptr_lost;
+  line_t ptr_line_a;
+  line_t ptr_line_b;
+  logic ptr_req_valid;
+  logic ptr_req_ready;
+  meta_creq_t ptr_req;
+  logic cold_q;
+
+  rhm_quar_ptr u_ptr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .quar_base_i(cfg_i.quar_base),
+      .cmd_valid_i(ptr_valid),
+      .cmd_ready_o(ptr_ready),
+      .cmd_i      (ptr_cmd),
+      .done_o     (ptr_done),
+      .lost_o     (ptr_lost),
+      .line_a_o   (ptr_line_a),
+      .line_b_o   (ptr_line_b),
+      .repair_o   (repair_o),
+      .req_valid_o(ptr_req_valid),
+      .req_ready_i(ptr_req_ready),
+      .req_o      (ptr_req),
+      .rsp_valid_i(rsp_valid_i && !cold_q),
+      .rsp_i      (rsp_i)
+  );
+
+  // Cold start writer: phase 0 the FPT rows, phase 1 the RPT rows
+  logic phase_q;
+  logic redo_q;
+  phase_row_t row_index_q;
+  bank_t bank_q;
+  col_t col_q;
+  logic issued_all_q;
+  logic [CTAGS-1:0] cold_out_q;
+  logic [OUT_W-1:0] cold_count_q;
+  logic cold_valid;
+  logic cold_issue;
+  logic cold_answer;
+  logic cold_last_line;
+  logic phase_end;
+  row_t cold_row;
+  meta_creq_t cold_req;
+
+  assign cold_row = cfg_i.table_base +
+      row_t'(phase_q ? RPT_ROW_OFFSET : FPT_ROW_OFFSET) + row_t'(row_index_q);
+  assign cold_valid = state_q == ST_COLD && !issued_all_q && !cold_out_q[ctag_t'(col_q)];
+  assign cold_issue = cold_valid && req_ready_i;
+  assign cold_answer = rsp_valid_i && cold_q;
+  assign cold_last_line = col_q == col_t'(LINES_PER_ROW - 1) &&
+      bank_q == bank_t'(NUM_BANKS - 1) &&
+      row_index_q == phase_row_t'((phase_q ? RPT_ROWS : FPT_ROWS) - 1);
+  assign phase_end = state_q == ST_COLD && issued_all_q && cold_count_q == '0 && !cold_answer;
+
+  always_comb begin
+    cold_req = '0;
+    cold_req.op = META_WR;
+    cold_req.addr = line_addr_t'({bank_q, cold_row, col_q});
+    cold_req.mask = '1;
+    if (col_q == '0) begin
+      cold_req.burst = BURST_FIRST;
+    end else if (col_q == col_t'(LINES_PER_ROW - 1)) begin
+      cold_req.burst = BURST_LAST;
+    end else begin
+      cold_req.burst = BURST_NEXT;
+    end
+    cold_req.ctag = ctag_t'(col_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q      <= 1'b0;
+      redo_q       <= 1'b0;
+      row_index_q  <= '0;
+      bank_q       <= '0;
+      col_q        <= '0;
+      issued_all_q <= 1'b0;
+      cold_out_q   <= '0;
+      cold_count_q <= '0;
+    end else begin
+      if (state_q != ST_COLD || phase_end) begin
+        row_index_q  <= '0;
+        bank_q       <= '0;
+        col_q        <= '0;
+        issued_all_q <= 1'b0;
+        redo_q       <= 1'b0;
+        if (phase_end && !redo_q) begin
+          phase_q <= 1'b1;
+        end
+        if (state_q != ST_COLD) begin
+          phase_q <= 1'b0;
+        end
+      end else if (cold_issue) begin
+        col_q <= col_q + 1'b1;
+        if (col_q == col_t'(LINES_PER_ROW - 1)) begin
+          if (bank_q == bank_t'(NUM_BANKS - 1)) begin
+            bank_q <= '0;
+            row_index_q <= row_index_q + 1'b1;
+          end else begin
+            bank_q <= bank_q + 1'b1;
+          end
+        end
+        if (cold_last_line) begin
+          issued_all_q <= 1'b1;
+        end
+      end
+      if (cold_answer && rsp_i.status == CRSP_TIMEOUT) begin
+        redo_q <= 1'b1;
+      end
+      if (cold_issue) begin
+        cold_out_q[ctag_t'(col_q)] <= 1'b1;
+      end
+      if (cold_answer) begin
+        cold_out_q[rsp_i.ctag] <= 1'b0;
+      end
+      cold_count_q <= cold_count_q + OUT_W'(cold_issue) - OUT_W'(cold_answer);
+    end
+  end
+
+  // Port
+  assign req_valid_o = cold_q ? cold_valid : ptr_req_valid;
+  assign req_o = cold_q ? cold_req : ptr_req;
+  assign ptr_req_ready = req_ready_i && !cold_q;
+
+  // Warm scan position: round, RPT column, bank, entry and candidate
+  logic round_q;
+  rpt_col_t scan_col_q;
+  bank_t scan_bank_q;
+  entry_idx_t entry_q;
+  logic cand_q;
+  line_t scan_a_q;
+  line_t scan_b_q;
+  entry_t ea;
+  entry_t eb;
+  rpt_entry_t rpt_a;
+  rpt_entry_t rpt_b;
+  logic has_two;
+  slot_t scan_slot;
+  row_addr_t cand_row;
+  fpt_entry_t fpt_read_q;
+  logic [1:0] match_q;
+  entry_t target;
+  slot_cnt_t [1:0] occupied_q;
+  logic [1:0] lost_q;
+  logic lost_line_q;
+  logic fault;
+  logic scan_lost;
+  logic last_line;
+  logic check_ok;
+  fpt_entry_t fpt_now;
+  rpt_entry_t check_a;
+  rpt_entry_t check_b;
+
+  assign ea = line_entry(scan_a_q, entry_q);
+  assign eb = line_entry(scan_b_q, entry_q);
+  assign rpt_a = rpt_entry_t'(ea);
+  assign rpt_b = rpt_entry_t'(eb);
+  assign has_two = rpt_a.valid && rpt_b.valid && rpt_a.home != rpt_b.home;
+  assign scan_slot = rpt_slot(scan_col_q, entry_q, scan_bank_q);
+  assign cand_row = (cand_q || !rpt_a.valid) ? rpt_b.home : rpt_a.home;
+  assign fpt_now = fpt_entry_t'(line_entry(ptr_line_a, cand_row.row[PTR_PER_LINE_W-1:0]));
+  assign check_a = rpt_entry_t'(line_entry(ptr_line_a, fpt_read_q.slot[BANK_W+:PTR_PER_LINE_W]));
+  assign check_b = rpt_entry_t'(line_entry(ptr_line_b, fpt_read_q.slot[BANK_W+:PTR_PER_LINE_W]));
+  assign check_ok = !ptr_lost && ((check_a.valid && check_a.home == cand_row) ||
+                                  (check_b.valid && check_b.home == cand_row));
+  assign last_line = scan_col_q == rpt_col_t'(RPT_COLS - 1) &&
+      scan_bank_q == bank_t'(NUM_BANKS - 1);
+
+  always_comb begin
+    if (match_q[0]) begin
+      target = rpt_a.valid ? ea : eb;
+    end else if (match_q[1]) begin
+      target = eb;
+    end else begin
+      target = '0;
+    end
+  end
+
+  // Commands of the scan
+  always_comb begin
+    ptr_valid = 1'b0;
+    ptr_cmd   = '0;
+    case (state_q)
+      ST_LINE: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_READ_BOTH;
+        ptr_cmd.rpt = 1'b1;
+        ptr_cmd.line_a = rpt_line(scan_slot, 1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = rpt_line(scan_slot, 1'b1, cfg_i.table_base);
+      end
+      ST_FPT_READ: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_READ;
+        ptr_cmd.line_a = fpt_line(bank_t'({cand_row.rank, cand_row.bg, cand_row.ba}), cand_row.row,
+                                  1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = fpt_line(bank_t'({cand_row.rank, cand_row.bg, cand_row.ba}), cand_row.row,
+                                  1'b1, cfg_i.table_base);
+      end
+      ST_CHECK_READ: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_READ_BOTH;
+        ptr_cmd.rpt = 1'b1;
+        ptr_cmd.line_a = rpt_line(fpt_read_q.slot, 1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = rpt_line(fpt_read_q.slot, 1'b1, cfg_i.table_base);
+      end
+      ST_FPT_WRITE: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_WRITE;
+        ptr_cmd.line_a = fpt_line(bank_t'({cand_row.rank, cand_row.bg, cand_row.ba}), cand_row.row,
+                                  1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = fpt_line(bank_t'({cand_row.rank, cand_row.bg, cand_row.ba}), cand_row.row,
+                                  1'b1, cfg_i.table_base);
+        ptr_cmd.entry = cand_row.row[PTR_PER_LINE_W-1:0];
+        ptr_cmd.value = entry_t'(fpt_read_q);
+      end
+      ST_RPT_WRITE: begin
+        ptr_valid = 1'b1;
+        ptr_cmd.op = PTR_WRITE;
+        ptr_cmd.rpt = 1'b1;
+        ptr_cmd.line_a = rpt_line(scan_slot, 1'b0, cfg_i.table_base);
+        ptr_cmd.line_b = rpt_line(scan_slot, 1'b1, cfg_i.table_base);
+        ptr_cmd.entry = entry_q;
+        ptr_cmd.value = target;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign install_valid_o = state_q == ST_INSTALL;
+  rpt_entry_t target_rpt;
+
+  assign target_rpt = rpt_entry_t'(target);
+  assign install_o  = '{kind: INSTALL_FILTER, row: target_rpt.home, slot: scan_slot};
+
+  // Scan sequencer
+  always_comb begin
+    state_d = state_q;
+    fault = 1'b0;
+    scan_lost = 1'b0;
+    case (state_q)
+      ST_IDLE: begin
+        if (start_i) begin
+          state_d = warm_i ? ST_LINE : ST_COLD;
+        end
+      end
+      ST_COLD: begin
+        if (phase_end && phase_q && !redo_q) begin
+          state_d = ST_DONE;
+        end
+      end
+      ST_LINE: begin
+        if (ptr_ready) begin
+          state_d = ST_LINE_WAIT;
+        end
+      end
+      ST_LINE_WAIT: begin
+        if (ptr_done) begin
+          scan_lost = ptr_lost;
+          state_d   = ptr_lost ? ST_NEXT : ST_ENTRY;
+        end
+      end
+      ST_ENTRY: begin
+        if (rpt_a.valid || rpt_b.valid) begin
+          state_d = ST_FPT_READ;
+        end else begin
+          state_d = ST_NEXT;
+        end
+      end
+      ST_FPT_READ: begin
+        if (ptr_ready) begin
+          state_d = ST_FPT_WAIT;
+        end
+      end
+      ST_FPT_WAIT: begin
+        if (ptr_done && ptr_lost) begin
+          fault   = 1'b1;
+          state_d = ST_NEXT;
+        end else if (ptr_done && !round_q) begin
+          state_d = fpt_now.valid ? ST_CHECK_READ : ST_FPT_WRITE;
+        end else if (ptr_done && has_two && !cand_q) begin
+          state_d = ST_FPT_READ;
+        end else if (ptr_done) begin
+          state_d = ST_TARGET;
+        end
+      end
+      ST_CHECK_READ: begin
+        if (ptr_ready) begin
+          state_d = ST_CHECK_WAIT;
+        end
+      end
+      ST_CHECK_WAIT: begin
+        if (ptr_done && check_ok) begin
+          state_d = ST_FPT_WRITE;
+        end else if (ptr_done) begin
+          fault   = 1'b1;
+          state_d = ST_NEXT;
+        end
+      end
+      ST_FPT_WRITE: begin
+        if (ptr_ready) begin
+          state_d = ST_FPT_WRITE_WAIT;
+        end
+      end
+      ST_FPT_WRITE_WAIT: begin
+        if (ptr_done && has_two && !cand_q) begin
+          state_d = ST_FPT_READ;
+        end else if (ptr_done) begin
+          state_d = ST_NEXT;
+        end
+      end
+      ST_TARGET: begin
+        if (match_q == 2'b11) begin
+          fault   = 1'b1;
+          state_d = ST_NEXT;
+        end else if (target != ea || target != eb) begin
+          state_d = ST_RPT_WRITE;
+        end else begin
+          state_d = (target != '0) ? ST_INSTALL : ST_NEXT;
+        end
+      end
+      ST_RPT_WRITE: begin
+        if (ptr_ready) begin
+          state_d = ST_RPT_WRITE_WAIT;
+        end
+      end
+      ST_RPT_WRITE_WAIT: begin
+        if (ptr_done) begin
+          state_d = (target != '0) ? ST_INSTALL : ST_NEXT;
+        end
+      end
+      ST_INSTALL: begin
+        if (install_ready_i) begin
+          state_d = ST_NEXT;
+        end
+      end
+      ST_NEXT: begin
+        if (entry_q != entry_idx_t'(PTR_PER_LINE - 1) && !lost_line_q) begin
+          state_d = ST_ENTRY;
+        end else if (!last_line) begin
+          state_d = ST_LINE;
+        end else if (!round_q) begin
+          state_d = ST_LINE;
+        end else begin
+          state_d = ST_DONE;
+        end
+      end
+      default: begin
+        state_d = ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= ST_IDLE;
+      cold_q      <= 1'b0;
+      round_q     <= 1'b0;
+      scan_col_q  <= '0;
+      scan_bank_q <= '0;
+      entry_q     <= '0;
+      cand_q      <= 1'b0;
+      fpt_read_q  <= '0;
+      match_q     <= '0;
+      occupied_q  <= '0;
+      lost_q      <= '0;
+      lost_line_q <= 1'b0;
+      done_o      <= 1'b0;
+      loss_o      <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      done_o  <= state_q == ST_DONE;
+      loss_o  <= fault || scan_lost;
+      if (state_q == ST_IDLE && start_i) begin
+        cold_q      <= !warm_i;
+        round_q     <= 1'b0;
+        scan_col_q  <= '0;
+        scan_bank_q <= '0;
+        occupied_q  <= '0;
+        lost_q      <= '0;
+      end
+      if (state_q == ST_DONE) begin
+        cold_q <= 1'b0;
+      end
+
+      // Line read: a lost line loses its half
+      if (state_q == ST_LINE_WAIT && ptr_done) begin
+        entry_q     <= '0;
+        cand_q      <= 1'b0;
+        match_q     <= '0;
+        lost_line_q <= ptr_lost;
+        if (ptr_lost) begin
+          lost_q[scan_col_q>=rpt_col_t'(COLS_PER_HALF)] <= 1'b1;
+        end
+      end
+      if (state_q == ST_FPT_WAIT && ptr_done) begin
+        fpt_read_q <= fpt_now;
+        if (round_q && !ptr_lost) begin
+          match_q[cand_q] <= fpt_now.valid && fpt_now.slot == scan_slot;
+        end
+      end
+      if ((state_q == ST_FPT_WAIT && ptr_done && round_q && has_two && !cand_q && !ptr_lost) ||
+          (state_q == ST_FPT_WRITE_WAIT && ptr_done && has_two && !cand_q)) begin
+        cand_q <= 1'b1;
+      end
+      if (fault) begin
+        lost_q[slot_half(scan_slot)] <= 1'b1;
+        if (state_q == ST_CHECK_WAIT) begin
+          lost_q[slot_half(fpt_read_q.slot)] <= 1'b1;
+        end
+      end
+      if (state_q == ST_INSTALL && install_ready_i) begin
+        occupied_q[slot_half(scan_slot)] <= occupied_q[slot_half(scan_slot)] + 1'b1;
+      end
+
+      // Next entry, line or round
+      if (state_q == ST_NEXT) begin
+        cand_q  <= 1'b0;
+        match_q <= '0;
+        if (entry_q != entry_idx_t'(PTR_PER_LINE - 1) && !lost_line_q) begin
+          entry_q <= entry_q + 1'b1;
+        end else begin
+          lost_line_q <= 1'b0;
+          if (scan_bank_q != bank_t'(NUM_BANKS - 1)) begin
+            scan_bank_q <= scan_bank_q + 1'b1;
+          end else begin
+            scan_bank_q <= '0;
+            scan_col_q  <= (scan_col_q == rpt_col_t'(RPT_COLS - 1)) ? '0 : scan_col_q + 1'b1;
+          end
+          if (last_line) begin
+            round_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Lines of the scan are data, not control
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_LINE_WAIT && ptr_done) begin
+      scan_a_q <= ptr_line_a;
+      scan_b_q <= ptr_line_b;
+    end
+  end
+
+  assign occupied_o = occupied_q;
+  assign lost_o = lost_q;
+
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, rpt_a, rpt_b, check_a, check_b, target_rpt};
+
+  `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
+  `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
+  `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
+  `RHM_ASSERT_IMPLY(cold_outstanding, cold_answer, cold_out_q[rsp_i.ctag])
+  `RHM_ASSERT_IMPLY(start_once, start_i, state_q == ST_IDLE)
+
+endmodule
