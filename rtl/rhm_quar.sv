@@ -273,6 +273,17 @@ module rhm_quar
     end
   end
 
+  units_t units_max;
+
+  always_comb begin
+    units_max = units_q[0];
+    for (int rank = 1; rank < NUM_RANKS; rank++) begin
+      if (units_q[rank] > units_max) begin
+        units_max = units_q[rank];
+      end
+    end
+  end
+
   assign left_diff = {1'b0, cfg_i.refs_per_epoch} - (REF_CNT_W + 1)'(elapsed_q >> BPG_W);
   assign owed = (half_q[!cur] == HALF_DRAIN) ? occupied_q[!cur] : '0;
 
@@ -284,12 +295,7 @@ module rhm_quar
       need_q    <= '0;
       admit_q   <= 1'b0;
     end else begin
-      elapsed_q <= '0;
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        if (units_q[rank] > elapsed_q) begin
-          elapsed_q <= units_q[rank];
-        end
-      end
+      elapsed_q <= units_max;
       left_q <= left_diff[REF_CNT_W] ? '0 : left_diff[REF_CNT_W-1:0];
       if (cfg_i.fgr) begin
         budget_q <= (budget_t'(left_q) << 1) + (budget_t'(left_q) >> 2);
