@@ -292,9 +292,11 @@ when
 
 where the migrations of this epoch are the slots taken from the current half
 since it became free, and the returns owed are the occupied slots of the
-other half while it is being drained. The test is pipelined over five
-registers (count, maximum, subtraction, budget, compare), so it lags the REF
-count by a few cycles, which only matters for the move after a REF.
+other half while it is being drained. The test is pipelined over six
+registers (count, maximum, subtraction, budget, sum, compare), so it lags
+the REF count by a few cycles. That is harmless, because a move takes far
+longer. No slot is taken in the boundary cycle itself, because the register
+that holds the next slot follows the current half one cycle late.
 
 With no return owed the test admits 36,864 migrations in an epoch of 8,192
 REFs. If every epoch migrates at the same rate, its returns take the same
@@ -349,8 +351,8 @@ a line is sent only when the line 64 columns earlier has been answered, so
 at most 64 lines are outstanding and every ctag names one line. A response
 writes its line into the buffer in the cycle after it arrives. When all 128
 are in, the write of S follows the same way: the buffer is read ahead into a
-two-entry queue in front of the request register, so the port sees a line
-every cycle that rhm_meta takes one. Each line goes out with a full byte
+two-entry queue in front of the request, which offers two lines every three
+cycles, more than the one every two cycles that rhm_meta takes from a client. Each line goes out with a full byte
 mask. A move takes about 256 metadata transfers, and its ACTs (one for P,
 one for S) are counted by the tracker like any other.
 
@@ -363,8 +365,8 @@ and it is not read again. A read answered ``CRSP_TIMEOUT`` or
 have been answered: the pointer writes are skipped, the install names the
 row's present location (``INSTALL_RETURN`` for a home row, ``INSTALL_MOVE``
 with P for a slot), and the hold is released. The slot taken for it stays
-unused. A job then goes to victim refresh, and a return is tried again by
-the next scan of the drain.
+unused. A job then goes to victim refresh. A return is tried again at once,
+because the drain reads the same RPT line again after every return.
 
 Pointer accesses
 ~~~~~~~~~~~~~~~~
@@ -476,8 +478,9 @@ accepted. It writes every line of the FPT rows, both copies, in every bank,
 as row bursts of zero lines with full byte masks, up to 64 outstanding, and
 only when all of them are acknowledged does it write the RPT rows the same
 way. FPT goes first so that a reset during the cold start never leaves an
-FPT entry that no RPT entry names, in case the next start is warm. A write
-acknowledged with ``CRSP_TIMEOUT`` is sent again. Both halves end empty. In
+FPT entry that no RPT entry names, in case the next start is warm. When a
+write is acknowledged with ``CRSP_TIMEOUT``, its whole phase (FPT or RPT) is
+written again, because the writes are all zero and a repeat does no harm. Both halves end empty. In
 the full configuration the cold start writes 1,064,960 lines (about 3.5 ms
 at one line per two cycles), and in the reduced one 10,240.
 
