@@ -74,13 +74,7 @@ module rhm_quar
     output stat_vec_t stat_o
 );
 
-  localparam int unsigned BPG_W = $clog2(BANKS_PER_GROUP);
-  localparam int unsigned UNITS_W = REF_CNT_W + BPG_W + 1;
-  localparam int unsigned BUDGET_W = REF_CNT_W + 3;
 
-  typedef logic [UNITS_W-1:0] units_t;
-  typedef logic [REF_CNT_W-1:0] refs_t;
-  typedef logic [BUDGET_W-1:0] budget_t;
 
   typedef enum logic [4:0] {
     Q_IDLE,
@@ -230,87 +224,18 @@ module rhm_quar
     end
   end
 
-  // Halves
+  // Halves and admission
   logic cur;
-  half_e [1:0] half_q, half_d;
-  slot_cnt_t [1:0] alloc_q, alloc_d;
-  slot_cnt_t [1:0] occupied_q, occupied_d;
-  logic  clear_half_q;
-  logic  clear_sent_q;
-  logic  half_open;
-  logic  half_full;
-  logic  can_move;
-  slot_t next_slot_q;
+  half_e [1:0] half;
+  logic clear_half_q;
+  logic clear_sent_q;
+  logic half_ok;
+  logic can_move;
+  slot_t next_slot;
+  logic drain_end;
+  logic drain_lost;
 
   assign cur = epoch_i.epoch[0];
-  assign half_open = half_q[cur] inside {HALF_FREE, HALF_USED};
-  assign half_full = alloc_q[cur] == slot_cnt_t'(SLOTS_PER_HALF);
-
-  // Admission: REF units per rank, the epoch's REFs, the REFs left, the move
-  // budget, then the compare, one register each
-  units_t [NUM_RANKS-1:0] units_q;
-  units_t elapsed_q;
-  refs_t left_q;
-  budget_t budget_q;
-  budget_t need_q;
-  logic admit_q;
-  logic [REF_CNT_W:0] left_diff;
-  slot_cnt_t owed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      units_q <= '0;
-    end else begin
-      for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        if (epoch_i.boundary) begin
-          units_q[rank] <= '0;
-        end else if (obs_valid_i && obs_i.rank == rank_t'(rank) && obs_i.cmd == CMD_REFAB) begin
-          units_q[rank] <= units_q[rank] + units_t'(BANKS_PER_GROUP);
-        end else if (obs_valid_i && obs_i.rank == rank_t'(rank) && obs_i.cmd == CMD_REFSB) begin
-          units_q[rank] <= units_q[rank] + 1'b1;
-        end
-      end
-    end
-  end
-
-  units_t units_max;
-
-  always_comb begin
-    units_max = units_q[0];
-    for (int rank = 1; rank < NUM_RANKS; rank++) begin
-      if (units_q[rank] > units_max) begin
-        units_max = units_q[rank];
-      end
-    end
-  end
-
-  assign left_diff = {1'b0, cfg_i.refs_per_epoch} - (REF_CNT_W + 1)'(elapsed_q >> BPG_W);
-  assign owed = (half_q[!cur] == HALF_DRAIN) ? occupied_q[!cur] : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      elapsed_q <= '0;
-      left_q    <= '0;
-      budget_q  <= '0;
-      need_q    <= '0;
-      admit_q   <= 1'b0;
-    end else begin
-      elapsed_q <= units_max;
-      left_q <= left_diff[REF_CNT_W] ? '0 : left_diff[REF_CNT_W-1:0];
-      if (cfg_i.fgr) begin
-        budget_q <= (budget_t'(left_q) << 1) + (budget_t'(left_q) >> 2);
-      end else begin
-        budget_q <= (budget_t'(left_q) << 2) + (budget_t'(left_q) >> 1);
-      end
-      need_q  <= budget_t'(alloc_q[cur]) + budget_t'(owed) + 1'b1;
-      admit_q <= need_q <= budget_q;
-    end
-  end
-
-  // The slot register follows the current half one cycle late, so nothing is
-  // allocated in the boundary cycle
-  assign can_move = !epoch_i.failsafe && !epoch_i.boundary && quar_cfg_i.enable && half_open &&
-      !half_full && admit_q;
 
   // Take: routing a job here is worth it now
   logic take_q;
@@ -428,8 +353,8 @@ module rhm_quar
   logic drain_last;
   slot_t drain_slot;
 
-  assign drain_pick = half_q[!cur] == HALF_DRAIN || half_q[cur] == HALF_DRAIN;
-  assign drain_half = drain_active_q ? drain_half_q : ((half_q[!cur] == HALF_DRAIN) ? !cur : cur);
+  assign drain_pick = half[!cur] == HALF_DRAIN || half[cur] == HALF_DRAIN;
+  assign drain_half = drain_active_q ? drain_half_q : ((half[!cur] == HALF_DRAIN) ? !cur : cur);
   assign drain_slot = rpt_slot(drain_col_q, '0, drain_bank_q);
   assign drain_last = drain_bank_q == bank_t'(NUM_BANKS - 1) &&
       drain_col_q == (drain_half_q ? rpt_col_t'(RPT_COLS - 1) : rpt_col_t'(COLS_PER_HALF - 1));
@@ -451,8 +376,8 @@ module rhm_quar
   logic clear_pick;
   logic clear_pick_half;
 
-  assign clear_pick = !clear_sent_q && (half_q[0] == HALF_CLEAR || half_q[1] == HALF_CLEAR);
-  assign clear_pick_half = half_q[1] == HALF_CLEAR && half_q[0] != HALF_CLEAR;
+  assign clear_pick = !clear_sent_q && (half[0] == HALF_CLEAR || half[1] == HALF_CLEAR);
+  assign clear_pick_half = half[1] == HALF_CLEAR && half[0] != HALF_CLEAR;
 
   // Own victim-refresh job
   logic own_valid_q;
@@ -464,6 +389,35 @@ module rhm_quar
   logic stat_migrate;
   logic stat_return;
   logic allocate;
+
+  rhm_quar_halves u_halves (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .epoch_i         (epoch_i),
+      .obs_valid_i     (obs_valid_i),
+      .obs_i           (obs_i),
+      .allocate_i      (allocate),
+      .move_done_i     (state_q == Q_INSTALL && install_ready_i && !move_failed_q),
+      .move_into_i     (!move_return_q),
+      .move_dst_i      (move_dst_q),
+      .move_from_i     (move_src_slot_q),
+      .move_src_i      (move_src_q),
+      .drain_end_i     (drain_end),
+      .drain_lost_i    (drain_lost),
+      .drain_half_i    (drain_half_q),
+      .clear_done_i    (clear_done_i),
+      .clear_half_i    (clear_half_q),
+      .start_done_i    (start_done),
+      .start_occupied_i(start_occupied),
+      .start_lost_i    (start_lost),
+      .half_o          (half),
+      .next_slot_o     (next_slot),
+      .move_ok_o       (half_ok)
+  );
+
+  assign can_move = !epoch_i.failsafe && quar_cfg_i.enable && half_ok;
+
 
   always_comb begin
     state_d = state_q;
@@ -773,7 +727,7 @@ module rhm_quar
       if (allocate) begin
         moved_q    <= 1'b1;
         move_row_q <= want_row;
-        move_dst_q <= next_slot_q;
+        move_dst_q <= next_slot;
       end
 
       if (state_q inside {Q_COPY_READ, Q_COPY_WRITE} && copy_done && copy_failed) begin
@@ -818,82 +772,8 @@ module rhm_quar
     end
   end
 
-  // Half states, slot counters and occupancy
-  logic drain_end;
-  logic drain_lost;
-
   assign drain_end = state_q == Q_DRAIN_WAIT && ptr_done && !ptr_lost && !drain_found && drain_last;
   assign drain_lost = state_q == Q_DRAIN_WAIT && ptr_done && ptr_lost;
-
-  always_comb begin
-    half_d = half_q;
-    alloc_d = alloc_q;
-    occupied_d = occupied_q;
-
-    if (epoch_i.boundary) begin
-      for (int half = 0; half < 2; half++) begin
-        if (half_q[half] == HALF_USED) begin
-          half_d[half] = HALF_DRAIN;
-        end else if (half_q[half] == HALF_WAIT) begin
-          half_d[half] = HALF_FREE;
-        end
-      end
-    end
-
-    if (allocate) begin
-      half_d[cur]  = HALF_USED;
-      alloc_d[cur] = alloc_q[cur] + 1'b1;
-    end
-
-    // Occupancy follows the install of a move that completed
-    if (state_q == Q_INSTALL && install_ready_i && !move_failed_q) begin
-      if (!move_return_q) begin
-        occupied_d[slot_half(move_dst_q)] = occupied_d[slot_half(move_dst_q)] + 1'b1;
-      end
-      if (move_src_slot_q) begin
-        occupied_d[slot_half(move_src_q)] = occupied_d[slot_half(move_src_q)] - 1'b1;
-      end
-    end
-
-    if (drain_end) begin
-      half_d[drain_half_q] = (occupied_q[drain_half_q] == '0) ? HALF_CLEAR : HALF_DRAIN;
-    end
-    if (drain_lost) begin
-      half_d[drain_half_q] = HALF_LOST;
-    end
-    if (clear_done_i) begin
-      half_d[clear_half_q]  = HALF_FREE;
-      alloc_d[clear_half_q] = '0;
-    end
-
-    if (start_done) begin
-      for (int half = 0; half < 2; half++) begin
-        alloc_d[half] = '0;
-        occupied_d[half] = start_occupied[half];
-        if (start_lost[half]) begin
-          half_d[half] = HALF_LOST;
-        end else if (start_occupied[half] != '0) begin
-          half_d[half] = HALF_DRAIN;
-        end else begin
-          half_d[half] = HALF_WAIT;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      half_q      <= {HALF_WAIT, HALF_WAIT};
-      alloc_q     <= '0;
-      occupied_q  <= '0;
-      next_slot_q <= '0;
-    end else begin
-      half_q      <= half_d;
-      alloc_q     <= alloc_d;
-      occupied_q  <= occupied_d;
-      next_slot_q <= slot_t'(alloc_d[cur]) + (cur ? slot_t'(SLOTS_PER_HALF) : '0);
-    end
-  end
 
   // Victim refresh: own jobs first, then rhm_mitq's
   logic vref_valid_q;
@@ -964,9 +844,6 @@ module rhm_quar
   `RHM_ASSERT_IMPLY(no_take_in_failsafe, epoch_i.failsafe && $past(epoch_i.failsafe), !job_take_o)
   `RHM_ASSERT_IMPLY(copy_one_user, copy_sel_q, !ptr_req_valid)
   `RHM_ASSERT(own_vref_kind, !own_valid_q || own_q.kind == MIT_VREF)
-  `RHM_ASSERT(
-      slots_in_half,
-      alloc_q[0] <= slot_cnt_t'(SLOTS_PER_HALF) && alloc_q[1] <= slot_cnt_t'(SLOTS_PER_HALF))
   `RHM_ASSERT_IMPLY(closed_idle, !open_q, state_q == Q_IDLE)
 
 endmodule

@@ -1,0 +1,213 @@
+// Quarantine halves and admission
+//
+// Each half has a state, a counter of the slots taken since it became free
+// and a count of its occupied slots. The current half is bit 0 of the epoch.
+// The admission test compares the moves of this epoch and the returns still
+// owed with a budget of moves for the REFs left in the epoch, counted per
+// rank from the observed stream.
+`include "rhm_assert.svh"
+
+module rhm_quar_halves
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_quar_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input static_cfg_t cfg_i,
+    input epoch_info_t epoch_i,
+    input logic        obs_valid_i,
+    input obs_t        obs_i,
+
+    // Events of the sequencer
+    input logic            allocate_i,
+    input logic            move_done_i,
+    input logic            move_into_i,
+    input slot_t           move_dst_i,
+    input logic            move_from_i,
+    input slot_t           move_src_i,
+    input logic            drain_end_i,
+    input logic            drain_lost_i,
+    input logic            drain_half_i,
+    input logic            clear_done_i,
+    input logic            clear_half_i,
+    input logic            start_done_i,
+    input slot_cnt_t [1:0] start_occupied_i,
+    input logic      [1:0] start_lost_i,
+
+    output half_e [1:0] half_o,
+    output slot_t       next_slot_o,
+    output logic        move_ok_o
+);
+
+  localparam int unsigned BPG_W = $clog2(BANKS_PER_GROUP);
+  localparam int unsigned UNITS_W = REF_CNT_W + BPG_W + 1;
+  localparam int unsigned BUDGET_W = REF_CNT_W + 3;
+
+  typedef logic [UNITS_W-1:0] units_t;
+  typedef logic [REF_CNT_W-1:0] refs_t;
+  typedef logic [BUDGET_W-1:0] budget_t;
+
+  logic cur;
+  half_e [1:0] half_q, half_d;
+  slot_cnt_t [1:0] alloc_q, alloc_d;
+  slot_cnt_t [1:0] occupied_q, occupied_d;
+  slot_t next_slot_q;
+  logic  half_open;
+  logic  half_full;
+
+  assign cur = epoch_i.epoch[0];
+  assign half_open = half_q[cur] inside {HALF_FREE, HALF_USED};
+  assign half_full = alloc_q[cur] == slot_cnt_t'(SLOTS_PER_HALF);
+
+  // Admission: REF units per rank, the epoch's REFs, the REFs left, the move
+  // budget, then the compare, one register each
+  units_t [NUM_RANKS-1:0] units_q;
+  units_t elapsed_q;
+  refs_t left_q;
+  budget_t budget_q;
+  budget_t need_q;
+  logic admit_q;
+  logic [REF_CNT_W:0] left_diff;
+  slot_cnt_t owed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      units_q <= '0;
+    end else begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        if (epoch_i.boundary) begin
+          units_q[rank] <= '0;
+        end else if (obs_valid_i && obs_i.rank == rank_t'(rank) && obs_i.cmd == CMD_REFAB) begin
+          units_q[rank] <= units_q[rank] + units_t'(BANKS_PER_GROUP);
+        end else if (obs_valid_i && obs_i.rank == rank_t'(rank) && obs_i.cmd == CMD_REFSB) begin
+          units_q[rank] <= units_q[rank] + 1'b1;
+        end
+      end
+    end
+  end
+
+  units_t units_max;
+
+  always_comb begin
+    units_max = units_q[0];
+    for (int rank = 1; rank < NUM_RANKS; rank++) begin
+      if (units_q[rank] > units_max) begin
+        units_max = units_q[rank];
+      end
+    end
+  end
+
+  assign left_diff = {1'b0, cfg_i.refs_per_epoch} - (REF_CNT_W + 1)'(elapsed_q >> BPG_W);
+  assign owed = (half_q[!cur] == HALF_DRAIN) ? occupied_q[!cur] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elapsed_q <= '0;
+      left_q    <= '0;
+      budget_q  <= '0;
+      need_q    <= '0;
+      admit_q   <= 1'b0;
+    end else begin
+      elapsed_q <= units_max;
+      left_q <= left_diff[REF_CNT_W] ? '0 : left_diff[REF_CNT_W-1:0];
+      if (cfg_i.fgr) begin
+        budget_q <= (budget_t'(left_q) << 1) + (budget_t'(left_q) >> 2);
+      end else begin
+        budget_q <= (budget_t'(left_q) << 2) + (budget_t'(left_q) >> 1);
+      end
+      need_q  <= budget_t'(alloc_q[cur]) + budget_t'(owed) + 1'b1;
+      admit_q <= need_q <= budget_q;
+    end
+  end
+
+  // Half states, slot counters and occupancy
+  always_comb begin
+    half_d = half_q;
+    alloc_d = alloc_q;
+    occupied_d = occupied_q;
+
+    if (epoch_i.boundary) begin
+      for (int half = 0; half < 2; half++) begin
+        if (half_q[half] == HALF_USED) begin
+          half_d[half] = HALF_DRAIN;
+        end else if (half_q[half] == HALF_WAIT) begin
+          half_d[half] = HALF_FREE;
+        end
+      end
+    end
+
+    if (allocate_i) begin
+      half_d[cur]  = HALF_USED;
+      alloc_d[cur] = alloc_q[cur] + 1'b1;
+    end
+
+    // Occupancy follows the install of a move that completed
+    if (move_done_i) begin
+      if (move_into_i) begin
+        occupied_d[slot_half(move_dst_i)] = occupied_d[slot_half(move_dst_i)] + 1'b1;
+      end
+      if (move_from_i) begin
+        occupied_d[slot_half(move_src_i)] = occupied_d[slot_half(move_src_i)] - 1'b1;
+      end
+    end
+
+    if (drain_end_i) begin
+      half_d[drain_half_i] = (occupied_q[drain_half_i] == '0) ? HALF_CLEAR : HALF_DRAIN;
+    end
+    if (drain_lost_i) begin
+      half_d[drain_half_i] = HALF_LOST;
+    end
+    if (clear_done_i) begin
+      half_d[clear_half_i]  = HALF_FREE;
+      alloc_d[clear_half_i] = '0;
+    end
+
+    if (start_done_i) begin
+      for (int half = 0; half < 2; half++) begin
+        alloc_d[half] = '0;
+        occupied_d[half] = start_occupied_i[half];
+        if (start_lost_i[half]) begin
+          half_d[half] = HALF_LOST;
+        end else if (start_occupied_i[half] != '0) begin
+          half_d[half] = HALF_DRAIN;
+        end else begin
+          half_d[half] = HALF_WAIT;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_q      <= {HALF_WAIT, HALF_WAIT};
+      alloc_q     <= '0;
+      occupied_q  <= '0;
+      next_slot_q <= '0;
+    end else begin
+      half_q      <= half_d;
+      alloc_q     <= alloc_d;
+      occupied_q  <= occupied_d;
+      next_slot_q <= slot_t'(alloc_d[cur]) + (cur ? slot_t'(SLOTS_PER_HALF) : '0);
+    end
+  end
+
+
+  // The slot register follows the current half one cycle late, so nothing is
+  // allocated in the boundary cycle
+  assign move_ok_o = !epoch_i.boundary && half_open && !half_full && admit_q;
+  assign half_o = half_q;
+  assign next_slot_o = next_slot_q;
+
+  logic unused_fields;
+  assign unused_fields = ^{cfg_i, epoch_i, obs_i};
+
+  `RHM_ASSERT(
+      slots_in_half,
+      alloc_q[0] <= slot_cnt_t'(SLOTS_PER_HALF) && alloc_q[1] <= slot_cnt_t'(SLOTS_PER_HALF))
+  `RHM_ASSERT(
+      occupied_in_half,
+      occupied_q[0] <= slot_cnt_t'(SLOTS_PER_HALF) && occupied_q[1] <= slot_cnt_t'(SLOTS_PER_HALF))
+  `RHM_ASSERT_IMPLY(allocate_allowed, allocate_i, move_ok_o)
+
+endmodule
