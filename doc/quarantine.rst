@@ -295,8 +295,8 @@ since it became free, and the returns owed are the occupied slots of the
 other half while it is being drained. The test is pipelined over six
 registers (count, maximum, subtraction, budget, sum, compare), so it lags
 the REF count by a few cycles. That is harmless, because a move takes far
-longer. No slot is taken in the boundary cycle itself, because the register
-that holds the next slot follows the current half one cycle late.
+longer. No slot is taken in the boundary cycle itself, so that the test
+has caught up with the new current half.
 
 With no return owed the test admits 36,864 migrations in an epoch of 8,192
 REFs. If every epoch migrates at the same rate, its returns take the same

@@ -199,7 +199,18 @@ module rhm_quar
     end
   end
 
-  // Repair register
+  // Repair register. The RPT rows follow the FPT rows, and the first of them is
+  // kept in a register because the table base is static.
+  row_t rpt_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_base_q <= '0;
+    end else begin
+      rpt_base_q <= cfg_i.table_base + row_t'(RPT_ROW_OFFSET);
+    end
+  end
+
   logic repair_valid_q;
   ptr_repair_t repair_q;
   logic repair_rpt_q;
@@ -219,7 +230,7 @@ module rhm_quar
       if (repair_valid_i && repair_ready_o) begin
         repair_valid_q <= 1'b1;
         repair_q       <= repair_i;
-        repair_rpt_q   <= repair_i.good_line.row >= cfg_i.table_base + row_t'(RPT_ROW_OFFSET);
+        repair_rpt_q   <= repair_i.good_line.row >= rpt_base_q;
       end
     end
   end

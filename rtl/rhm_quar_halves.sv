@@ -52,9 +52,15 @@ module rhm_quar_halves
   half_e [1:0] half_q, half_d;
   slot_cnt_t [1:0] alloc_q, alloc_d;
   slot_cnt_t [1:0] occupied_q, occupied_d;
-  slot_t next_slot_q;
-  logic  half_open;
-  logic  half_full;
+  slot_t [1:0] slot_q, slot_d;
+  logic half_open;
+  logic half_full;
+
+  // Each half keeps its next slot beside its count, so no add lies between the
+  // count and the slot
+  function automatic slot_t half_base(input logic half);
+    return half ? slot_t'(SLOTS_PER_HALF) : '0;
+  endfunction
 
   assign cur = epoch_i.epoch[0];
   assign half_open = half_q[cur] inside {HALF_FREE, HALF_USED};
@@ -125,6 +131,7 @@ module rhm_quar_halves
   always_comb begin
     half_d = half_q;
     alloc_d = alloc_q;
+    slot_d = slot_q;
     occupied_d = occupied_q;
 
     if (epoch_i.boundary) begin
@@ -140,6 +147,7 @@ module rhm_quar_halves
     if (allocate_i) begin
       half_d[cur]  = HALF_USED;
       alloc_d[cur] = alloc_q[cur] + 1'b1;
+      slot_d[cur]  = slot_q[cur] + 1'b1;
     end
 
     // Occupancy follows the install of a move that completed
@@ -161,11 +169,13 @@ module rhm_quar_halves
     if (clear_done_i) begin
       half_d[clear_half_i]  = HALF_FREE;
       alloc_d[clear_half_i] = '0;
+      slot_d[clear_half_i]  = half_base(clear_half_i);
     end
 
     if (start_done_i) begin
       for (int half = 0; half < 2; half++) begin
         alloc_d[half] = '0;
+        slot_d[half] = half_base(half[0]);
         occupied_d[half] = start_occupied_i[half];
         if (start_lost_i[half]) begin
           half_d[half] = HALF_LOST;
@@ -180,24 +190,24 @@ module rhm_quar_halves
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_q      <= {HALF_WAIT, HALF_WAIT};
-      alloc_q     <= '0;
-      occupied_q  <= '0;
-      next_slot_q <= '0;
+      half_q     <= {HALF_WAIT, HALF_WAIT};
+      alloc_q    <= '0;
+      occupied_q <= '0;
+      slot_q     <= {half_base(1'b1), half_base(1'b0)};
     end else begin
-      half_q      <= half_d;
-      alloc_q     <= alloc_d;
-      occupied_q  <= occupied_d;
-      next_slot_q <= slot_t'(alloc_d[cur]) + (cur ? slot_t'(SLOTS_PER_HALF) : '0);
+      half_q     <= half_d;
+      alloc_q    <= alloc_d;
+      occupied_q <= occupied_d;
+      slot_q     <= slot_d;
     end
   end
 
 
-  // The slot register follows the current half one cycle late, so nothing is
-  // allocated in the boundary cycle
+  // The admission test follows the current half a few cycles late, so nothing
+  // is allocated in the boundary cycle
   assign move_ok_o = !epoch_i.boundary && half_open && !half_full && admit_q;
   assign half_o = half_q;
-  assign next_slot_o = next_slot_q;
+  assign next_slot_o = slot_q[cur];
 
   logic unused_fields;
   assign unused_fields = ^{cfg_i, epoch_i, obs_i};
@@ -208,6 +218,9 @@ module rhm_quar_halves
   `RHM_ASSERT(
       occupied_in_half,
       occupied_q[0] <= slot_cnt_t'(SLOTS_PER_HALF) && occupied_q[1] <= slot_cnt_t'(SLOTS_PER_HALF))
+  `RHM_ASSERT(
+      slot_follows_count,
+      slot_q[0] == slot_t'(alloc_q[0]) && slot_q[1] == slot_t'(alloc_q[1]) + slot_t'(SLOTS_PER_HALF))
   `RHM_ASSERT_IMPLY(allocate_allowed, allocate_i, move_ok_o)
 
 endmodule
