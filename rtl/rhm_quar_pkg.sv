@@ -5,7 +5,8 @@ package rhm_quar_pkg;
   import rhm_pkg::*;
 
   // RPT lines: one column of the RPT row holds 16 slots of one bank
-  localparam int unsigned RPT_COL_W = SLOT_W - BANK_W - PTR_PER_LINE_W;
+  localparam int unsigned RPT_COL_W = (SLOT_W > BANK_W + PTR_PER_LINE_W) ?
+      SLOT_W - BANK_W - PTR_PER_LINE_W : 1;
   localparam int unsigned COLS_PER_HALF = QUAR_ROWS_PER_HALF / PTR_PER_LINE;
   localparam int unsigned RPT_COLS = 2 * COLS_PER_HALF;
   localparam int unsigned SLOT_CNT_W = $clog2(SLOTS_PER_HALF + 1);
