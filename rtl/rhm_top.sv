@@ -94,12 +94,14 @@ module rhm_top
   err_vec_t err_rcc;
   err_vec_t err_meta;
   err_vec_t err_mitq;
+  err_vec_t err_quar;
   stat_vec_t stat_gct;
   stat_vec_t stat_rcc;
   stat_vec_t stat_meta;
   stat_vec_t stat_mitq;
   stat_vec_t stat_vref;
   stat_vec_t stat_epoch;
+  stat_vec_t stat_quar;
   loss_vec_t loss_gct;
   loss_vec_t loss_rcc;
   loss_vec_t loss_mitq;
@@ -108,8 +110,8 @@ module rhm_top
   stat_vec_t stat_all;
   loss_vec_t loss_all;
 
-  assign err_all = err_epoch | err_gct | err_rcc | err_meta | err_mitq;
-  assign stat_all = stat_epoch | stat_gct | stat_rcc | stat_meta | stat_mitq | stat_vref;
+  assign err_all = err_epoch | err_gct | err_rcc | err_meta | err_mitq | err_quar;
+  assign stat_all = stat_epoch | stat_gct | stat_rcc | stat_meta | stat_mitq | stat_vref | stat_quar;
   assign loss_all = loss_gct | loss_rcc | loss_mitq | loss_quar;
 
   // GCT to RCC
@@ -169,6 +171,9 @@ module rhm_top
   logic vref_job_valid;
   logic vref_job_ready;
   mit_job_t vref_job;
+  logic vref_in_valid;
+  logic vref_in_ready;
+  mit_job_t vref_in;
   logic vref_done_valid;
   job_id_t vref_done_id;
   logic quar_job_valid;
@@ -333,9 +338,9 @@ module rhm_top
     .obs_i       (obs_q),
     .thr_i       (thr),
     .cfg_i       (cfg),
-    .job_valid_i (vref_job_valid),
-    .job_ready_o (vref_job_ready),
-    .job_i       (vref_job),
+    .job_valid_i (vref_in_valid),
+    .job_ready_o (vref_in_ready),
+    .job_i       (vref_in),
     .done_valid_o(vref_done_valid),
     .done_id_o   (vref_done_id),
     .inj_valid_o,
@@ -371,61 +376,194 @@ module rhm_top
     .irq_o
   );
 
-  // Quarantine and remap are not part of this build yet
+  // Quarantine and remap: rhm_mitq's victim-refresh jobs pass through rhm_quar,
+  // which retires its own jobs through rhm_vref, so quar_done stays idle
   if (QUAR_EN) begin : g_quar
-    `RHM_ASSERT_INIT(quar_not_built, 1'b0)
-  end
+    // rhm_regs drives this from its quar_cfg_o, which the register file does
+    // not have yet, so the build with the quarantine has an undriven input
+    quar_cfg_t quar_cfg;
+    logic open;
+    logic hold_valid;
+    row_addr_t hold_row;
+    logic hold_empty;
+    logic install_valid;
+    logic install_ready;
+    install_t install;
+    logic clear_valid;
+    logic clear_ready;
+    logic clear_half;
+    logic clear_done;
+    logic repair_valid;
+    logic repair_ready;
+    ptr_repair_t repair;
+    loss_vec_t loss_remap;
+    loss_vec_t loss_engine;
+    err_vec_t err_remap;
+    err_vec_t err_engine;
+    stat_vec_t stat_remap;
+    stat_vec_t stat_engine;
+
+    rhm_remap u_remap (
+      .clk_i,
+      .rst_ni,
+      .cfg_i           (cfg),
+      .quar_cfg_i      (quar_cfg),
+      .ram_inject_i    (ram_inject),
+      .req_valid_i,
+      .req_ready_o,
+      .req_i,
+      .req_valid_o,
+      .req_ready_i,
+      .req_o,
+      .walk_req_valid_o(creq_valid[CLIENT_WALK]),
+      .walk_req_ready_i(creq_ready[CLIENT_WALK]),
+      .walk_req_o      (creq[CLIENT_WALK]),
+      .walk_rsp_valid_i(crsp_valid[CLIENT_WALK]),
+      .walk_rsp_ready_o(crsp_ready[CLIENT_WALK]),
+      .walk_rsp_i      (crsp[CLIENT_WALK]),
+      .open_i          (open),
+      .hold_valid_i    (hold_valid),
+      .hold_row_i      (hold_row),
+      .hold_empty_o    (hold_empty),
+      .install_valid_i (install_valid),
+      .install_ready_o (install_ready),
+      .install_i       (install),
+      .clear_valid_i   (clear_valid),
+      .clear_ready_o   (clear_ready),
+      .clear_half_i    (clear_half),
+      .clear_done_o    (clear_done),
+      .repair_valid_o  (repair_valid),
+      .repair_ready_i  (repair_ready),
+      .repair_o        (repair),
+      .loss_o          (loss_remap),
+      .err_o           (err_remap),
+      .stat_o          (stat_remap)
+    );
+
+    rhm_quar u_quar (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .quar_cfg_i       (quar_cfg),
+      .epoch_i          (epoch),
+      .ram_inject_i     (ram_inject),
+      .obs_valid_i      (obs_valid_q),
+      .obs_i            (obs_q),
+      .job_valid_i      (quar_job_valid),
+      .job_ready_o      (quar_job_ready),
+      .job_take_o       (quar_job_take),
+      .job_i            (quar_job),
+      .mitq_vref_valid_i(vref_job_valid),
+      .mitq_vref_ready_o(vref_job_ready),
+      .mitq_vref_i      (vref_job),
+      .vref_valid_o     (vref_in_valid),
+      .vref_ready_i     (vref_in_ready),
+      .vref_o           (vref_in),
+      .copy_req_valid_o (creq_valid[CLIENT_COPY]),
+      .copy_req_ready_i (creq_ready[CLIENT_COPY]),
+      .copy_req_o       (creq[CLIENT_COPY]),
+      .copy_rsp_valid_i (crsp_valid[CLIENT_COPY]),
+      .copy_rsp_ready_o (crsp_ready[CLIENT_COPY]),
+      .copy_rsp_i       (crsp[CLIENT_COPY]),
+      .init_req_valid_o (creq_valid[CLIENT_INIT]),
+      .init_req_ready_i (creq_ready[CLIENT_INIT]),
+      .init_req_o       (creq[CLIENT_INIT]),
+      .init_rsp_valid_i (crsp_valid[CLIENT_INIT]),
+      .init_rsp_ready_o (crsp_ready[CLIENT_INIT]),
+      .init_rsp_i       (crsp[CLIENT_INIT]),
+      .open_o           (open),
+      .hold_valid_o     (hold_valid),
+      .hold_row_o       (hold_row),
+      .hold_empty_i     (hold_empty),
+      .install_valid_o  (install_valid),
+      .install_ready_i  (install_ready),
+      .install_o        (install),
+      .clear_valid_o    (clear_valid),
+      .clear_ready_i    (clear_ready),
+      .clear_half_o     (clear_half),
+      .clear_done_i     (clear_done),
+      .repair_valid_i   (repair_valid),
+      .repair_ready_o   (repair_ready),
+      .repair_i         (repair),
+      .loss_o           (loss_engine),
+      .err_o            (err_engine),
+      .stat_o           (stat_engine)
+    );
+
+    assign quar_done_valid = 1'b0;
+    assign quar_done_id = '0;
+    assign loss_quar = loss_remap | loss_engine;
+    assign err_quar = err_remap | err_engine;
+    assign stat_quar = stat_remap | stat_engine;
 
   // Without the quarantine the request path only flags reserved rows
-  logic req_reserved;
-  req_out_t req_flagged;
+  end else begin : g_slice
+    logic req_reserved;
+    req_out_t req_flagged;
 
-  // One extra bit, because the table groups may end at the last row of the bank
-  logic [ROW_W:0] table_end;
+    // One extra bit, because the table groups may end at the last row of the bank
+    logic [ROW_W:0] table_end;
 
-  assign table_end = {1'b0, cfg.table_base} + (ROW_W + 1)'(TABLE_ROWS);
-  assign req_reserved = (req_i.row >= cfg.table_base) && ({1'b0, req_i.row} < table_end);
+    assign table_end = {1'b0, cfg.table_base} + (ROW_W + 1)'(TABLE_ROWS);
+    assign req_reserved = (req_i.row >= cfg.table_base) && ({1'b0, req_i.row} < table_end);
 
-  always_comb begin
-    req_flagged = '{
-        rank: req_i.rank,
-        bg: req_i.bg,
-        ba: req_i.ba,
-        row: req_i.row,
-        col: req_i.col,
-        tag: req_i.tag,
-        write: req_i.write,
-        error: req_reserved
+    always_comb begin
+      req_flagged = '{
+          rank: req_i.rank,
+          bg: req_i.bg,
+          ba: req_i.ba,
+          row: req_i.row,
+          col: req_i.col,
+          tag: req_i.tag,
+          write: req_i.write,
+          error: req_reserved
+      };
+    end
+
+    rhm_reg_slice #(
+      .WIDTH($bits(req_out_t))
+    ) u_req_slice (
+      .clk_i,
+      .rst_ni,
+      .in_valid_i (req_valid_i),
+      .in_ready_o (req_ready_o),
+      .in_data_i  (req_flagged),
+      .out_valid_o(req_valid_o),
+      .out_ready_i(req_ready_i),
+      .out_data_o (req_o)
+    );
+
+    assign creq_valid[CLIENT_WALK] = 1'b0;
+    assign creq_valid[CLIENT_COPY] = 1'b0;
+    assign creq_valid[CLIENT_INIT] = 1'b0;
+    assign creq[CLIENT_WALK] = '0;
+    assign creq[CLIENT_COPY] = '0;
+    assign creq[CLIENT_INIT] = '0;
+    assign crsp_ready[CLIENT_WALK] = 1'b1;
+    assign crsp_ready[CLIENT_COPY] = 1'b1;
+    assign crsp_ready[CLIENT_INIT] = 1'b1;
+    assign quar_job_ready = 1'b1;
+    assign quar_job_take = 1'b0;
+    assign quar_done_valid = 1'b0;
+    assign quar_done_id = '0;
+    assign vref_in_valid = vref_job_valid;
+    assign vref_job_ready = vref_in_ready;
+    assign vref_in = vref_job;
+    assign loss_quar = '0;
+    assign err_quar = '0;
+    assign stat_quar = '0;
+
+    // Client channels and ports that this build leaves unused
+    logic unused_quar;
+
+    assign unused_quar = ^{
+        creq_ready[NUM_META_CLIENTS-1:1],
+        crsp_valid[NUM_META_CLIENTS-1:1],
+        crsp[NUM_META_CLIENTS-1:1],
+        quar_job_valid,
+        quar_job
     };
   end
-
-  rhm_reg_slice #(
-    .WIDTH($bits(req_out_t))
-  ) u_req_slice (
-    .clk_i,
-    .rst_ni,
-    .in_valid_i (req_valid_i),
-    .in_ready_o (req_ready_o),
-    .in_data_i  (req_flagged),
-    .out_valid_o(req_valid_o),
-    .out_ready_i(req_ready_i),
-    .out_data_o (req_o)
-  );
-
-  assign creq_valid[CLIENT_WALK] = 1'b0;
-  assign creq_valid[CLIENT_COPY] = 1'b0;
-  assign creq_valid[CLIENT_INIT] = 1'b0;
-  assign creq[CLIENT_WALK] = '0;
-  assign creq[CLIENT_COPY] = '0;
-  assign creq[CLIENT_INIT] = '0;
-  assign crsp_ready[CLIENT_WALK] = 1'b1;
-  assign crsp_ready[CLIENT_COPY] = 1'b1;
-  assign crsp_ready[CLIENT_INIT] = 1'b1;
-  assign quar_job_ready = 1'b1;
-  assign quar_job_take = 1'b0;
-  assign quar_done_valid = 1'b0;
-  assign quar_done_id = '0;
-  assign loss_quar = '0;
 
   // PRAC is not part of this build yet
   if (PRAC_EN) begin : g_prac
@@ -435,17 +573,10 @@ module rhm_top
   assign prac_hold = '0;
   assign act_stop_o = '0;
 
-  // Ports and client channels that this build leaves unused
+  // Ports that this build leaves unused
   logic unused_build;
 
-  assign unused_build = ^{
-      prac_alert_i,
-      creq_ready[NUM_META_CLIENTS-1:1],
-      crsp_valid[NUM_META_CLIENTS-1:1],
-      crsp[NUM_META_CLIENTS-1:1],
-      quar_job_valid,
-      quar_job
-  };
+  assign unused_build = prac_alert_i;
 
   // Demand waits while the block is disabled
   assign act_allow_o = mitq_act_allow & {NUM_BANKS{cfg.enable}};
