@@ -123,7 +123,7 @@ module rhm_quar_ptr
   line_t entry_line;
 
   assign start = cmd_valid_i && cmd_ready_o;
-  assign cmd_ready_o = !busy_q && rst_ni;
+  assign cmd_ready_o = !busy_q;
   assign entry_mask = LINE_BYTES'({PTR_BYTES{1'b1}}) << (cmd_i.entry * PTR_BYTES);
   assign entry_line = line_t'(cmd_i.value) << (cmd_i.entry * ENTRY_W);
 
