@@ -85,6 +85,8 @@ module rhm_top
   epoch_info_t epoch;
   thr_t thr;
   static_cfg_t cfg;
+  quar_cfg_t quar_cfg;
+  prac_cfg_t prac_cfg;
   logic cold_boot_exit;
   ram_inject_t ram_inject;
 
@@ -351,7 +353,10 @@ module rhm_top
   );
 
   // Registers
-  rhm_regs u_regs (
+  rhm_regs #(
+    .QUAR_EN(QUAR_EN),
+    .PRAC_EN(PRAC_EN)
+  ) u_regs (
     .clk_i,
     .rst_ni,
     .psel_i,
@@ -367,6 +372,8 @@ module rhm_top
     .epoch_i         (epoch),
     .thr_o           (thr),
     .cfg_o           (cfg),
+    .quar_cfg_o      (quar_cfg),
+    .prac_cfg_o      (prac_cfg),
     .cold_boot_exit_o(cold_boot_exit),
     .ram_inject_o    (ram_inject),
     .err_i           (err_all),
@@ -379,9 +386,6 @@ module rhm_top
   // Quarantine and remap: rhm_mitq's victim-refresh jobs pass through rhm_quar,
   // which retires its own jobs through rhm_vref, so quar_done stays idle
   if (QUAR_EN) begin : g_quar
-    // rhm_regs drives this from its quar_cfg_o, which the register file does
-    // not have yet, so the build with the quarantine has an undriven input
-    quar_cfg_t quar_cfg;
     logic open;
     logic hold_valid;
     row_addr_t hold_row;
@@ -561,7 +565,8 @@ module rhm_top
         crsp_valid[NUM_META_CLIENTS-1:1],
         crsp[NUM_META_CLIENTS-1:1],
         quar_job_valid,
-        quar_job
+        quar_job,
+        quar_cfg
     };
   end
 
@@ -576,7 +581,7 @@ module rhm_top
   // Ports that this build leaves unused
   logic unused_build;
 
-  assign unused_build = prac_alert_i;
+  assign unused_build = ^{prac_alert_i, prac_cfg};
 
   // Demand waits while the block is disabled
   assign act_allow_o = mitq_act_allow & {NUM_BANKS{cfg.enable}};
