@@ -96,12 +96,14 @@ module rhm_top
   err_vec_t err_rcc;
   err_vec_t err_meta;
   err_vec_t err_mitq;
+  err_vec_t err_prac;
   stat_vec_t stat_gct;
   stat_vec_t stat_rcc;
   stat_vec_t stat_meta;
   stat_vec_t stat_mitq;
   stat_vec_t stat_vref;
   stat_vec_t stat_epoch;
+  stat_vec_t stat_prac;
   loss_vec_t loss_gct;
   loss_vec_t loss_rcc;
   loss_vec_t loss_mitq;
@@ -110,8 +112,9 @@ module rhm_top
   stat_vec_t stat_all;
   loss_vec_t loss_all;
 
-  assign err_all = err_epoch | err_gct | err_rcc | err_meta | err_mitq;
-  assign stat_all = stat_epoch | stat_gct | stat_rcc | stat_meta | stat_mitq | stat_vref;
+  assign err_all = err_epoch | err_gct | err_rcc | err_meta | err_mitq | err_prac;
+  assign stat_all = stat_epoch | stat_gct | stat_rcc | stat_meta | stat_mitq | stat_vref |
+      stat_prac;
   assign loss_all = loss_gct | loss_rcc | loss_mitq | loss_quar;
 
   // GCT to RCC
@@ -180,6 +183,11 @@ module rhm_top
   logic quar_done_valid;
   job_id_t quar_done_id;
   logic [NUM_BANKS-1:0] prac_hold;
+
+  // Refresh-row injections of rhm_vref, merged with RFMs in PRAC builds
+  logic vref_inj_valid;
+  logic vref_inj_ready;
+  inj_t vref_inj;
 
   logic [NUM_BANKS-1:0] mitq_act_allow;
 
@@ -340,9 +348,9 @@ module rhm_top
     .job_i       (vref_job),
     .done_valid_o(vref_done_valid),
     .done_id_o   (vref_done_id),
-    .inj_valid_o,
-    .inj_ready_i,
-    .inj_o,
+    .inj_valid_o (vref_inj_valid),
+    .inj_ready_i (vref_inj_ready),
+    .inj_o       (vref_inj),
     .fifo_inj_i  (fifo_inj),
     .stat_o      (stat_vref)
   );
@@ -434,21 +442,45 @@ module rhm_top
   assign quar_done_id = '0;
   assign loss_quar = '0;
 
-  // PRAC is not part of this build yet
+  // PRAC alert back-off and RFMs
   if (PRAC_EN) begin : g_prac
-    `RHM_ASSERT_INIT(prac_not_built, 1'b0)
-  end
+    rhm_prac u_prac (
+      .clk_i,
+      .rst_ni,
+      .cfg_i           (cfg),
+      .prac_cfg_i      (prac_cfg),
+      .alert_i         (prac_alert_i),
+      .obs_valid_i     (obs_valid_q),
+      .obs_i           (obs_q),
+      .vref_inj_valid_i(vref_inj_valid),
+      .vref_inj_ready_o(vref_inj_ready),
+      .vref_inj_i      (vref_inj),
+      .inj_valid_o,
+      .inj_ready_i,
+      .inj_o,
+      .act_stop_o,
+      .prac_hold_o     (prac_hold),
+      .err_o           (err_prac),
+      .stat_o          (stat_prac)
+    );
+  end else begin : g_no_prac
+    logic unused_prac;
 
-  assign prac_hold = '0;
-  assign act_stop_o = '0;
+    assign inj_valid_o = vref_inj_valid;
+    assign vref_inj_ready = inj_ready_i;
+    assign inj_o = vref_inj;
+    assign prac_hold = '0;
+    assign act_stop_o = '0;
+    assign err_prac = '0;
+    assign stat_prac = '0;
+    assign unused_prac = ^{prac_alert_i, prac_cfg};
+  end
 
   // Ports and client channels that this build leaves unused
   logic unused_build;
 
   assign unused_build = ^{
-      prac_alert_i,
       quar_cfg,
-      prac_cfg,
       creq_ready[NUM_META_CLIENTS-1:1],
       crsp_valid[NUM_META_CLIENTS-1:1],
       crsp[NUM_META_CLIENTS-1:1],
