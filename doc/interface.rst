@@ -257,6 +257,16 @@ rises may be suspended by the front end (precharge, then a new metadata ACT
 once the stop falls), and the extra ACT is counted like any other. In builds
 without PRAC, ``act_stop_o`` is always 0.
 
+In PRAC builds the scheduler must be able to issue an injected RFM while ACTs
+that it holds for ``act_stop_o`` wait, including the ACTs of refresh-row
+injections accepted before the RFM. Otherwise a stopped bank would wait for
+an RFM that waits for the bank. The stop of a rolling count falls when an
+observed REF or RFM of any source, covering the bank, brings the count below
+``RAAMMT - 2``, and the stop of an alert falls when the programmed number of
+RFMab of the rank have been observed (rhm_prac specification). With
+``PRAC_WINDOW = W``, ``act_stop_o`` is high on every bank from the
+``W + 4``\ th clock edge after ``prac_alert_i`` rises.
+
 Injection port
 --------------
 
@@ -265,8 +275,9 @@ mitigated row, and RFMab or RFMsb commands in PRAC builds. The scheduler
 executes a refresh-row injection as an ACT of that row followed by a PRE,
 both reported on the observed stream with source injected, and it executes an
 RFM as reported RFMab or RFMsb with source injected. Each accepted injection
-produces exactly those commands, in acceptance order per bank, after at most
-a few microseconds. ``act_allow_o`` does not gate them. The block counts its
+produces exactly those commands, in acceptance order per bank (except that an
+RFM may pass refresh-row injections whose ACT waits on ``act_stop_o``), after
+at most a few microseconds. ``act_allow_o`` does not gate them. The block counts its
 own refresh ACTs like any other, and it retires a mitigation only when every
 refresh ACT of it has been observed.
 

@@ -237,6 +237,18 @@ the full build, so an unresolved ACT does not hold its bank at once. A slack
 below the minimum is still safe, because ``L <= 0`` holds demand on the bank
 at all times.
 
+In builds with PRAC, the front end may suspend an open metadata row burst when
+``act_stop_o`` rises, precharging the row and activating it again with a
+second metadata ACT once the stop falls. That ACT is not gated by act_allow,
+so we count it with the metadata ACTs of item 4: the migration read of X
+counts 2 instead of 1 when the quarantine and PRAC are both built, which
+raises each minimum slack of that build by one (9 at blast radius 2 and
+``L = 1``), and a burst to a table row that becomes due while it is open
+counts one extra ACT in the same way. This assumes one suspension per burst.
+A row burst lasts a few hundred cycles, and a second stop within it needs a
+second alert or a second ``RAAMMT`` crossing of the bank after the RFM's
+credit of ``RAAIMT``.
+
 Note that ``a0`` is the ACT that brings the row's count, less the counts of
 its jobs already dispatched, to ``t_h``. The tracker applies a decrement some
 time after the dispatch, so its own count can pass ``t_h`` while the job is in

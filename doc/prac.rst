@@ -1,0 +1,188 @@
+rhm_prac: PRAC alerts and RFMs
+===============================
+
+``rhm_prac`` keeps DRAM devices with per-row activation counters (PRAC), and
+devices without them, supplied with refresh management commands (RFM). It has
+four mechanisms, each enabled by a bit of ``PRAC_CTRL``, and they can run
+together:
+
+- alert back-off, which answers a PRAC alert from the DIMM;
+- rolling per-bank activation counts (RAA), which request an RFM at
+  ``RAAIMT`` and stop a bank before it passes ``RAAMMT``;
+- proactive RFMs, requested at ``PRO_LEVEL`` and sent when the rank is idle;
+- fixed-interval RFMs (TPRAC), one RFMab per rank every ``FIXED_INTERVAL``
+  cycles.
+
+Every RFM that the block issues is an RFMab, so it leaves on the injection
+port with ``kind = INJ_RFMAB``, and ``bg``, ``ba`` and ``row`` are 0. The
+refresh-row injections of ``rhm_vref`` pass through the same output register.
+``act_stop_o`` stops ACTs of every source (demand, metadata and injected) on
+the banks it names, and ``prac_hold_o`` carries the same vector into
+``rhm_mitq``, so ``act_allow_o`` is low on a stopped bank too. Every mode is
+off while ``CTRL.ENABLE`` is 0, and with every mode off ``act_stop_o`` stays 0
+and the block only passes refresh-row injections through.
+
+The block is built when ``rhm_top`` has ``PRAC_EN`` set (``rtl/rhm_noquar.f``
+and the full build). Without it, ``act_stop_o`` is 0, the injection port is
+driven by ``rhm_vref`` directly, and the PRAC registers read their reset
+values.
+
+Alert back-off
+--------------
+
+The alert enters through ``rhm_sync_2ff``. A rising edge of the synchronized
+level, while ``ALERT_EN`` is set, starts a back-off and pulses
+``STAT_ALERT``. ACTs stay allowed for ``PRAC_WINDOW`` cycles, then
+``act_stop_o`` rises on every bank of every rank, because one alert pin serves
+both ranks. At the same time the block queues ``n`` RFMab for each rank, where
+``n`` is 1, 2 or 4 from ``PRAC_CTRL.RFM_PER_ALERT``. A rank is released, and
+its banks' stop falls, once ``n`` RFMab of that rank have been observed since
+the stop rose. RFMabs that the scheduler issues on its own count too, and the
+block then injects only as many as the rank still owes. The back-off ends
+when both ranks are released.
+
+With ``PRAC_WINDOW = W``, ``act_stop_o`` is high from the ``W + 4``\ th
+rising clock edge after the alert rises at ``alert_i`` (two synchronizer
+flops, the edge detector and the stop register). The scheduler may issue
+ACTs for ``L_ALLOW`` more cycles, so the last ACT can come ``W + 6`` cycles
+after the alert. Software therefore programs ``W`` as tABO_ACT in cycles less
+6, for example 102 for 180 ns at 600 MHz. For example, with ``W = 20`` and
+two RFMs per alert, an alert at cycle 0 raises ``act_stop_o`` at cycle 24,
+four RFMab are injected, and a rank's banks are released three cycles after
+its second RFMab is on the block's ``obs_i``.
+
+A rising edge during a back-off is kept and starts another back-off as soon
+as the current one ends. The level itself is not a request, so an alert that
+is still high after its RFMs causes no further back-off.
+
+An alert that stays high for ``PRAC_STUCK + 1`` cycles of the synchronized
+level is reported once with ``ERR_ALERT_STUCK``, and again only after it has
+fallen and risen. The back-off does not wait for it.
+
+Rolling counts
+--------------
+
+Each of the ``NUM_BANKS`` banks has a 10-bit rolling count (RAA) that runs
+while ``RAA_EN`` or ``PRO_EN`` is set, and is 0 otherwise. Every observed ACT
+of any source adds 1, saturating at 1023. Every observed REFab, REFsb, RFMab
+or RFMsb that covers the bank (any source) subtracts ``RAAIMT``, saturating
+at 0. The stream carries one command per cycle, so a bank takes either one
+ACT or one credit in a cycle. The stream is decoded into per-bank ACT and
+credit vectors in one register, and all 64 counts are updated in parallel in
+the next. A REFab or RFMab thus credits its 32 banks in one cycle, and the
+bound below needs no sweep.
+
+While ``RAA_EN`` is set, a bank whose count is at least ``RAAIMT`` requests
+an RFM for its rank. A bank whose count is at least the stop level
+``RAAMMT - 2`` raises its bit of ``act_stop_o``, and it also requests an RFM
+(this matters only when ``RAAMMT - 2 < RAAIMT``). The stop falls when a REF
+or RFM brings the count below the stop level.
+
+The margin of 2 comes from the latencies. Let the scheduler issue the ACT
+that brings a bank to the stop level in cycle ``c``. It is on the block's
+``obs_i`` in ``c + 1``, after the register of ``rhm_top``, and the decode and
+count registers put the stop on ``act_stop_o`` from ``c + 3``. The
+scheduler may still issue ACTs to the bank until ``c + 2 + L_ALLOW = c + 4``,
+and two ACTs to one rank are at least two cycles apart, so at most two more
+ACTs reach the bank (at ``c + 2`` and ``c + 4``). The count therefore never
+passes ``RAAMMT``, whatever the source of the ACTs, and the block's own
+metadata and refresh-row ACTs are stopped at the scheduler like any other.
+This needs ``RAAMMT >= 3``. Below that, the stop level is 1, and the count can
+reach 3.
+
+A rank gets a rolling-count RFM only when no RFM that the block injected for
+it is still unobserved. The observed injected RFM is reported to the request
+logic in the same cycle as the rank's requests that include its credit, so one
+request is served by one RFM.
+
+Proactive RFMs
+--------------
+
+While ``PRO_EN`` is set, a bank whose count is at least ``PRO_LEVEL`` asks
+for a proactive RFM. It is sent only when the rank is idle and, like a
+rolling-count RFM, has no injected RFM unobserved. A rank is idle when it is
+not in self-refresh or power-down and either every bank of it is precharged
+(from the observed ACT, PRE, PREab, REFab and RFMab) or a REFab or REFsb of the
+rank has been observed since its last ACT. A ``PRO_LEVEL`` above ``RAAIMT``
+is allowed, but then the rolling-count RFM always comes first.
+
+Fixed interval
+--------------
+
+While ``FIXED_EN`` is set, a timer counts ``FIXED_INTERVAL`` cycles, and at
+each wrap every rank gets one RFMab, whatever the traffic. The first one is
+due ``FIXED_INTERVAL`` cycles after the mode turns on. A wrap that finds the
+rank's previous fixed-interval RFM still unsent adds no second one.
+
+Injection port
+--------------
+
+The output register takes a new injection when it is empty or its content is
+accepted. RFMs have priority over the refresh-row injection of ``rhm_vref``
+that waits at ``vref_inj_*``. Among RFMs, the ranks take turns, and within a
+rank the order is alert, fixed interval, rolling count, proactive. An
+injection that is in the register stays there until ``inj_ready_i``, so a
+waiting RFM never displaces a refresh-row injection already offered.
+
+Neither source can starve. RFMs always win, and they are bounded: at most
+``n`` per rank per alert, one per rank per interval, and one rolling-count or
+proactive RFM per rank per round trip through the scheduler, because the next
+waits for the previous to be observed. Between them the port is free for
+refresh-row injections. ``rhm_vref`` counts an injection against its credits
+from the cycle it loads it, so a refresh-row injection that waits here is
+already counted.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Timing and use
+   * - ``cfg_i``, ``prac_cfg_i``
+     - static while the block is enabled; the mode bits and the stop level
+       pass one register
+   * - ``alert_i``
+     - asynchronous level, synchronized inside
+   * - ``obs_valid_i``, ``obs_i``
+     - the registered observed stream of ``rhm_top``
+   * - ``vref_inj_*``
+     - refresh-row injections of ``rhm_vref``, valid/ready
+   * - ``inj_*``
+     - injection port of the block, valid/ready, from a register
+   * - ``act_stop_o``, ``prac_hold_o``
+     - the same register, one bit per bank, 0 in reset
+   * - ``err_o``
+     - ``ERR_ALERT_STUCK``, one pulse per stuck alert
+   * - ``stat_o``
+     - ``STAT_ALERT`` per accepted alert edge, and ``STAT_RFM_ALERT``,
+       ``STAT_RFM_FIXED``, ``STAT_RFM_RAA``, ``STAT_RFM_PRO`` per RFM loaded
+       into the output register, by reason
+
+Limitations
+-----------
+
+- The block never injects RFMsb. On a DIMM without PRAC, a rolling-count or
+  proactive RFM blocks the whole rank for tRFMab where an RFMsb would block
+  one bank per bank group.
+- A rolling-count or proactive RFM waits while any RFM of the rank is
+  unobserved, including an alert or fixed-interval RFM. Its bank stays
+  stopped, if at the stop level, until then.
+- The scheduler must be able to issue an injected RFM while refresh-row
+  injections that it accepted earlier wait on ``act_stop_o`` (see the
+  interface specification).
+
+Verification
+------------
+
+The PRAC tests at the top level belong to the test plan and are not yet in
+the repository. While writing the block we ran a throwaway harness (not
+committed) with a scheduler that issues ACTs on the ``act_stop_o`` value of
+two cycles earlier, executes injected RFMs after a random delay and keeps an
+independent count per bank. In it, a single bank hammered at the peak rate
+with slow RFMs peaked at exactly ``RAAMMT`` (96), random traffic at
+``RAAIMT = 8`` and ``RAAMMT = 12`` never passed 12, an alert at ``W = 20``
+raised the stop 24 cycles later and was released after two RFMab per rank, a
+stuck alert was reported once, the fixed interval gave one RFMab per rank per
+interval, and an idle rank took a proactive RFM.
