@@ -104,7 +104,9 @@ rolling-count RFM, has no injected RFM unobserved. A rank is idle when it is
 not in self-refresh or power-down and either every bank of it is precharged
 (from the observed ACT, PRE, PREab, REFab and RFMab) or a REFab or REFsb of the
 rank has been observed since its last ACT. A ``PRO_LEVEL`` above ``RAAIMT``
-is allowed, but then the rolling-count RFM always comes first.
+is allowed, but then the rolling-count RFM always comes first. With
+``PRO_LEVEL = 0`` every idle rank takes an RFM whenever it has none in
+flight.
 
 Fixed interval
 --------------
