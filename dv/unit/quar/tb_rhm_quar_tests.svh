@@ -1,0 +1,546 @@
+// Sequences of tb_rhm_quar, picked with +test=NAME
+
+task automatic traffic_defaults();
+  p_host = 40;
+  p_hot = 60;
+  p_reserved = 3;
+  p_write = 50;
+  p_out_ready = 80;
+  p_perform = 60;
+  p_fe_ready = 80;
+  max_latency = 40;
+  p_corrected = 5;
+  p_late = 0;
+  p_lost = 0;
+  p_job = 3;
+  p_job_home = 20;
+  p_vref_ready = 70;
+  p_pass_job = 10;
+  max_host_outstanding = 48;
+  host_enable = 1'b1;
+  job_enable = 1'b1;
+  refs_enable = 1'b1;
+  check_neg_latency = 1'b0;
+  bad_kind = BAD_UNCORR;
+  failsafe_boundaries = 2;
+  reset_step = 0;
+  reset_delay = 0;
+  reset_armed = 1'b0;
+  expect_cut_at = -1;
+endtask
+
+// Hot rows in a few banks, below the reserved region
+task automatic pick_hot_rows(int unsigned count);
+  hot_rows.delete();
+  for (int unsigned index = 0; index < count; index++) begin
+    row_addr_t row;
+    row = make_row(bank_t'($urandom_range(NUM_BANKS - 1)), row_t'($urandom_range(
+                   int'(cfg.quar_base) - 1)));
+    hot_rows.push_back(row);
+  end
+endtask
+
+// Block-only reset: DRAM and the front end keep what they hold
+task automatic block_reset(bit warm);
+  @(negedge clk);
+  cut_valid = mv_active;
+  cut_row = mv_row;
+  cut_from = mv_released ? location_of(mv_row) : mv_from;
+  cut_to = mv_released ? location_of(mv_row) : (mv_to_known ? mv_to : mv_from);
+  rst_ni = 1'b0;
+  resets_done++;
+  mv_active = 1'b0;
+  reset_at = 0;
+  host_valid = 1'b0;
+  host_queue.delete();
+  host_recs.delete();
+  host_outstanding = 0;
+  foreach (tag_busy[tag]) tag_busy[tag] = 1'b0;
+  foreach (row_next_seq[key]) row_out_seq[key] = row_next_seq[key];
+  job_pending = 1'b0;
+  job_queue.delete();
+  mitq_vref_valid = 1'b0;
+  qjobs.delete();
+  pass_jobs.delete();
+  copy_busy = '{default: 1'b0};
+  init_busy = '{default: 1'b0};
+  due_rows.delete();
+  cfg.enable = 1'b0;
+  qcfg.warm = warm;
+  started = 1'b0;
+  warm_start_running = warm;
+  warm_fpt_open = 0;
+  warm_rpt_started = 1'b0;
+  warm_rpt_writes = 0;
+  first_accept_done = 0;
+  epoch = '0;
+  epoch.failsafe = failsafe_boundaries != 0;
+  boundaries_left_failsafe = failsafe_boundaries;
+  refs_epoch = '{default: 0};
+  migrations_epoch = 0;
+  repeat (2 + $urandom_range(3)) @(negedge clk);
+  // A request waits on req_i from the first cycle after reset
+  host_queue.push_back('{rank: hot_rows[0].rank, bg: hot_rows[0].bg, ba: hot_rows[0].ba,
+                         row: hot_rows[0].row, col: '0, tag: 8'd0, write: 1'b0});
+  tag_busy[0] = 1'b1;
+  host_req = host_queue[0];
+  host_valid = 1'b1;
+  rst_ni = 1'b1;
+  cfg.enable = 1'b1;
+endtask
+
+task automatic wait_open(int unsigned limit);
+  int unsigned count;
+  count = 0;
+  while (!started) begin
+    @(negedge clk);
+    count++;
+    if (count > limit) $fatal(1, "start did not end within %0d cycles", limit);
+  end
+endtask
+
+task automatic run_cycles(int unsigned cycles);
+  repeat (cycles) begin
+    @(negedge clk);
+    if (reset_at != 0 && cycle >= reset_at && resets_left != 0) begin
+      resets_left--;
+      reset_armed = 1'b0;
+      block_reset(1'b1);
+      wait_open(200000);
+    end
+  end
+endtask
+
+// Quiet end: no traffic, every request out, every job out, the engine idle
+task automatic wait_quiet(int unsigned limit);
+  int unsigned count;
+  int unsigned idle;
+  host_enable = 1'b0;
+  job_enable = 1'b0;
+  count = 0;
+  idle = 0;
+  while (idle < 3000) begin
+    @(negedge clk);
+    count++;
+    if (count > limit) begin
+      $fatal(1, "not quiet after %0d cycles: %0d requests, %0d quarantine jobs, move %0d",
+             limit, host_outstanding, qjobs.size(), mv_active);
+    end
+    if (host_outstanding == 0 && host_queue.size() == 0 && qjobs.size() == 0 &&
+        pass_jobs.size() == 0 && job_queue.size() == 0 && !job_pending && !mitq_vref_valid &&
+        !mv_active && !hold_valid) begin
+      idle++;
+    end else begin
+      idle = 0;
+    end
+  end
+  p_perform = 100;
+  while (fe_xfers.size() != 0) @(negedge clk);
+endtask
+
+// Drains finish when every half is clean before the end checks
+task automatic drain_all();
+  refs_enable = 1'b1;
+  for (int unsigned round = 0; round < 3; round++) begin
+    force_boundary = 1'b1;
+    repeat (2) @(negedge clk);
+    wait_quiet(400000);
+  end
+endtask
+
+task automatic final_checks();
+  wait_quiet(400000);
+  check_tables("end");
+  check_data("end");
+  foreach (line_bad[key]) begin
+    if (line_bad[key]) fail($sformatf("pointer line %h still reads bad at the end", key));
+  end
+  $display("requests %0d accepted %0d left, reads checked %0d, jobs %0d in %0d out", host_accepted,
+           host_left, host_reads_checked, jobs_sent, jobs_out);
+  $display("migrations %0d onward %0d returns %0d refusals %0d clears %0d resets %0d",
+           moves_done[MOVE_MIGRATE], moves_done[MOVE_ONWARD], moves_done[MOVE_RETURN], refusals,
+           clears_done, resets_done);
+  if (host_left == 0 || host_reads_checked == 0) fail("no request traffic");
+endtask
+
+// Migrate every hot row that is at home, one job at a time
+task automatic migrate_hot(int unsigned limit);
+  int unsigned start;
+  job_enable = 1'b0;
+  foreach (hot_rows[index]) begin
+    mit_job_t item;
+    if (loc.exists(row_key(hot_rows[index]))) continue;
+    item = '0;
+    item.bank = bank_of_row(hot_rows[index]);
+    item.row = hot_rows[index].row;
+    item.count = 8'd250;
+    item.epoch = epoch.epoch;
+    item.kind = MIT_QUAR;
+    job_queue.push_back(item);
+    start = moves_done[MOVE_MIGRATE] + refusals;
+    while (job_queue.size() != 0 || job_pending || qjobs.size() != 0 || mv_active) begin
+      @(negedge clk);
+      if (cycle > watchdog_cycles - 10) break;
+    end
+  end
+endtask
+
+// Sequences
+task automatic test_cold_start();
+  job_enable = 1'b0;
+  p_out_ready = 100;
+  check_neg_latency = 1'b1;
+  wait_open(200000);
+  run_cycles(20000);
+  check_neg_latency = 1'b0;
+  final_checks();
+endtask
+
+task automatic test_random(int unsigned cycles);
+  wait_open(200000);
+  bogus_tags.push_back(META_TAGS - 1);
+  run_cycles(cycles);
+  drain_all();
+  final_checks();
+  if (moves_done[MOVE_MIGRATE] == 0 || moves_done[MOVE_RETURN] == 0) begin
+    fail("no migration or no return in a random test");
+  end
+endtask
+
+task automatic test_reset_steps();
+  wait_open(200000);
+  for (int step = 1; step <= 9; step++) begin
+    int unsigned waited;
+    reset_step = step;
+    reset_delay = $urandom_range(3);
+    reset_armed = 1'b1;
+    resets_left = 1;
+    reset_at = 0;
+    waited = 0;
+    job_enable = 1'b1;
+    while (resets_left != 0 && waited < 120000) begin
+      run_cycles(100);
+      waited += 100;
+    end
+    if (resets_left != 0) fail($sformatf("no move reached step %0d", step));
+    run_cycles(2000);
+  end
+  reset_armed = 1'b0;
+  drain_all();
+  final_checks();
+endtask
+
+task automatic test_ptr_errors(bit both);
+  wait_open(200000);
+  run_cycles(4000);
+  migrate_hot(0);
+  // A warm start empties the pointer cache, so the next requests walk
+  block_reset(1'b1);
+  wait_open(200000);
+  host_enable = 1'b0;
+  job_enable = 1'b0;
+  repeat (200) @(negedge clk);
+  foreach (hot_rows[index]) begin
+    if (!loc.exists(row_key(hot_rows[index]))) continue;
+    line_bad[line_key(fpt_line(bank_of_row(hot_rows[index]), hot_rows[index].row, 1'b0,
+                                cfg.table_base))] = 1'b1;
+    if (both) begin
+      line_bad[line_key(fpt_line(bank_of_row(hot_rows[index]), hot_rows[index].row, 1'b1,
+                                  cfg.table_base))] = 1'b1;
+      error_rows[row_key(hot_rows[index])] = 0;
+    end
+  end
+  p_hot = 100;
+  p_reserved = 0;
+  host_enable = 1'b1;
+  run_cycles(6000);
+  host_enable = 1'b0;
+  wait_quiet(100000);
+  if (both) begin
+    if (ptr_fatal_seen == 0 || loss_ptr_seen == 0) fail("no ERR_PTR_FATAL or LOSS_PTR pulse");
+    foreach (error_rows[key]) begin
+      if (error_rows[key] != 0) fail($sformatf("row %h left without error after both copies failed",
+                                               key));
+    end
+    // The tables cannot be repaired from DRAM, so the data check stops here
+    line_bad.delete();
+    error_rows.delete();
+    $display("fatal pulses %0d loss pulses %0d", ptr_fatal_seen, loss_ptr_seen);
+  end else begin
+    if (repairs_seen == 0) fail("no repair reported for a bad FPT copy");
+    $display("repairs %0d", repairs_seen);
+    final_checks();
+  end
+endtask
+
+task automatic test_full_half();
+  // Plenty of copy time: few REFs, the epoch ends only when forced
+  refs_enable = 1'b0;
+  failsafe_boundaries = 0;
+  cfg.refs_per_epoch = 15'h7fff;
+  epoch.failsafe = 1'b0;
+  boundaries_left_failsafe = 0;
+  p_host = 10;
+  wait_open(200000);
+  pick_hot_rows(SLOTS_PER_HALF + 8);
+  migrate_hot(0);
+  if (moves_done[MOVE_MIGRATE] != SLOTS_PER_HALF) begin
+    fail($sformatf("%0d migrations into one half of %0d slots", moves_done[MOVE_MIGRATE],
+                   SLOTS_PER_HALF));
+  end
+  pick_hot_rows(6);
+  drain_all();
+  final_checks();
+endtask
+
+task automatic test_admission();
+  // Few REFs to an epoch, so the copy time runs out within it
+  cfg.refs_per_epoch = 24;
+  p_job = 20;
+  p_job_home = 0;
+  pick_hot_rows(40);
+  wait_open(200000);
+  run_cycles(60000);
+  drain_all();
+  final_checks();
+  if (refusals == 0 || moves_done[MOVE_MIGRATE] == 0) fail("admission never refused or never admitted");
+endtask
+
+// A write to P waits in the front end while P's copy is requested
+task automatic test_dr06();
+  wait_open(200000);
+  pick_hot_rows(2);
+  p_hot = 95;
+  p_write = 90;
+  p_perform = 0;
+  p_job = 10;
+  p_job_home = 100;
+  run_cycles(30000);
+  p_perform = 60;
+  drain_all();
+  final_checks();
+endtask
+
+// Requests to one row every cycle around moves, boundaries and filter clears
+task automatic test_hammer();
+  wait_open(200000);
+  pick_hot_rows(1);
+  p_host = 100;
+  p_hot = 90;
+  p_out_ready = 100;
+  p_job = 5;
+  run_cycles(60000);
+  drain_all();
+  final_checks();
+  if (clears_done == 0) fail("no filter clear while hammering");
+endtask
+
+// Murphi cases: the pointer writes held inside the block by due table rows
+task automatic hold_rows(bit rpt_primary, bit rpt_mirror, bit fpt_primary, bit fpt_mirror);
+  for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+    if (rpt_primary) due_rows[row_key(make_row(bank_t'(bank), row_t'(cfg.table_base +
+                                                                   RPT_ROW_OFFSET)))] = 1'b1;
+    if (rpt_mirror) due_rows[row_key(make_row(bank_t'(bank), row_t'(cfg.table_base +
+                                                                  RPT_MIRROR_ROW_OFFSET)))] = 1'b1;
+    for (int unsigned part = 0; part < FPT_DRAM_ROWS; part++) begin
+      if (fpt_primary) due_rows[row_key(make_row(bank_t'(bank), row_t'(cfg.table_base +
+                                                                     FPT_ROW_OFFSET + part)))] = 1'b1;
+      if (fpt_mirror) due_rows[row_key(make_row(bank_t'(bank), row_t'(cfg.table_base +
+                                                                    FPT_MIRROR_ROW_OFFSET + part)))] =
+          1'b1;
+    end
+  end
+endtask
+
+task automatic one_job(row_addr_t place);
+  mit_job_t item;
+  item = '0;
+  item.bank = bank_of_row(place);
+  item.row = place.row;
+  item.count = 8'd250;
+  item.epoch = epoch.epoch;
+  item.kind = MIT_QUAR;
+  job_queue.push_back(item);
+endtask
+
+// Reset while the move is held at a pointer step, then a warm start
+task automatic cut_move(int unsigned step, int unsigned delay, int where);
+  int unsigned waited;
+  reset_step = step;
+  reset_delay = delay;
+  reset_armed = 1'b1;
+  resets_left = 1;
+  reset_at = 0;
+  expect_cut_at = where;
+  waited = 0;
+  while (resets_left != 0 && waited < 100000) begin
+    run_cycles(100);
+    waited += 100;
+  end
+  if (resets_left != 0) fail($sformatf("the move never reached step %0d", step));
+  expect_cut_at = -1;
+endtask
+
+task automatic test_murphi(string name);
+  pick_hot_rows(2);
+  failsafe_boundaries = 0;
+  epoch.failsafe = 1'b0;
+  boundaries_left_failsafe = 0;
+  p_job = 0;
+  p_hot = 90;
+  wait_open(200000);
+  run_cycles(500);
+  case (name)
+    "pointer_order", "warm_fpt_mirror": begin
+      // RPT[S] never leaves the block, so FPT must not be written
+      hold_rows(1'b1, 1'b1, 1'b0, 1'b0);
+      one_job(hot_rows[0]);
+      cut_move(3, 2000, 0);
+    end
+    "warm_rpt_mirror": begin
+      hold_rows(1'b1, 1'b0, 1'b0, 1'b0);
+      one_job(hot_rows[0]);
+      cut_move(3, 2000, 0);
+    end
+    "onward_reset": begin
+      one_job(hot_rows[0]);
+      run_cycles(8000);
+      force_boundary = 1'b1;
+      run_cycles(10);
+      hold_rows(1'b1, 1'b1, 1'b0, 1'b0);
+      one_job(location_of(hot_rows[0]));
+      cut_move(3, 2000, 0);
+    end
+    "warm_repair_reset": begin
+      // The FPT primary stays inside, the mirror lands, then a reset
+      hold_rows(1'b0, 1'b0, 1'b1, 1'b0);
+      one_job(hot_rows[0]);
+      cut_move(5, 300, -1);
+      // The warm start's FPT mirror repair is held, then a second reset
+      host_enable = 1'b0;
+      hold_rows(1'b0, 1'b0, 1'b0, 1'b1);
+      repeat (3000) @(negedge clk);
+      if (warm_rpt_writes != 0) fail("RPT repaired while an FPT repair was held");
+      block_reset(1'b1);
+      wait_open(200000);
+      host_enable = 1'b1;
+    end
+    default: $fatal(1, "unknown case %s", name);
+  endcase
+  run_cycles(4000);
+  drain_all();
+  final_checks();
+endtask
+
+initial begin
+  test_name = `TB_STRING(`TB_TEST);
+  void'($value$plusargs("test=%s", test_name));
+  if (!$value$plusargs("seed=%d", seed)) seed = 1;
+  process::self().srandom(seed);
+  watchdog_cycles = 2000000;
+  void'($value$plusargs("watchdog=%d", watchdog_cycles));
+
+  cycle = 0;
+  errors = 0;
+  traffic_defaults();
+  write_serial = 0;
+  resets_done = 0;
+  resets_left = 0;
+  reset_at = 0;
+  moves_done = '{default: 0};
+  alloc_next = '{default: 0};
+  alloc_free = '{default: 1'b0};
+  draining = '{default: 1'b0};
+  force_boundary = 1'b0;
+  cut_valid = 1'b0;
+
+  // A falling edge, whatever the random initial value
+  rst_ni = 1'b1;
+  #1;
+  rst_ni = 1'b0;
+  cfg = '0;
+  cfg.refs_per_epoch = 40;
+  cfg.trefi = TREFI_W'(REF_GAP);
+  cfg.meta_timeout = 16'(META_TIMEOUT);
+  cfg.table_base = row_t'(TABLE_BASE_DEFAULT);
+  cfg.quar_base = row_t'(QUAR_BASE_DEFAULT);
+  qcfg.enable = 1'b1;
+  qcfg.warm = 1'b0;
+  qcfg.key_seed = $urandom;
+  ram_inject = '0;
+  obs_valid = 1'b0;
+  obs = '0;
+  out_ready = 1'b0;
+  meta_req_ready = 1'b0;
+  meta_rsp_valid = 1'b0;
+  meta_rsp = '0;
+  meta_idle = 1'b0;
+  fe_rsp_valid = 1'b0;
+  fifo_meta = '0;
+  due_hit = 1'b0;
+  job_pending = 1'b0;
+  job = '0;
+  mitq_vref_valid = 1'b0;
+  mitq_vref = '0;
+  vref_ready = 1'b0;
+  host_valid = 1'b0;
+  host_req = '0;
+  epoch = '0;
+  epoch.failsafe = 1'b1;
+  boundaries_left_failsafe = failsafe_boundaries;
+  pick_hot_rows(6);
+
+  // The start, with a request offered from the first cycle after reset
+  repeat (4) @(negedge clk);
+  qcfg.warm = 1'b0;
+  warm_start_running = 1'b0;
+  started = 1'b0;
+  host_queue.push_back('{rank: hot_rows[0].rank, bg: hot_rows[0].bg, ba: hot_rows[0].ba,
+                         row: hot_rows[0].row, col: '0, tag: 8'd0, write: 1'b1});
+  tag_busy[0] = 1'b1;
+  host_req = host_queue[0];
+  host_valid = 1'b1;
+  rst_ni = 1'b1;
+  cfg.enable = 1'b1;
+
+  case (test_name)
+    "cold_start": test_cold_start();
+    "random": test_random(120000);
+    "backpressure": begin
+      p_out_ready = 25;
+      p_fe_ready = 25;
+      p_vref_ready = 20;
+      max_latency = 200;
+      p_perform = 20;
+      test_random(120000);
+    end
+    "meta_late": begin
+      p_late = 1;
+      p_lost = 1;
+      test_random(60000);
+    end
+    "reset_steps": test_reset_steps();
+    "ptr_one_bad_uncorr": test_ptr_errors(1'b0);
+    "ptr_one_bad_poisoned": begin
+      bad_kind = BAD_POISONED;
+      test_ptr_errors(1'b0);
+    end
+    "ptr_one_bad_timeout": begin
+      bad_kind = BAD_TIMEOUT;
+      test_ptr_errors(1'b0);
+    end
+    "ptr_both_bad": test_ptr_errors(1'b1);
+    "full_half": test_full_half();
+    "admission": test_admission();
+    "dr06": test_dr06();
+    "hammer": test_hammer();
+    "pointer_order", "warm_fpt_mirror", "warm_rpt_mirror", "onward_reset", "warm_repair_reset":
+    test_murphi(test_name);
+    default: $fatal(1, "unknown test %s", test_name);
+  endcase
+
+  if (errors != 0) $fatal(1, "tb_rhm_quar %s: %0d errors", test_name, errors);
+  $display("tb_rhm_quar %s seed %0d", test_name, seed);
+  $display("PASS tb_rhm_quar");
+  $finish;
+end
