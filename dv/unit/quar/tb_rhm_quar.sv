@@ -14,19 +14,26 @@ module tb_rhm_quar;
   localparam int unsigned NC = NUM_META_CLIENTS;
   localparam int unsigned SLOTS = 2 * SLOTS_PER_HALF;
   localparam int unsigned META_TIMEOUT = 800;
-  localparam int unsigned REF_GAP = 100;
+  localparam int unsigned ADMIT_LAG = 12;
   localparam int unsigned HOST_TAGS = 1 << REQ_TAG_W;
   localparam int unsigned NUM_IDS = 1 << JOB_ID_W;
   localparam int unsigned RPT_LINES = SLOTS / NUM_BANKS / PTR_PER_LINE;
   localparam int unsigned FPT_LINES = FPT_DRAM_ROWS * LINES_PER_ROW;
-  localparam int unsigned COPY_CYCLES_MIN = 400;
-  localparam int unsigned COPY_CYCLES_MAX = 1100;
 
   typedef enum int {
     MOVE_MIGRATE,
     MOVE_ONWARD,
     MOVE_RETURN
   } move_kind_e;
+
+  typedef enum int {
+    HALF_WAIT,
+    HALF_FREE,
+    HALF_USE,
+    HALF_DRAIN,
+    HALF_CLEAR,
+    HALF_LOST
+  } half_e;
 
   typedef enum int {
     FE_NORMAL,
@@ -70,6 +77,8 @@ module tb_rhm_quar;
     bit done;
     bit admit;
     bit refuse;
+    bit holds;
+    bit boundary_seen;
   } qjob_t;
 
   logic clk = 1'b0;
@@ -329,8 +338,6 @@ module tb_rhm_quar;
   bit line_bad[int];
   held_t held[$];
   bit fe_rsp_valid;
-  bit fe_rsp_bogus;
-  int unsigned bogus_tags[$];
   int unsigned meta_accepted;
   obs_t obs_queue[$];
   bit due_rows[int];
@@ -350,10 +357,12 @@ module tb_rhm_quar;
   int loc[int];
   int occ[int];
   int unsigned alloc_next[2];
-  bit alloc_free[2];
-  bit draining[2];
-  int unsigned migrations_epoch;
+  int unsigned alloc_skip[2];
+  half_e half_state[2];
   int unsigned refs_epoch[NUM_RANKS];
+  int unsigned ref_units[NUM_RANKS];
+  int unsigned refs_done_hist[ADMIT_LAG];
+  int unsigned ref_gap;
   int unsigned boundaries_left_failsafe;
   bit filters_empty;
   bit started;
@@ -361,6 +370,7 @@ module tb_rhm_quar;
   int unsigned moves_done[3];
   int unsigned refusals;
   int unsigned clears_done;
+  int unsigned abandoned;
   int unsigned repairs_seen;
   int unsigned ptr_fatal_seen;
   int unsigned loss_ptr_seen;
@@ -375,6 +385,7 @@ module tb_rhm_quar;
   row_addr_t mv_to;
   int mv_job;
   bit mv_to_known;
+  bit mv_abandoned;
   bit mv_hold_empty;
   bit mv_released;
   bit mv_installed;
@@ -397,6 +408,7 @@ module tb_rhm_quar;
   row_addr_t cut_from;
   row_addr_t cut_to;
   int expect_cut_at;
+  int cut_expect;
 
   // Jobs
   qjob_t qjobs[int];
@@ -405,6 +417,7 @@ module tb_rhm_quar;
   int unsigned jobs_sent;
   int unsigned jobs_out;
   longint unsigned job_wait;
+  int unsigned job_patience;
 
   longint unsigned cycle;
   int unsigned errors;
@@ -559,44 +572,45 @@ module tb_rhm_quar;
     return entry;
   endfunction
 
-  // Admission band from the REF count: a migration is surely admitted when the
-  // copies owed fit with a slow copy, and surely refused when they do not fit
-  // even with a fast one
-  function automatic int unsigned refs_seen();
+  // Admission: REF units per rank, REFs done from the larger count, 4.5 moves per REF left
+  function automatic int unsigned refs_done_now();
     int unsigned value;
-    value = refs_epoch[0];
-    for (int unsigned rank = 1; rank < NUM_RANKS; rank++) begin
-      if (refs_epoch[rank] < value) value = refs_epoch[rank];
+    value = 0;
+    for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
+      if (ref_units[rank] > value) value = ref_units[rank];
     end
-    return value;
+    return value >> $clog2(BANKS_PER_GROUP);
+  endfunction
+
+  function automatic int unsigned budget(int unsigned done);
+    int unsigned left;
+    left = (done >= cfg.refs_per_epoch) ? 0 : int'(cfg.refs_per_epoch) - done;
+    return cfg.fgr ? (left << 1) + (left >> 2) : (left << 2) + (left >> 1);
   endfunction
 
   function automatic int unsigned returns_owed();
     int unsigned count;
     count = 0;
     foreach (occ[slot]) begin
-      if (draining[slot/SLOTS_PER_HALF]) count++;
+      if (half_state[slot/SLOTS_PER_HALF] == HALF_DRAIN) count++;
     end
     return count;
   endfunction
 
-  function automatic longint unsigned time_left();
-    longint unsigned refs;
-    refs = refs_seen();
-    if (refs >= cfg.refs_per_epoch) return 0;
-    return (longint'(cfg.refs_per_epoch) - refs) * longint'(cfg.trefi);
+  function automatic bit admit_at(int unsigned done);
+    int unsigned half;
+    half = half_of_epoch(epoch.epoch);
+    return alloc_next[half] + returns_owed() + 1 <= budget(done);
   endfunction
 
+  // The test lags the REF count by a few cycles, so only agreement over the lag counts
   function automatic bit admit_sure();
-    longint unsigned copies;
-    copies = longint'(migrations_epoch + returns_owed() + 1);
-    return copies * COPY_CYCLES_MAX <= time_left();
+    return admit_at(refs_done_now()) && admit_at(refs_done_hist[ADMIT_LAG-1]) && half_open() &&
+        !epoch.failsafe && qcfg.enable;
   endfunction
 
   function automatic bit refuse_sure();
-    longint unsigned copies;
-    copies = longint'(migrations_epoch + returns_owed() + 1);
-    return copies * COPY_CYCLES_MIN > time_left();
+    return !admit_at(refs_done_now()) && !admit_at(refs_done_hist[ADMIT_LAG-1]);
   endfunction
 
   // Whether location P holds data, and the home row it holds
@@ -617,8 +631,12 @@ module tb_rhm_quar;
     return int'(value[0]);
   endfunction
 
-  function automatic bit half_has_room(int unsigned half);
-    return !draining[half] && (alloc_free[half] || alloc_next[half] < SLOTS_PER_HALF);
+  // The current half takes moves while free or in use and not full
+  function automatic bit half_open();
+    int unsigned half;
+    half = half_of_epoch(epoch.epoch);
+    return (half_state[half] == HALF_FREE || half_state[half] == HALF_USE) &&
+        alloc_next[half] < SLOTS_PER_HALF;
   endfunction
 
   `include "tb_rhm_quar_checks.svh"

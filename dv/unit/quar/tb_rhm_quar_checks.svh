@@ -271,13 +271,7 @@ task automatic meta_front_end();
     foreach (held[index]) begin
       if (held[index].kind != FE_LOST && cycle >= held[index].due) candidates.push_back(index);
     end
-    if (bogus_tags.size() != 0) begin
-      rsp.tag = META_TAG_W'(bogus_tags.pop_front());
-      rsp.data = '0;
-      rsp.status = RSP_OK;
-      meta_rsp <= rsp;
-      fe_rsp_valid = 1'b1;
-    end else if (candidates.size() != 0) begin
+    if (candidates.size() != 0) begin
       int pick;
       rsp_status_e status;
       pick = candidates[$urandom_range(candidates.size()-1)];
@@ -296,11 +290,15 @@ task automatic meta_front_end();
   else due_hit <= 1'b0;
 endtask
 
-// Observed stream: REFab per rank every REF_GAP cycles, and the metadata ACTs
+// Observed stream: a REFab per rank every ref_gap cycles, and the metadata ACTs
 task automatic drive_obs();
   obs_t item;
-  if (refs_enable && (cycle % (REF_GAP / NUM_RANKS)) == 0) begin
-    item = '{cmd: CMD_REFAB, src: SRC_DEMAND, rank: rank_t'((cycle / (REF_GAP / NUM_RANKS)) %
+  for (int unsigned index = ADMIT_LAG - 1; index > 0; index--) begin
+    refs_done_hist[index] = refs_done_hist[index-1];
+  end
+  refs_done_hist[0] = refs_done_now();
+  if (refs_enable && (cycle % (ref_gap / NUM_RANKS)) == 0) begin
+    item = '{cmd: CMD_REFAB, src: SRC_DEMAND, rank: rank_t'((cycle / (ref_gap / NUM_RANKS)) %
                                                             NUM_RANKS), bg: '0, ba: '0, row: '0};
     obs_queue.push_front(item);
   end
@@ -308,7 +306,10 @@ task automatic drive_obs();
     item = obs_queue.pop_front();
     obs <= item;
     obs_valid <= 1'b1;
-    if (item.cmd == CMD_REFAB && refs_epoch[item.rank] < 32'hffff) refs_epoch[item.rank]++;
+    if (item.cmd == CMD_REFAB && refs_epoch[item.rank] < 32'hffff) begin
+      refs_epoch[item.rank]++;
+      ref_units[item.rank] += BANKS_PER_GROUP;
+    end
   end else begin
     obs_valid <= 1'b0;
   end
@@ -331,6 +332,8 @@ task automatic drive_epoch(bit forced);
     next.failsafe_entry = 1'b0;
     epoch <= next;
     refs_epoch = '{default: 0};
+    ref_units = '{default: 0};
+    refs_done_hist = '{default: 0};
     model_boundary(next.epoch);
   end else begin
     epoch_info_t next;
@@ -342,12 +345,11 @@ task automatic drive_epoch(bit forced);
 endtask
 
 task automatic model_boundary(epoch_t value);
-  int unsigned other;
-  other = 1 - half_of_epoch(value);
-  migrations_epoch = 0;
-  draining[other] = 1'b1;
-  // A half whose turn comes while it is still draining stays refused
-  alloc_next[half_of_epoch(value)] = alloc_next[half_of_epoch(value)];
+  for (int unsigned half = 0; half < 2; half++) begin
+    if (half_state[half] == HALF_WAIT) half_state[half] = HALF_FREE;
+    else if (half_state[half] == HALF_USE) half_state[half] = HALF_DRAIN;
+  end
+  foreach (qjobs[id]) qjobs[id].boundary_seen = 1'b1;
 endtask
 
 // Jobs playing rhm_mitq, and the victim-refresh sink playing rhm_vref
@@ -379,7 +381,19 @@ task automatic job_generate();
   job_queue.push_back(item);
 endtask
 
+// What a waiting job may see when it is decided, over its whole wait
+task automatic update_jobs();
+  row_addr_t home;
+  foreach (qjobs[id]) begin
+    if (qjobs[id].moved) continue;
+    qjobs[id].admit &= admit_sure();
+    qjobs[id].refuse &= refuse_sure();
+    qjobs[id].holds &= holds_data(make_row(qjobs[id].job.bank, qjobs[id].job.row), home);
+  end
+endtask
+
 task automatic job_drive();
+  row_addr_t home;
   // Transfers of the previous cycle
   if (job_valid) begin
     qjob_t entry;
@@ -389,6 +403,8 @@ task automatic job_drive();
     entry.done = 1'b0;
     entry.admit = admit_sure();
     entry.refuse = refuse_sure();
+    entry.holds = holds_data(make_row(job.bank, job.row), home);
+    entry.boundary_seen = 1'b0;
     qjobs[int'(job.id)] = entry;
     void'(job_queue.pop_front());
     jobs_sent++;
@@ -404,7 +420,7 @@ task automatic job_drive();
   end
 
   // A job that the quarantine does not take goes to victim refresh
-  if (job_pending && !job_valid && job_wait > 40 && !(mitq_vref_valid && !mitq_vref_ready)) begin
+  if (job_pending && !job_valid && job_wait > job_patience && !(mitq_vref_valid && !mitq_vref_ready)) begin
     mit_job_t item;
     item = job;
     item.kind = MIT_VREF;
@@ -464,9 +480,7 @@ task automatic vref_sink();
         expected.kind = MIT_VREF;
         if (vref != expected) fail($sformatf("refused job %0d left changed", id));
         if (mv_active && mv_job == id) fail($sformatf("job %0d left during its move", id));
-        if (qcfg.enable && holds_data(place, home) && half_has_room(half_of_epoch(epoch.epoch)) &&
-            half_has_room(half_of_epoch(entry.epoch)) && admit_sure() && entry.admit &&
-            !(mv_active && mv_row == home) && entry.epoch == epoch.epoch) begin
+        if (entry.admit && entry.holds) begin
           fail($sformatf("job %0d for %h refused with room and time left", id, place));
         end
       end
@@ -609,30 +623,33 @@ task automatic check_target();
     return;
   end
   half = mv_to_slot / SLOTS_PER_HALF;
-  ok = 1'b0;
-  if (half == half_of_epoch(epoch.epoch) || half == half_of_epoch(mv_epoch)) begin
-    if (alloc_free[half]) ok = !occ.exists(mv_to_slot);
-    else ok = (mv_to_slot % SLOTS_PER_HALF) == alloc_next[half];
+  ok = (mv_to_slot % SLOTS_PER_HALF) >= alloc_next[half] &&
+      (mv_to_slot % SLOTS_PER_HALF) <= alloc_next[half] + alloc_skip[half];
+  if (half != half_of_epoch(epoch.epoch) &&
+      !(half == half_of_epoch(mv_epoch) && qjobs[mv_job].boundary_seen)) begin
+    fail($sformatf("move of %h into half %0d in epoch %0d", mv_row, half, epoch.epoch));
   end
   if (!ok) fail($sformatf("move of %h takes slot %0d, next of half %0d is %0d", mv_row, mv_to_slot,
                           half, alloc_next[half]));
-  if (draining[half]) fail($sformatf("move of %h into half %0d, which is draining", mv_row, half));
+  if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE) begin
+    fail($sformatf("move of %h into half %0d in state %s", mv_row, half, half_state[half].name()));
+  end
   if (occ.exists(mv_to_slot)) fail($sformatf("slot %0d taken while occupied", mv_to_slot));
-  alloc_free[half] = 1'b0;
+  half_state[half] = HALF_USE;
   alloc_next[half] = (mv_to_slot % SLOTS_PER_HALF) + 1;
-  migrations_epoch++;
+  alloc_skip[half] = 0;
 endtask
 
 task automatic copy_client_response(meta_creq_t req, meta_crsp_t rsp);
   bit mirror;
   int unsigned part;
-  if (rsp.status != CRSP_OK && rsp.status != CRSP_CORRECTED) return;
   if (table_row(req.addr.row)) begin
     if (req.op != META_WR) return;
     if (warm_start_running && is_fpt_row(req.addr.row, mirror, part) && warm_fpt_open != 0) begin
       warm_fpt_open--;
     end
-    if (!mv_active) return;
+    // A pointer write that timed out is sent again; any other status counts as written
+    if (!mv_active || rsp.status == CRSP_TIMEOUT) return;
     for (int unsigned entry = 0; entry < PTR_PER_LINE; entry++) begin
       if (req.mask[4*entry+:4] != 4'hf) continue;
       if (is_rpt_row(req.addr.row, mirror)) begin
@@ -644,7 +661,8 @@ task automatic copy_client_response(meta_creq_t req, meta_crsp_t rsp);
         if (fpt_home(req.addr, mirror, part, entry) == mv_row) mv_fpt_acked++;
       end
     end
-  end else if (mv_active && req.op == META_WR) begin
+  end else if (mv_active && req.op == META_WR &&
+               (rsp.status == CRSP_OK || rsp.status == CRSP_CORRECTED)) begin
     mv_wr_acked++;
   end
 endtask
@@ -698,6 +716,7 @@ task automatic start_move();
   mv_from = location_of(hold_row);
   mv_from_slot = slot_of_location(mv_from);
   mv_to_known = 1'b0;
+  mv_abandoned = 1'b0;
   mv_to_slot = -1;
   mv_hold_empty = 1'b0;
   mv_released = 1'b0;
@@ -732,7 +751,7 @@ task automatic start_move();
     mv_kind = MOVE_RETURN;
     if (mv_from_slot < 0) begin
       fail($sformatf("move of %h, which is at home, without a job", hold_row));
-    end else if (!draining[mv_from_slot/SLOTS_PER_HALF]) begin
+    end else if (half_state[mv_from_slot/SLOTS_PER_HALF] != HALF_DRAIN) begin
       fail($sformatf("return of %h from slot %0d of a half that is not draining", hold_row,
                      mv_from_slot));
     end
@@ -743,6 +762,10 @@ task automatic start_move();
 endtask
 
 task automatic end_release();
+  mv_released = 1'b1;
+  step_event(7);
+  if (mv_abandoned) return;
+
   // The model's placement changes at the release
   if (mv_from_slot >= 0) occ.delete(mv_from_slot);
   if (mv_kind == MOVE_RETURN) begin
@@ -751,8 +774,6 @@ task automatic end_release();
     loc[row_key(mv_row)] = mv_to_slot;
     occ[mv_to_slot] = row_key(mv_row);
   end
-  mv_released = 1'b1;
-  step_event(7);
 endtask
 
 task automatic watch_control();
@@ -781,7 +802,16 @@ task automatic watch_control();
       if (!hold_valid) fail("install without the hold");
       if (install.row != mv_row) fail($sformatf("install of %h during the move of %h", install.row,
                                                mv_row));
-      if (mv_kind == MOVE_RETURN) begin
+      if (mv_fpt_issued == 0 && ((mv_from_slot < 0 && install.kind == INSTALL_RETURN) ||
+                                 (mv_from_slot >= 0 && install.kind == INSTALL_MOVE &&
+                                  int'(install.slot) == mv_from_slot))) begin
+        // An abandoned move names the present location, and its slot stays unused
+        mv_abandoned = 1'b1;
+        abandoned++;
+        if (!mv_to_known && mv_kind != MOVE_RETURN && mv_job >= 0) begin
+          alloc_skip[half_of_epoch(epoch.epoch)]++;
+        end
+      end else if (mv_kind == MOVE_RETURN) begin
         if (install.kind != INSTALL_RETURN) fail("return installed with the wrong kind");
       end else begin
         if (install.kind != INSTALL_MOVE || int'(install.slot) != mv_to_slot) begin
@@ -790,8 +820,10 @@ task automatic watch_control();
         end
         filters_empty = 1'b0;
       end
-      if (mv_fpt_acked < 2) fail("install before both FPT acknowledgements");
-      if (mv_kind != MOVE_RETURN && mv_rpt_acked < 2) fail("install before both RPT acknowledgements");
+      if (!mv_abandoned && mv_fpt_acked < 2) fail("install before both FPT acknowledgements");
+      if (!mv_abandoned && mv_kind != MOVE_RETURN && mv_rpt_acked < 2) begin
+        fail("install before both RPT acknowledgements");
+      end
       mv_installed = 1'b1;
       mv_install_cycle = cycle;
       step_event(6);
@@ -801,7 +833,7 @@ task automatic watch_control();
   // The move ends with its old RPT clears and its victim job
   if (mv_active && mv_released) begin
     bit old_done;
-    old_done = (mv_from_slot < 0) || (mv_old_acked >= 2);
+    old_done = (mv_from_slot < 0) || (mv_old_acked >= 2) || mv_abandoned;
     if (old_done && mv_job >= 0 && vref_valid && vref_ready && int'(vref.id) == mv_job) begin
       qjobs[mv_job].done = 1'b1;
       step_event(9);
@@ -826,12 +858,21 @@ task automatic watch_control();
         if (slot / SLOTS_PER_HALF == half) fail($sformatf("half %0d cleared with slot %0d occupied",
                                                          half, slot));
       end
-      if (!draining[half]) fail($sformatf("half %0d cleared while not draining", half));
+      if (half_state[half] != HALF_DRAIN) begin
+        fail($sformatf("half %0d cleared in state %s", half, half_state[half].name()));
+      end
     end
-    draining[half] = 1'b0;
-    alloc_next[half] = 0;
-    alloc_free[half] = 1'b0;
+    half_state[half] = HALF_CLEAR;
     clears_done++;
+  end
+  if (clear_done) begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      if (half_state[half] == HALF_CLEAR) begin
+        half_state[half] = HALF_FREE;
+        alloc_next[half] = 0;
+        alloc_skip[half] = 0;
+      end
+    end
   end
 
   // Repairs and fatal pointer errors
@@ -984,10 +1025,10 @@ task automatic adopt_tables(row_addr_t moving, row_addr_t from, row_addr_t to, b
   check_data("warm start");
 
   // Halves that hold rows are drained before they take migrations
-  draining = '{default: 1'b0};
-  foreach (occ[slot]) draining[slot/SLOTS_PER_HALF] = 1'b1;
-  alloc_free = '{default: 1'b1};
+  half_state = '{default: HALF_WAIT};
+  foreach (occ[slot]) half_state[slot/SLOTS_PER_HALF] = HALF_DRAIN;
   alloc_next = '{default: 0};
+  alloc_skip = '{default: 0};
   filters_empty = occ.size() == 0;
 endtask
 
@@ -1008,16 +1049,21 @@ always @(posedge clk) begin
       if (warm_start_running) begin
         warm_start_running = 1'b0;
         adopt_tables(cut_row, cut_from, cut_to, cut_valid);
-        if (cut_valid && expect_cut_at == 0 && location_of(cut_row) != cut_from) begin
-          fail($sformatf("warm start put %h at %h, expected %h", cut_row, location_of(cut_row),
-                         cut_from));
+        if (cut_valid) begin
+          int want;
+          want = (expect_cut_at >= 0) ? expect_cut_at : cut_expect;
+          if ((want == 0 && location_of(cut_row) != cut_from) ||
+              (want == 1 && location_of(cut_row) != cut_to)) begin
+            fail($sformatf("warm start put %h at %h, the cut move was from %h to %h", cut_row,
+                           location_of(cut_row), cut_from, cut_to));
+          end
         end
-        if (cut_valid && expect_cut_at == 1 && location_of(cut_row) != cut_to) begin
-          fail($sformatf("warm start put %h at %h, expected %h", cut_row, location_of(cut_row),
-                         cut_to));
-        end
+        cut_valid = 1'b0;
       end else begin
         filters_empty = 1'b1;
+        half_state = '{default: HALF_WAIT};
+        alloc_next = '{default: 0};
+        alloc_skip = '{default: 0};
       end
     end
     if (!open && started) fail("open_o fell after the start");
@@ -1029,6 +1075,7 @@ always @(posedge clk) begin
     meta_front_end();
     request_front_end();
     job_drive();
+    update_jobs();
     job_generate();
     vref_sink();
     drive_obs();

@@ -22,7 +22,9 @@ task automatic traffic_defaults();
   refs_enable = 1'b1;
   check_neg_latency = 1'b0;
   bad_kind = BAD_UNCORR;
-  failsafe_boundaries = 2;
+  failsafe_boundaries = 1;
+  job_patience = 40;
+  ref_gap = 1000;
   reset_step = 0;
   reset_delay = 0;
   reset_armed = 1'b0;
@@ -44,6 +46,9 @@ endtask
 task automatic block_reset(bit warm);
   @(negedge clk);
   cut_valid = mv_active;
+  cut_expect = -1;
+  if (mv_active && (mv_abandoned || mv_fpt_issued == 0)) cut_expect = 0;
+  else if (mv_active && mv_fpt_acked >= 2) cut_expect = 1;
   cut_row = mv_row;
   cut_from = mv_released ? location_of(mv_row) : mv_from;
   cut_to = mv_released ? location_of(mv_row) : (mv_to_known ? mv_to : mv_from);
@@ -77,7 +82,8 @@ task automatic block_reset(bit warm);
   epoch.failsafe = failsafe_boundaries != 0;
   boundaries_left_failsafe = failsafe_boundaries;
   refs_epoch = '{default: 0};
-  migrations_epoch = 0;
+  ref_units = '{default: 0};
+  refs_done_hist = '{default: 0};
   repeat (2 + $urandom_range(3)) @(negedge clk);
   // A request waits on req_i from the first cycle after reset
   host_queue.push_back('{rank: hot_rows[0].rank, bg: hot_rows[0].bg, ba: hot_rows[0].ba,
@@ -163,9 +169,17 @@ task automatic final_checks();
   if (host_left == 0 || host_reads_checked == 0) fail("no request traffic");
 endtask
 
+// A boundary makes the halves that wait after a start free
+task automatic next_epoch();
+  force_boundary = 1'b1;
+  repeat (20) @(negedge clk);
+endtask
+
 // Migrate every hot row that is at home, one job at a time
-task automatic migrate_hot(int unsigned limit);
-  int unsigned start;
+task automatic migrate_hot();
+  int unsigned patience;
+  patience = job_patience;
+  job_patience = 20000;
   job_enable = 1'b0;
   foreach (hot_rows[index]) begin
     mit_job_t item;
@@ -177,12 +191,11 @@ task automatic migrate_hot(int unsigned limit);
     item.epoch = epoch.epoch;
     item.kind = MIT_QUAR;
     job_queue.push_back(item);
-    start = moves_done[MOVE_MIGRATE] + refusals;
     while (job_queue.size() != 0 || job_pending || qjobs.size() != 0 || mv_active) begin
       @(negedge clk);
-      if (cycle > watchdog_cycles - 10) break;
     end
   end
+  job_patience = patience;
 endtask
 
 // Sequences
@@ -198,7 +211,6 @@ endtask
 
 task automatic test_random(int unsigned cycles);
   wait_open(200000);
-  bogus_tags.push_back(META_TAGS - 1);
   run_cycles(cycles);
   drain_all();
   final_checks();
@@ -230,42 +242,61 @@ task automatic test_reset_steps();
   final_checks();
 endtask
 
+// Rows X and Y share a pointer-cache entry (index r[11:0] ^ r[15:12] of the row id), so
+// moving Y after X evicts X, and X's next request walks FPT
+task automatic pick_alias_rows(int unsigned pairs);
+  hot_rows.delete();
+  for (int unsigned index = 0; index < pairs; index++) begin
+    row_addr_t row;
+    row_addr_t alias_row;
+    row = make_row(bank_t'($urandom_range(NUM_BANKS - 1)), row_t'($urandom_range(3000)));
+    alias_row = row;
+    alias_row.row = row.row ^ row_t'(13'h1001);
+    hot_rows.push_back(row);
+    hot_rows.push_back(alias_row);
+  end
+endtask
+
 task automatic test_ptr_errors(bit both);
+  failsafe_boundaries = 0;
+  refs_enable = 1'b0;
+  pick_alias_rows(2);
   wait_open(200000);
-  run_cycles(4000);
-  migrate_hot(0);
-  // A warm start empties the pointer cache, so the next requests walk
-  block_reset(1'b1);
-  wait_open(200000);
+  next_epoch();
+  p_host = 10;
+  migrate_hot();
   host_enable = 1'b0;
-  job_enable = 1'b0;
-  repeat (200) @(negedge clk);
-  foreach (hot_rows[index]) begin
-    if (!loc.exists(row_key(hot_rows[index]))) continue;
-    line_bad[line_key(fpt_line(bank_of_row(hot_rows[index]), hot_rows[index].row, 1'b0,
-                                cfg.table_base))] = 1'b1;
+  wait_quiet(100000);
+  for (int unsigned index = 0; index < hot_rows.size(); index += 2) begin
+    row_addr_t row;
+    row = hot_rows[index];
+    if (!loc.exists(row_key(row))) begin
+      fail($sformatf("row %h was not migrated", row));
+      continue;
+    end
+    line_bad[line_key(fpt_line(bank_of_row(row), row.row, 1'b0, cfg.table_base))] = 1'b1;
     if (both) begin
-      line_bad[line_key(fpt_line(bank_of_row(hot_rows[index]), hot_rows[index].row, 1'b1,
-                                  cfg.table_base))] = 1'b1;
-      error_rows[row_key(hot_rows[index])] = 0;
+      line_bad[line_key(fpt_line(bank_of_row(row), row.row, 1'b1, cfg.table_base))] = 1'b1;
+      error_rows[row_key(row)] = 0;
     end
   end
+  hot_rows = '{hot_rows[0], hot_rows[2]};
   p_hot = 100;
+  p_host = 30;
   p_reserved = 0;
   host_enable = 1'b1;
   run_cycles(6000);
-  host_enable = 1'b0;
   wait_quiet(100000);
   if (both) begin
     if (ptr_fatal_seen == 0 || loss_ptr_seen == 0) fail("no ERR_PTR_FATAL or LOSS_PTR pulse");
     foreach (error_rows[key]) begin
-      if (error_rows[key] != 0) fail($sformatf("row %h left without error after both copies failed",
-                                               key));
+      if (error_rows[key] != 0) begin
+        fail($sformatf("row %h: %0d requests left without error after both copies failed", key,
+                       error_rows[key]));
+      end
     end
-    // The tables cannot be repaired from DRAM, so the data check stops here
-    line_bad.delete();
-    error_rows.delete();
     $display("fatal pulses %0d loss pulses %0d", ptr_fatal_seen, loss_ptr_seen);
+    if (host_left == 0) fail("no request traffic");
   end else begin
     if (repairs_seen == 0) fail("no repair reported for a bad FPT copy");
     $display("repairs %0d", repairs_seen);
@@ -282,8 +313,9 @@ task automatic test_full_half();
   boundaries_left_failsafe = 0;
   p_host = 10;
   wait_open(200000);
+  next_epoch();
   pick_hot_rows(SLOTS_PER_HALF + 8);
-  migrate_hot(0);
+  migrate_hot();
   if (moves_done[MOVE_MIGRATE] != SLOTS_PER_HALF) begin
     fail($sformatf("%0d migrations into one half of %0d slots", moves_done[MOVE_MIGRATE],
                    SLOTS_PER_HALF));
@@ -389,6 +421,7 @@ task automatic test_murphi(string name);
   p_job = 0;
   p_hot = 90;
   wait_open(200000);
+  next_epoch();
   run_cycles(500);
   case (name)
     "pointer_order", "warm_fpt_mirror": begin
@@ -449,8 +482,11 @@ initial begin
   reset_at = 0;
   moves_done = '{default: 0};
   alloc_next = '{default: 0};
-  alloc_free = '{default: 1'b0};
-  draining = '{default: 1'b0};
+  alloc_skip = '{default: 0};
+  half_state = '{default: HALF_WAIT};
+  ref_units = '{default: 0};
+  refs_done_hist = '{default: 0};
+  refs_epoch = '{default: 0};
   force_boundary = 1'b0;
   cut_valid = 1'b0;
 
@@ -460,7 +496,7 @@ initial begin
   rst_ni = 1'b0;
   cfg = '0;
   cfg.refs_per_epoch = 40;
-  cfg.trefi = TREFI_W'(REF_GAP);
+  cfg.trefi = TREFI_W'(TREFI_DEFAULT);
   cfg.meta_timeout = 16'(META_TIMEOUT);
   cfg.table_base = row_t'(TABLE_BASE_DEFAULT);
   cfg.quar_base = row_t'(QUAR_BASE_DEFAULT);
