@@ -11,6 +11,7 @@ rtl/prim/rhm_ram_1p.sv
 rtl/prim/rhm_fifo.sv
 rtl/prim/rhm_reg_slice.sv
 rtl/rhm_meta.sv
+rtl/rhm_quar_pkg.sv
 rtl/rhm_remap.sv
 rtl/rhm_quar.sv
 dv/unit/quar/tb_rhm_quar.sv
