@@ -326,3 +326,114 @@ are, these cases of the plan's reviews become top-level tests:
   row burst is open (R2-3);
 - write hammering of a row under migration while its bank is throttled
   (DR-06), full halves (DR-12) and admission control (DR-13).
+
+Testbench of the quarantine
+---------------------------
+
+``rhm_quar`` and ``rhm_remap`` have one unit testbench together
+(``dv/unit/quar``). It connects the two units to each other and to the real
+``rhm_meta`` on ``CLIENT_WALK``, ``CLIENT_COPY`` and ``CLIENT_INIT``, with
+``CLIENT_RCC`` idle, and drives everything else from models written from the
+quarantine, remap, metadata and interface specifications:
+
+* a front end on the metadata port that keeps the data of every line that is
+  touched (a line never written reads a hash of its address), answers out of
+  order with random latency, applies byte masks and poison, performs writes
+  when it answers, reports one metadata ACT per burst, keeps rules 1 and 2 of
+  the metadata port by performing the earlier request-path transfers to a
+  row before a metadata access to it, and can make a line read bad
+  (uncorrectable, poisoned or withheld past the time-out) until a full-line
+  write;
+* a host that sends reads and writes with a heavy share to a few hot rows,
+  some to the reserved region, and a front end on ``req_o`` that performs
+  each translated request later, in order: a write stores a fresh value at
+  the translated line, and a read checks that the line holds the row's
+  latest value;
+* a job source in the place of ``rhm_mitq``, which offers a job only while
+  ``job_take_o`` and ``job_ready_o`` are high and fail-safe mode is off and
+  sends it to victim refresh otherwise, and a victim-refresh sink that takes
+  ``vref_o`` with backpressure;
+* REFab commands on the observed stream and epoch boundaries made from their
+  count, as ``rhm_epoch`` makes them.
+
+The placement model follows each move on the control ports between the two
+units and on the copy client: the hold names the row, the model names its
+location P, and a waiting job for P makes it a migration or onward move,
+otherwise it must be a return from a draining half. The model keeps the half
+states of the engine specification, the slot counter of each half and the
+admission test from the REF units, and checks each step against them.
+
+.. list-table:: Checks
+   :header-rows: 1
+
+   * - Check
+     - How
+   * - Data
+     - every read performed by the request-path front end finds the row's
+       latest write; at the end and after every warm start, every written
+       line is at the location the model names
+   * - Location and order
+     - every request leaves once with its tag, in arrival order per row, at
+       the model's location (the model moves a row at the release), with
+       nothing of a held row leaving after ``hold_empty_o``; reserved rows
+       leave untranslated with ``error``
+   * - Steps of a move
+     - copy read after ``hold_empty_o``, copy write of a line after its read,
+       RPT[S] after the copy write is acknowledged, FPT after both RPT
+       acknowledgements, install after both FPT acknowledgements, hold low in
+       the cycle after the install, old RPT cleared after the release, the
+       job on ``vref_o`` last; an abandoned move installs the present
+       location and writes no pointer
+   * - Slots and jobs
+     - slots in order from the current half while it is free or in use;
+       every taken job leaves ``vref_o`` once, a refused one unchanged except
+       for its kind, and a refusal only when the job saw no room, no
+       admission or no data at P at some point of its wait
+   * - Tables
+     - every pointer write matches the model; before the first request after
+       a cold start both copies of both tables are empty; after a warm start
+       both copies agree, FPT[X] = S exactly when RPT[S] = X, and the row of
+       a cut move is at P when no FPT write had been issued and at S when
+       both were acknowledged; warm-start RPT repairs only after every FPT
+       repair is acknowledged
+   * - Latency
+     - 1 cycle for every request while both filters are empty and
+       ``req_ready_i`` is high
+   * - Filter clear
+     - ``req_ready_o`` is low in the cycle a clear starts, and only a
+       drained half is cleared
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Covers
+   * - ``quar_cold_start``
+     - cold start, a request offered from the first cycle after reset,
+       empty tables, the 1-cycle latency
+   * - ``quar_random``, ``quar_backpressure``, ``quar_meta_late``
+     - mixed traffic with migrations, onward moves, drains and clears, with
+       slow ports, and with late and lost metadata responses
+   * - ``quar_reset_steps``
+     - a reset at each of the nine steps of a move, each followed by a warm
+       start
+   * - ``quar_ptr_one_bad_*``, ``quar_ptr_both_bad``
+     - a walk of a row whose pointer-cache entry another row's move has
+       evicted, with its FPT primary bad in each response class, or both
+       copies bad
+   * - ``quar_full_half``, ``quar_admission``, ``quar_dr06``
+     - DR-12, DR-13 and DR-06
+   * - ``quar_hammer``
+     - one row in every cycle through holds, releases, boundaries and
+       clears, the case of ``migration_bloom_clear``,
+       ``migration_hold_order`` and ``migration_unhold_same_cycle``
+   * - ``migration_pointer_order``, ``migration_onward_reset``,
+       ``migration_warm_rpt_mirror``, ``migration_warm_fpt_mirror``,
+       ``migration_warm_repair_reset``
+     - the model's cases, with pointer writes held inside ``rhm_meta`` by due
+       table rows
+
+The testbench does not inject RAM parity errors (``ram_inject_i`` is 0),
+bad copy lines or pointer lines bad in the warm start, and it never sends a
+response with an unknown tag, because ``rhm_meta``'s own testbench covers
+that and a tag picked here could still be in flight inside it.

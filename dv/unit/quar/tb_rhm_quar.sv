@@ -409,6 +409,11 @@ module tb_rhm_quar;
   row_addr_t cut_to;
   int expect_cut_at;
   int cut_expect;
+  bit due_after_reset;
+  bit reset_no_wait;
+  bit reset_busy;
+  bit reset_now;
+  bit skip_tables;
 
   // Jobs
   qjob_t qjobs[int];

@@ -465,20 +465,20 @@ task automatic vref_sink();
       qjob_t entry;
       row_addr_t place;
       row_addr_t home;
+      mit_job_t expected;
       entry = qjobs[id];
       place = make_row(entry.job.bank, entry.job.row);
       if (vref.bank != entry.job.bank || vref.row != entry.job.row) begin
         fail($sformatf("job %0d left for %h, taken for %h", id, make_row(vref.bank, vref.row), place));
       end
+      expected = entry.job;
+      expected.kind = MIT_VREF;
+      if (vref != expected) fail($sformatf("job %0d left changed", id));
       if (entry.moved) begin
         if (!entry.done) fail($sformatf("job %0d left before its move ended", id));
       end else begin
         // A refusal is legal only when the model allows it
-        mit_job_t expected;
         refusals++;
-        expected = entry.job;
-        expected.kind = MIT_VREF;
-        if (vref != expected) fail($sformatf("refused job %0d left changed", id));
         if (mv_active && mv_job == id) fail($sformatf("job %0d left during its move", id));
         if (entry.admit && entry.holds) begin
           fail($sformatf("job %0d for %h refused with room and time left", id, place));
@@ -596,6 +596,13 @@ task automatic copy_client_request(meta_creq_t req);
     mv_rd_issued++;
     step_event(2);
   end else begin
+    // A job for P that arrived after a return of P's row was chosen
+    if (!mv_to_known && mv_kind == MOVE_ONWARD && row == mv_row &&
+        half_state[mv_from_slot/SLOTS_PER_HALF] == HALF_DRAIN) begin
+      qjobs[mv_job].moved = 1'b0;
+      mv_job = -1;
+      mv_kind = MOVE_RETURN;
+    end
     if (!mv_to_known) begin
       slot = slot_of_location(row);
       mv_to = row;
