@@ -423,6 +423,7 @@ module tb_rhm_quar;
   int unsigned jobs_out;
   longint unsigned job_wait;
   int unsigned job_patience;
+  int unsigned jobs_not_admitted;
 
   longint unsigned cycle;
   int unsigned errors;

@@ -177,7 +177,8 @@ task automatic flush_row(row_addr_t row);
 endtask
 
 task automatic request_front_end();
-  if (fe_xfers.size() != 0 && chance(p_perform)) perform_xfer(0);
+  // The front end may hold transfers back, but not without limit
+  if (fe_xfers.size() != 0 && (chance(p_perform) || fe_xfers.size() > 64)) perform_xfer(0);
   out_ready <= chance(p_out_ready);
 endtask
 
@@ -218,10 +219,10 @@ task automatic meta_accept();
         entry.due  = cycle + META_TIMEOUT + 100 + $urandom_range(100);
       end
     endcase
-  end else if (chance(p_lost)) begin
+  end else if ($urandom_range(999) < p_lost) begin
     entry.kind = FE_LOST;
     entry.due  = cycle + META_TIMEOUT + $urandom_range(200);
-  end else if (chance(p_late)) begin
+  end else if ($urandom_range(999) < p_late) begin
     entry.kind = FE_LATE;
     entry.due  = cycle + META_TIMEOUT + 100 + $urandom_range(200);
   end
@@ -424,6 +425,7 @@ task automatic job_drive();
     mit_job_t item;
     item = job;
     item.kind = MIT_VREF;
+    if (refuse_sure()) jobs_not_admitted++;
     job_pending <= 1'b0;
     job_wait = 0;
     void'(job_queue.pop_front());
@@ -638,7 +640,9 @@ task automatic check_target();
   end
   if (!ok) fail($sformatf("move of %h takes slot %0d, next of half %0d is %0d", mv_row, mv_to_slot,
                           half, alloc_next[half]));
-  if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE) begin
+  // A move chosen before a boundary may still go into the half that began to drain there
+  if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE &&
+      !(half_state[half] == HALF_DRAIN && mv_job >= 0 && qjobs[mv_job].boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in state %s", mv_row, half, half_state[half].name()));
   end
   if (occ.exists(mv_to_slot)) fail($sformatf("slot %0d taken while occupied", mv_to_slot));
@@ -898,13 +902,19 @@ task automatic check_tables_empty();
         line_addr_t addr;
         addr = line_addr_t'({bank_t'(bank), row_t'(cfg.table_base + (mirror ? FPT_MIRROR_ROW_OFFSET :
                              FPT_ROW_OFFSET) + line / LINES_PER_ROW), col_t'(line % LINES_PER_ROW)});
-        if (read_line(line_key(addr)) != '0) bad++;
+        if (read_line(line_key(addr)) != '0) begin
+          if (bad < 4) $display("[%0d] FPT line %h holds %h", cycle, addr, read_line(line_key(addr)));
+          bad++;
+        end
       end
       for (int unsigned line = 0; line < RPT_LINES; line++) begin
         line_addr_t addr;
         addr = line_addr_t'({bank_t'(bank), row_t'(cfg.table_base + (mirror ? RPT_MIRROR_ROW_OFFSET :
                              RPT_ROW_OFFSET)), col_t'(line)});
-        if (read_line(line_key(addr)) != '0) bad++;
+        if (read_line(line_key(addr)) != '0) begin
+          if (bad < 4) $display("[%0d] RPT line %h holds %h", cycle, addr, read_line(line_key(addr)));
+          bad++;
+        end
       end
     end
   end

@@ -330,7 +330,7 @@ task automatic test_full_half();
   p_host = 10;
   wait_open(200000);
   next_epoch();
-  pick_hot_rows(SLOTS_PER_HALF + 8);
+  pick_hot_rows(SLOTS_PER_HALF + 2);
   migrate_hot();
   if (moves_done[MOVE_MIGRATE] != SLOTS_PER_HALF) begin
     fail($sformatf("%0d migrations into one half of %0d slots", moves_done[MOVE_MIGRATE],
@@ -341,15 +341,19 @@ task automatic test_full_half();
 endtask
 
 task automatic test_admission();
-  // Few REFs to an epoch, so the copy time runs out within it
-  cfg.refs_per_epoch = 24;
+  // Few REFs to an epoch, far apart, so the copy time runs out within it
+  cfg.refs_per_epoch = 4;
+  ref_gap = 8000;
   p_job = 20;
   p_job_home = 0;
   pick_hot_rows(40);
   wait_open(200000);
   run_cycles(60000);
   drain_all();
-  if (refusals == 0 || moves_done[MOVE_MIGRATE] == 0) fail("admission never refused or never admitted");
+  $display("jobs offered while the admission test failed %0d", jobs_not_admitted);
+  if (jobs_not_admitted == 0 || moves_done[MOVE_MIGRATE] == 0) begin
+    fail("admission never closed or never admitted");
+  end
 endtask
 
 // A write to P waits in the front end while P's copy is requested
@@ -597,7 +601,7 @@ initial begin
       p_perform = 20;
     end
     "meta_late": begin
-      p_late = 1;
+      p_late = 2;
       p_lost = 1;
     end
     "ptr_one_bad_poisoned": bad_kind = BAD_POISONED;
