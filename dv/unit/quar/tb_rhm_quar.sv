@@ -414,6 +414,8 @@ module tb_rhm_quar;
   bit reset_busy;
   bit reset_now;
   bit skip_tables;
+  bit half_skip;
+  bit verbose;
 
   // Jobs
   qjob_t qjobs[int];
@@ -642,7 +644,7 @@ module tb_rhm_quar;
     int unsigned half;
     half = half_of_epoch(epoch.epoch);
     return (half_state[half] == HALF_FREE || half_state[half] == HALF_USE) &&
-        alloc_next[half] < SLOTS_PER_HALF;
+        alloc_next[half] < SLOTS_PER_HALF && !half_skip;
   endfunction
 
   `include "tb_rhm_quar_checks.svh"

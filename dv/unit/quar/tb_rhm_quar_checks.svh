@@ -37,10 +37,6 @@ task automatic host_drive();
     row = make_row(bank_of(host_req.rank, host_req.bg, host_req.ba), host_req.row);
     key = row_key(row);
     if (!open) fail("request accepted while open_o is low");
-    if (first_accept_done == 0) begin
-      first_accept_done = 1;
-      if (started && !qcfg.warm) check_tables_empty();
-    end
     rec.row = row;
     rec.col = host_req.col;
     rec.write = host_req.write;
@@ -350,6 +346,13 @@ task automatic model_boundary(epoch_t value);
     if (half_state[half] == HALF_WAIT) half_state[half] = HALF_FREE;
     else if (half_state[half] == HALF_USE) half_state[half] = HALF_DRAIN;
   end
+  // A half still draining or clearing when its epoch comes takes no move in that epoch
+  half_skip = half_state[half_of_epoch(value)] == HALF_DRAIN ||
+      half_state[half_of_epoch(value)] == HALF_CLEAR;
+  if (verbose) begin
+    $display("[%0d] boundary to epoch %0d, halves %s %s", cycle, value, half_state[0].name(),
+             half_state[1].name());
+  end
   foreach (qjobs[id]) qjobs[id].boundary_seen = 1'b1;
 endtask
 
@@ -640,6 +643,9 @@ task automatic check_target();
   end
   if (!ok) fail($sformatf("move of %h takes slot %0d, next of half %0d is %0d", mv_row, mv_to_slot,
                           half, alloc_next[half]));
+  if (half_skip && half == half_of_epoch(epoch.epoch)) begin
+    fail($sformatf("move of %h into half %0d, which was not free when its epoch began", mv_row, half));
+  end
   // A move chosen before a boundary may still go into the half that began to drain there
   if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE &&
       !(half_state[half] == HALF_DRAIN && mv_job >= 0 && qjobs[mv_job].boundary_seen)) begin
@@ -770,6 +776,10 @@ task automatic start_move();
     mv_to_known = 1'b1;
   end
   step_event(1);
+  if (verbose) begin
+    $display("[%0d] move %s of %h from %h, epoch %0d, job %0d", cycle, mv_kind.name(), mv_row,
+             mv_from, epoch.epoch, mv_job);
+  end
 endtask
 
 task automatic end_release();
@@ -875,10 +885,12 @@ task automatic watch_control();
     end
     half_state[half] = HALF_CLEAR;
     clears_done++;
+    if (verbose) $display("[%0d] clear of half %0d starts", cycle, half);
   end
   if (clear_done) begin
     for (int unsigned half = 0; half < 2; half++) begin
       if (half_state[half] == HALF_CLEAR) begin
+        if (verbose) $display("[%0d] clear of half %0d done", cycle, half);
         half_state[half] = HALF_FREE;
         alloc_next[half] = 0;
         alloc_skip[half] = 0;
@@ -1053,6 +1065,10 @@ endtask
 always @(posedge clk) begin
   cycle++;
   if (cycle > watchdog_cycles) $fatal(1, "watchdog: test %s hung at cycle %0d", test_name, cycle);
+  if (verbose && (cycle % 20000) == 0) begin
+    $display("[%0d] open %0d, %0d metadata requests accepted, %0d held, idle %0d", cycle, open,
+             meta_accepted, held.size(), meta_idle);
+  end
   if (!rst_ni) begin
     if (host_ready || out_valid || open || job_take || vref_valid) begin
       fail("a ready, valid or open_o is high in reset");
@@ -1063,6 +1079,7 @@ always @(posedge clk) begin
     if (!open && host_ready) fail("req_ready_o high while open_o is low");
     if (open && !started) begin
       started = 1'b1;
+      half_skip = 1'b0;
       if (warm_start_running) begin
         warm_start_running = 1'b0;
         adopt_tables(cut_row, cut_from, cut_to, cut_valid);
@@ -1077,6 +1094,8 @@ always @(posedge clk) begin
         end
         cut_valid = 1'b0;
       end else begin
+        // Requests are accepted from the cycle after open_o rises
+        check_tables_empty();
         filters_empty = 1'b1;
         half_state = '{default: HALF_WAIT};
         alloc_next = '{default: 0};

@@ -523,6 +523,7 @@ initial begin
   if (!$value$plusargs("seed=%d", seed)) seed = 1;
   process::self().srandom(seed);
   watchdog_cycles = 2000000;
+  verbose = $test$plusargs("verbose");
   void'($value$plusargs("watchdog=%d", watchdog_cycles));
 
   cycle = 0;
