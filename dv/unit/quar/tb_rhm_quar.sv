@@ -372,6 +372,7 @@ module tb_rhm_quar;
   int unsigned clears_done;
   int unsigned abandoned;
   int unsigned repairs_seen;
+  bit repair_lines[int];
   int unsigned ptr_fatal_seen;
   int unsigned loss_ptr_seen;
 

@@ -899,7 +899,19 @@ task automatic watch_control();
   end
 
   // Repairs and fatal pointer errors
-  if (repair_valid && repair_ready) repairs_seen++;
+  if (repair_valid && repair_ready) begin
+    int key;
+    key = line_key(repair.bad_line);
+    repairs_seen++;
+    repair_lines[key] = 1'b1;
+    if (!(line_bad.exists(key) && line_bad[key])) begin
+      fail($sformatf("repair names line %h, which reads good", repair.bad_line));
+    end
+    if (repair.good_line.col != repair.bad_line.col || repair.good_line.row == repair.bad_line.row &&
+        repair.good_line.rank == repair.bad_line.rank) begin
+      fail($sformatf("repair pairs line %h with %h", repair.bad_line, repair.good_line));
+    end
+  end
   if (remap_err[ERR_PTR_FATAL] || quar_err[ERR_PTR_FATAL]) ptr_fatal_seen++;
   if (remap_loss[LOSS_PTR] || quar_loss[LOSS_PTR]) loss_ptr_seen++;
 endtask

@@ -176,8 +176,11 @@ task automatic final_checks();
   if (!skip_tables) begin
     check_tables("end");
     check_data("end");
-    foreach (line_bad[key]) begin
-      if (line_bad[key]) fail($sformatf("pointer line %h still reads bad at the end", key));
+    // A repair that found the register busy is dropped, so only reported lines must be good
+    foreach (repair_lines[key]) begin
+      if (line_bad.exists(key) && line_bad[key]) begin
+        fail($sformatf("reported pointer line %h still reads bad at the end", key));
+      end
     end
   end
   $display("requests %0d accepted %0d left, reads checked %0d, jobs %0d in %0d out", host_accepted,
@@ -200,6 +203,7 @@ task automatic migrate_hot();
   patience = job_patience;
   job_patience = 20000;
   job_enable = 1'b0;
+  p_pass_job = 0;
   foreach (hot_rows[index]) begin
     mit_job_t item;
     if (loc.exists(row_key(hot_rows[index]))) continue;
@@ -279,9 +283,9 @@ task automatic test_ptr_errors(bit both);
   pick_alias_rows(2);
   wait_open(200000);
   next_epoch();
-  p_host = 10;
-  migrate_hot();
+  // No request walks in between, so each X stays evicted by its Y
   host_enable = 1'b0;
+  migrate_hot();
   wait_quiet(100000);
   for (int unsigned index = 0; index < hot_rows.size(); index += 2) begin
     row_addr_t row;
@@ -333,8 +337,8 @@ task automatic test_full_half();
   pick_hot_rows(SLOTS_PER_HALF + 2);
   migrate_hot();
   if (moves_done[MOVE_MIGRATE] != SLOTS_PER_HALF) begin
-    fail($sformatf("%0d migrations into one half of %0d slots", moves_done[MOVE_MIGRATE],
-                   SLOTS_PER_HALF));
+    fail($sformatf("%0d migrations into one half of %0d slots, %0d refusals, %0d abandoned",
+                   moves_done[MOVE_MIGRATE], SLOTS_PER_HALF, refusals, abandoned));
   end
   pick_hot_rows(6);
   drain_all();
@@ -463,6 +467,7 @@ task automatic test_murphi(string name);
   failsafe_boundaries = 0;
   refs_enable = 1'b0;
   p_job = 0;
+  p_pass_job = 0;
   p_hot = 90;
   job_patience = 20000;
   wait_open(200000);
