@@ -66,7 +66,7 @@ module tb_rhm_quar;
   } held_t;
 
   typedef struct {
-    req_out_t req;
+    req_out_t  req;
     row_addr_t home;
   } xfer_t;
 
@@ -515,7 +515,7 @@ module tb_rhm_quar;
     int unsigned offset;
     offset = int'(row) - int'(cfg.table_base);
     mirror = 1'b0;
-    part = 0;
+    part   = 0;
     if (row < cfg.table_base) return 1'b0;
     if (offset >= FPT_ROW_OFFSET && offset < FPT_ROW_OFFSET + FPT_DRAM_ROWS) begin
       part = offset - FPT_ROW_OFFSET;
@@ -523,7 +523,7 @@ module tb_rhm_quar;
     end
     if (offset >= FPT_MIRROR_ROW_OFFSET && offset < FPT_MIRROR_ROW_OFFSET + FPT_DRAM_ROWS) begin
       mirror = 1'b1;
-      part = offset - FPT_MIRROR_ROW_OFFSET;
+      part   = offset - FPT_MIRROR_ROW_OFFSET;
       return 1'b1;
     end
     return 1'b0;
@@ -546,7 +546,7 @@ module tb_rhm_quar;
   function automatic row_addr_t fpt_home(line_addr_t line, bit mirror, int unsigned part,
                                          int unsigned entry);
     bank_t bank;
-    row_t row;
+    row_t  row;
     bank = bank_t'({line.rank, line.bg, line.ba});
     if (mirror) bank = partner_bank(bank);
     row = row_t'((part << PTR_PER_ROW_W) | (int'(line.col) << PTR_PER_LINE_W) | entry);

@@ -7,13 +7,13 @@ task automatic host_generate();
   if (!host_enable || host_queue.size() > 1 || host_outstanding >= max_host_outstanding) return;
   if (!chance(p_host)) return;
   if (hot_rows.size() != 0 && chance(p_hot)) begin
-    row = hot_rows[$urandom_range(hot_rows.size() - 1)];
+    row = hot_rows[$urandom_range(hot_rows.size()-1)];
     req.col = col_t'($urandom_range(3));
   end else begin
     row.rank = rank_t'($urandom_range(NUM_RANKS - 1));
-    row.bg = bg_t'($urandom_range(BANK_GROUPS - 1));
-    row.ba = ba_t'($urandom_range(BANKS_PER_GROUP - 1));
-    row.row = row_t'($urandom_range(int'(cfg.quar_base) - 1));
+    row.bg   = bg_t'($urandom_range(BANK_GROUPS - 1));
+    row.ba   = ba_t'($urandom_range(BANKS_PER_GROUP - 1));
+    row.row  = row_t'($urandom_range(int'(cfg.quar_base) - 1));
     if (chance(p_reserved)) begin
       row.row = chance(50) ? row_t'(cfg.quar_base + $urandom_range(SLOT_ROWS - 1)) :
           row_t'(cfg.table_base + $urandom_range(TABLE_ROWS - 1));
@@ -56,10 +56,10 @@ task automatic host_drive();
     int unsigned tag;
     bit found;
     found = 1'b0;
-    tag = $urandom_range(HOST_TAGS - 1);
+    tag   = $urandom_range(HOST_TAGS - 1);
     for (int unsigned step = 0; step < HOST_TAGS && !found; step++) begin
       if (!tag_busy[(tag+step)%HOST_TAGS]) begin
-        tag = (tag + step) % HOST_TAGS;
+        tag   = (tag + step) % HOST_TAGS;
         found = 1'b1;
       end
     end
@@ -69,7 +69,7 @@ task automatic host_drive();
       req.tag = REQ_TAG_W'(tag);
       tag_busy[tag] = 1'b1;
       host_queue[0] = req;
-      host_req <= req;
+      host_req   <= req;
       host_valid <= 1'b1;
     end
   end
@@ -94,13 +94,13 @@ task automatic check_output();
   tag_busy[out_req.tag] = 1'b0;
   host_outstanding--;
   host_left++;
-  key = row_key(rec.row);
+  key   = row_key(rec.row);
   place = make_row(bank_of(out_req.rank, out_req.bg, out_req.ba), out_req.row);
 
   // Order per row
   if (row_out_seq.exists(key) && rec.seq < row_out_seq[key]) begin
-    fail($sformatf("row %h: request %0d left after request %0d", rec.row, rec.seq,
-                   row_out_seq[key] - 1));
+    fail($sformatf(
+         "row %h: request %0d left after request %0d", rec.row, rec.seq, row_out_seq[key] - 1));
   end
   row_out_seq[key] = rec.seq + 1;
 
@@ -110,8 +110,12 @@ task automatic check_output();
 
   // Latency with nothing in either filter
   if (check_neg_latency && filters_empty && rec.first_valid != rec.accepted + 1) begin
-    fail($sformatf("row %h with empty filters: accepted %0d, valid first at %0d", rec.row,
-                   rec.accepted, rec.first_valid));
+    fail($sformatf(
+         "row %h with empty filters: accepted %0d, valid first at %0d",
+         rec.row,
+         rec.accepted,
+         rec.first_valid
+         ));
   end
 
   if (rec.reserved) begin
@@ -144,7 +148,7 @@ task automatic perform_xfer(int index);
   xfer = fe_xfers[index];
   fe_xfers.delete(index);
   place = make_row(bank_of(xfer.req.rank, xfer.req.bg, xfer.req.ba), xfer.req.row);
-  key = line_key(line_of(place, xfer.req.col));
+  key   = line_key(line_of(place, xfer.req.col));
   if (xfer.req.write) begin
     logic [LINE_BITS-1:0] value;
     write_serial++;
@@ -155,17 +159,30 @@ task automatic perform_xfer(int index);
   end else begin
     host_reads_checked++;
     if (read_line(key) != expected_data(xfer.home, xfer.req.col)) begin
-      fail($sformatf("read of row %h col %0d at %h: data %h, expected %h", xfer.home, xfer.req.col,
-                     place, read_line(key) & 64'hffff_ffff_ffff_ffff,
-                     expected_data(xfer.home, xfer.req.col) & 64'hffff_ffff_ffff_ffff));
+      fail($sformatf(
+           "read of row %h col %0d at %h: data %h, expected %h",
+           xfer.home,
+           xfer.req.col,
+           place,
+           read_line(
+               key
+           ) & 64'hffff_ffff_ffff_ffff,
+           expected_data(
+               xfer.home, xfer.req.col
+           ) & 64'hffff_ffff_ffff_ffff
+           ));
     end
   end
 endtask
 
 task automatic flush_row(row_addr_t row);
   for (int index = 0; index < fe_xfers.size(); index++) begin
-    if (make_row(bank_of(fe_xfers[index].req.rank, fe_xfers[index].req.bg, fe_xfers[index].req.ba),
-                 fe_xfers[index].req.row) == row) begin
+    if (make_row(
+            bank_of(
+                fe_xfers[index].req.rank, fe_xfers[index].req.bg, fe_xfers[index].req.ba
+            ),
+            fe_xfers[index].req.row
+        ) == row) begin
       perform_xfer(index);
       index--;
     end
@@ -199,7 +216,7 @@ task automatic meta_accept();
   flush_row(row);
   if (meta_req.burst == BURST_FIRST || meta_req.burst == BURST_NONE) begin
     obs_queue.push_back('{cmd: CMD_ACT, src: SRC_META, rank: meta_req.addr.rank,
-                          bg: meta_req.addr.bg, ba: meta_req.addr.ba, row: meta_req.addr.row});
+                        bg: meta_req.addr.bg, ba: meta_req.addr.ba, row: meta_req.addr.row});
   end
 
   entry.req = meta_req;
@@ -208,7 +225,7 @@ task automatic meta_accept();
   entry.due = cycle + 6 + $urandom_range(max_latency);
   if (meta_req.op == META_RD && line_bad.exists(key) && line_bad[key]) begin
     case (bad_kind)
-      BAD_UNCORR: entry.status = RSP_UNCORR;
+      BAD_UNCORR:   entry.status = RSP_UNCORR;
       BAD_POISONED: entry.status = RSP_POISONED;
       default: begin
         entry.kind = FE_LATE;
@@ -228,7 +245,7 @@ endtask
 task automatic meta_perform(meta_req_t req, output logic [LINE_BITS-1:0] data,
                             inout rsp_status_e status);
   int key;
-  key = line_key(req.addr);
+  key  = line_key(req.addr);
   data = read_line(key);
   if (req.op == META_WR) begin
     for (int unsigned index = 0; index < LINE_BYTES; index++) begin
@@ -295,8 +312,14 @@ task automatic drive_obs();
   end
   refs_done_hist[0] = refs_done_now();
   if (refs_enable && (cycle % (ref_gap / NUM_RANKS)) == 0) begin
-    item = '{cmd: CMD_REFAB, src: SRC_DEMAND, rank: rank_t'((cycle / (ref_gap / NUM_RANKS)) %
-                                                            NUM_RANKS), bg: '0, ba: '0, row: '0};
+    item = '{
+        cmd: CMD_REFAB,
+        src: SRC_DEMAND,
+        rank: rank_t'((cycle / (ref_gap / NUM_RANKS)) % NUM_RANKS),
+        bg: '0,
+        ba: '0,
+        row: '0
+    };
     obs_queue.push_front(item);
   end
   if (obs_queue.size() != 0) begin
@@ -369,11 +392,11 @@ function automatic int free_job_id();
 endfunction
 
 task automatic job_generate();
-  mit_job_t item;
+  mit_job_t  item;
   row_addr_t home;
   row_addr_t place;
   if (!job_enable || job_queue.size() != 0 || !chance(p_job) || hot_rows.size() == 0) return;
-  home = hot_rows[$urandom_range(hot_rows.size() - 1)];
+  home  = hot_rows[$urandom_range(hot_rows.size()-1)];
   place = chance(p_job_home) ? home : location_of(home);
   if (chance(5)) place = slot_location(slot_t'($urandom_range(SLOTS - 1)), cfg.quar_base);
   item = '0;
@@ -474,7 +497,8 @@ task automatic vref_sink();
       entry = qjobs[id];
       place = make_row(entry.job.bank, entry.job.row);
       if (vref.bank != entry.job.bank || vref.row != entry.job.row) begin
-        fail($sformatf("job %0d left for %h, taken for %h", id, make_row(vref.bank, vref.row), place));
+        fail($sformatf("job %0d left for %h, taken for %h", id, make_row(vref.bank, vref.row), place
+             ));
       end
       expected = entry.job;
       expected.kind = MIT_VREF;
@@ -533,7 +557,7 @@ task automatic pointer_write(meta_creq_t req, bit init_client);
     if (is_fpt_row(req.addr.row, mirror, part)) begin
       row_addr_t home;
       logic [31:0] target;
-      home = fpt_home(req.addr, mirror, part, entry);
+      home   = fpt_home(req.addr, mirror, part, entry);
       target = 0;
       if (mv_active && home == mv_row) begin
         fpt_entry_t new_entry;
@@ -544,7 +568,8 @@ task automatic pointer_write(meta_creq_t req, bit init_client);
         end
         target = new_entry;
         if (mv_rpt_acked < 2 && mv_kind != MOVE_RETURN) begin
-          fail($sformatf("FPT[%h] written before both RPT[%0d] acknowledgements", home, mv_to_slot));
+          fail($sformatf("FPT[%h] written before both RPT[%0d] acknowledgements", home, mv_to_slot
+               ));
         end
         if (mv_kind != MOVE_RETURN && !mv_to_known) fail("FPT written before the copy");
         mv_fpt_issued++;
@@ -637,14 +662,24 @@ task automatic check_target();
   half = mv_to_slot / SLOTS_PER_HALF;
   ok = (mv_to_slot % SLOTS_PER_HALF) >= alloc_next[half] &&
       (mv_to_slot % SLOTS_PER_HALF) <= alloc_next[half] + alloc_skip[half];
-  if (half != half_of_epoch(epoch.epoch) &&
-      !(half == half_of_epoch(mv_epoch) && qjobs[mv_job].boundary_seen)) begin
+  if (half != half_of_epoch(
+          epoch.epoch
+      ) && !(half == half_of_epoch(
+          mv_epoch
+      ) && qjobs[mv_job].boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in epoch %0d", mv_row, half, epoch.epoch));
   end
-  if (!ok) fail($sformatf("move of %h takes slot %0d, next of half %0d is %0d", mv_row, mv_to_slot,
-                          half, alloc_next[half]));
+  if (!ok)
+    fail($sformatf(
+         "move of %h takes slot %0d, next of half %0d is %0d",
+         mv_row,
+         mv_to_slot,
+         half,
+         alloc_next[half]
+         ));
   if (half_skip && half == half_of_epoch(epoch.epoch)) begin
-    fail($sformatf("move of %h into half %0d, which was not free when its epoch began", mv_row, half));
+    fail($sformatf("move of %h into half %0d, which was not free when its epoch began", mv_row, half
+         ));
   end
   // A move chosen before a boundary may still go into the half that began to drain there
   if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE &&
@@ -711,7 +746,9 @@ task automatic watch_clients();
   if (creq_valid[CLIENT_WALK] && creq_ready[CLIENT_WALK]) begin
     bit mirror;
     int unsigned part;
-    if (creq[CLIENT_WALK].op != META_RD || !is_fpt_row(creq[CLIENT_WALK].addr.row, mirror, part)) begin
+    if (creq[CLIENT_WALK].op != META_RD || !is_fpt_row(
+            creq[CLIENT_WALK].addr.row, mirror, part
+        )) begin
       fail($sformatf("walk request %h is not an FPT read", creq[CLIENT_WALK].addr));
     end
   end
@@ -750,7 +787,9 @@ task automatic start_move();
   mv_job = -1;
   found = -1;
   foreach (qjobs[id]) begin
-    if (found < 0 && !qjobs[id].moved && make_row(qjobs[id].job.bank, qjobs[id].job.row) == mv_from) begin
+    if (found < 0 && !qjobs[id].moved && make_row(
+            qjobs[id].job.bank, qjobs[id].job.row
+        ) == mv_from) begin
       found = id;
     end
   end
@@ -769,8 +808,8 @@ task automatic start_move();
     if (mv_from_slot < 0) begin
       fail($sformatf("move of %h, which is at home, without a job", hold_row));
     end else if (half_state[mv_from_slot/SLOTS_PER_HALF] != HALF_DRAIN) begin
-      fail($sformatf("return of %h from slot %0d of a half that is not draining", hold_row,
-                     mv_from_slot));
+      fail($sformatf(
+           "return of %h from slot %0d of a half that is not draining", hold_row, mv_from_slot));
     end
     mv_to = hold_row;
     mv_to_known = 1'b1;
@@ -821,8 +860,8 @@ task automatic watch_control();
       if (install.kind != INSTALL_FILTER || !warm_start_running) fail("install outside a move");
     end else begin
       if (!hold_valid) fail("install without the hold");
-      if (install.row != mv_row) fail($sformatf("install of %h during the move of %h", install.row,
-                                               mv_row));
+      if (install.row != mv_row)
+        fail($sformatf("install of %h during the move of %h", install.row, mv_row));
       if (mv_fpt_issued == 0 && ((mv_from_slot < 0 && install.kind == INSTALL_RETURN) ||
                                  (mv_from_slot >= 0 && install.kind == INSTALL_MOVE &&
                                   int'(install.slot) == mv_from_slot))) begin
@@ -836,8 +875,12 @@ task automatic watch_control();
         if (install.kind != INSTALL_RETURN) fail("return installed with the wrong kind");
       end else begin
         if (install.kind != INSTALL_MOVE || int'(install.slot) != mv_to_slot) begin
-          fail($sformatf("install kind %0d slot %0d, expected move to %0d", install.kind,
-                         install.slot, mv_to_slot));
+          fail($sformatf(
+               "install kind %0d slot %0d, expected move to %0d",
+               install.kind,
+               install.slot,
+               mv_to_slot
+               ));
         end
         filters_empty = 1'b0;
       end
@@ -876,8 +919,8 @@ task automatic watch_control();
     else if (open) fail("req_ready_o high in the cycle a filter clear starts");
     if (started && !warm_start_running) begin
       foreach (occ[slot]) begin
-        if (slot / SLOTS_PER_HALF == half) fail($sformatf("half %0d cleared with slot %0d occupied",
-                                                         half, slot));
+        if (slot / SLOTS_PER_HALF == half)
+          fail($sformatf("half %0d cleared with slot %0d occupied", half, slot));
       end
       if (half_state[half] != HALF_DRAIN) begin
         fail($sformatf("half %0d cleared in state %s", half, half_state[half].name()));
@@ -924,26 +967,35 @@ task automatic check_tables_empty();
     for (int unsigned mirror = 0; mirror < 2; mirror++) begin
       for (int unsigned line = 0; line < FPT_LINES; line++) begin
         line_addr_t addr;
-        addr = line_addr_t'({bank_t'(bank), row_t'(cfg.table_base + (mirror ? FPT_MIRROR_ROW_OFFSET :
-                             FPT_ROW_OFFSET) + line / LINES_PER_ROW), col_t'(line % LINES_PER_ROW)});
+        addr = line_addr_t'({
+          bank_t'(bank),
+          row_t'(cfg.table_base + (mirror ? FPT_MIRROR_ROW_OFFSET :
+                             FPT_ROW_OFFSET) + line / LINES_PER_ROW),
+          col_t'(line % LINES_PER_ROW)
+        });
         if (read_line(line_key(addr)) != '0) begin
-          if (bad < 4) $display("[%0d] FPT line %h holds %h", cycle, addr, read_line(line_key(addr)));
+          if (bad < 4)
+            $display("[%0d] FPT line %h holds %h", cycle, addr, read_line(line_key(addr)));
           bad++;
         end
       end
       for (int unsigned line = 0; line < RPT_LINES; line++) begin
         line_addr_t addr;
-        addr = line_addr_t'({bank_t'(bank), row_t'(cfg.table_base + (mirror ? RPT_MIRROR_ROW_OFFSET :
-                             RPT_ROW_OFFSET)), col_t'(line)});
+        addr = line_addr_t'({
+          bank_t'(bank),
+          row_t'(cfg.table_base + (mirror ? RPT_MIRROR_ROW_OFFSET : RPT_ROW_OFFSET)),
+          col_t'(line)
+        });
         if (read_line(line_key(addr)) != '0) begin
-          if (bad < 4) $display("[%0d] RPT line %h holds %h", cycle, addr, read_line(line_key(addr)));
+          if (bad < 4)
+            $display("[%0d] RPT line %h holds %h", cycle, addr, read_line(line_key(addr)));
           bad++;
         end
       end
     end
   end
-  if (bad != 0) fail($sformatf("%0d pointer lines not empty when the first request was accepted",
-                               bad));
+  if (bad != 0)
+    fail($sformatf("%0d pointer lines not empty when the first request was accepted", bad));
 endtask
 
 // Every entry of both copies of both tables against the model
@@ -961,8 +1013,17 @@ task automatic check_tables(string when);
           row_addr_t home;
           home = make_row(bank_t'(bank), row_t'(line * PTR_PER_LINE + entry));
           if (data[32*entry+:32] != model_fpt(home)) begin
-            if (bad < 4) fail($sformatf("%s: FPT[%h] copy %0d holds %h, expected %h", when, home,
-                                        mirror, data[32*entry+:32], model_fpt(home)));
+            if (bad < 4)
+              fail($sformatf(
+                   "%s: FPT[%h] copy %0d holds %h, expected %h",
+                   when,
+                   home,
+                   mirror,
+                   data[32*entry+:32],
+                   model_fpt(
+                       home
+                   )
+                   ));
             bad++;
           end
         end
@@ -974,12 +1035,21 @@ task automatic check_tables(string when);
       line_addr_t addr;
       logic [LINE_BITS-1:0] data;
       int unsigned entry;
-      addr = rpt_line(slot_t'(slot), mirror[0], cfg.table_base);
+      addr  = rpt_line(slot_t'(slot), mirror[0], cfg.table_base);
       entry = (slot >> BANK_W) % PTR_PER_LINE;
-      data = read_line(line_key(addr));
+      data  = read_line(line_key(addr));
       if (data[32*entry+:32] != model_rpt(slot)) begin
-        if (bad < 4) fail($sformatf("%s: RPT[%0d] copy %0d holds %h, expected %h", when, slot, mirror,
-                                    data[32*entry+:32], model_rpt(slot)));
+        if (bad < 4)
+          fail($sformatf(
+               "%s: RPT[%0d] copy %0d holds %h, expected %h",
+               when,
+               slot,
+               mirror,
+               data[32*entry+:32],
+               model_rpt(
+                   slot
+               )
+               ));
         bad++;
       end
     end
@@ -996,11 +1066,11 @@ task automatic check_data(string when);
     col_t col;
     int line;
     home = row_addr_t'(key >> COL_W);
-    col = col_t'(key);
+    col  = col_t'(key);
     line = line_key(line_of(location_of(home), col));
     if (read_line(line) != shadow[key]) begin
-      if (bad < 4) fail($sformatf("%s: row %h col %0d not found at %h", when, home, col,
-                                  location_of(home)));
+      if (bad < 4)
+        fail($sformatf("%s: row %h col %0d not found at %h", when, home, col, location_of(home)));
       bad++;
     end
   end
@@ -1011,27 +1081,28 @@ task automatic adopt_tables(row_addr_t moving, row_addr_t from, row_addr_t to, b
   loc.delete();
   occ.delete();
   for (int slot = 0; slot < SLOTS; slot++) begin
-    line_addr_t addr;
-    rpt_entry_t primary;
-    rpt_entry_t mirror;
+    line_addr_t  addr;
+    rpt_entry_t  primary;
+    rpt_entry_t  mirror;
     int unsigned entry;
     entry = (slot >> BANK_W) % PTR_PER_LINE;
     addr = rpt_line(slot_t'(slot), 1'b0, cfg.table_base);
-    primary = read_line(line_key(addr))[32*entry+:32];
+    primary = read_line(line_key(addr)) [32*entry+:32];
     addr = rpt_line(slot_t'(slot), 1'b1, cfg.table_base);
-    mirror = read_line(line_key(addr))[32*entry+:32];
+    mirror = read_line(line_key(addr)) [32*entry+:32];
     if (primary != mirror) fail($sformatf("warm start: RPT[%0d] copies differ", slot));
     if (primary.valid) begin
       line_addr_t fline;
       fpt_entry_t fpt;
       fpt_entry_t fpt_mirror;
       fline = fpt_line(bank_of_row(primary.home), primary.home.row, 1'b0, cfg.table_base);
-      fpt = read_line(line_key(fline))[32*(primary.home.row%PTR_PER_LINE)+:32];
+      fpt = read_line(line_key(fline)) [32*(primary.home.row%PTR_PER_LINE)+:32];
       fline = fpt_line(bank_of_row(primary.home), primary.home.row, 1'b1, cfg.table_base);
-      fpt_mirror = read_line(line_key(fline))[32*(primary.home.row%PTR_PER_LINE)+:32];
+      fpt_mirror = read_line(line_key(fline)) [32*(primary.home.row%PTR_PER_LINE)+:32];
       if (fpt != fpt_mirror) fail($sformatf("warm start: FPT[%h] copies differ", primary.home));
       if (!fpt.valid || int'(fpt.slot) != slot) begin
-        fail($sformatf("warm start: RPT[%0d] names %h, whose FPT names %h", slot, primary.home, fpt));
+        fail($sformatf("warm start: RPT[%0d] names %h, whose FPT names %h", slot, primary.home, fpt
+             ));
       end
       occ[slot] = row_key(primary.home);
       loc[row_key(primary.home)] = slot;
@@ -1042,10 +1113,10 @@ task automatic adopt_tables(row_addr_t moving, row_addr_t from, row_addr_t to, b
     for (int unsigned line = 0; line < FPT_LINES; line++) begin
       logic [LINE_BITS-1:0] primary;
       logic [LINE_BITS-1:0] mirror;
-      primary = read_line(line_key(fpt_line(bank_t'(bank), row_t'(line * PTR_PER_LINE), 1'b0,
-                                             cfg.table_base)));
-      mirror = read_line(line_key(fpt_line(bank_t'(bank), row_t'(line * PTR_PER_LINE), 1'b1,
-                                            cfg.table_base)));
+      primary = read_line(
+          line_key(fpt_line(bank_t'(bank), row_t'(line * PTR_PER_LINE), 1'b0, cfg.table_base)));
+      mirror = read_line(
+          line_key(fpt_line(bank_t'(bank), row_t'(line * PTR_PER_LINE), 1'b1, cfg.table_base)));
       for (int unsigned entry = 0; entry < PTR_PER_LINE; entry++) begin
         row_addr_t home;
         home = make_row(bank_t'(bank), row_t'(line * PTR_PER_LINE + entry));
@@ -1053,15 +1124,18 @@ task automatic adopt_tables(row_addr_t moving, row_addr_t from, row_addr_t to, b
           fail($sformatf("warm start: FPT[%h] copies differ", home));
         end
         if (primary[32*entry+:32] != model_fpt(home)) begin
-          fail($sformatf("warm start: FPT[%h] = %h without a matching RPT entry", home,
-                         primary[32*entry+:32]));
+          fail($sformatf(
+               "warm start: FPT[%h] = %h without a matching RPT entry", home, primary[32*entry+:32]
+               ));
         end
       end
     end
   end
   if (moving_valid && location_of(moving) != from && location_of(moving) != to) begin
-    fail($sformatf("warm start put %h at %h, the move was from %h to %h", moving,
-                   location_of(moving), from, to));
+    fail(
+        $sformatf(
+        "warm start put %h at %h, the move was from %h to %h", moving, location_of(moving), from, to
+        ));
   end
   check_data("warm start");
 
@@ -1090,7 +1164,7 @@ always @(posedge clk) begin
   end else begin
     if (!open && host_ready) fail("req_ready_o high while open_o is low");
     if (open && !started) begin
-      started = 1'b1;
+      started   = 1'b1;
       half_skip = 1'b0;
       if (warm_start_running) begin
         warm_start_running = 1'b0;
@@ -1098,10 +1172,20 @@ always @(posedge clk) begin
         if (cut_valid) begin
           int want;
           want = (expect_cut_at >= 0) ? expect_cut_at : cut_expect;
-          if ((want == 0 && location_of(cut_row) != cut_from) ||
-              (want == 1 && location_of(cut_row) != cut_to)) begin
-            fail($sformatf("warm start put %h at %h, the cut move was from %h to %h", cut_row,
-                           location_of(cut_row), cut_from, cut_to));
+          if ((want == 0 && location_of(
+                  cut_row
+              ) != cut_from) || (want == 1 && location_of(
+                  cut_row
+              ) != cut_to)) begin
+            fail($sformatf(
+                 "warm start put %h at %h, the cut move was from %h to %h",
+                 cut_row,
+                 location_of(
+                     cut_row
+                 ),
+                 cut_from,
+                 cut_to
+                 ));
           end
         end
         cut_valid = 1'b0;

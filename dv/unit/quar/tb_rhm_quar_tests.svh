@@ -38,8 +38,8 @@ task automatic pick_hot_rows(int unsigned count);
   hot_rows.delete();
   for (int unsigned index = 0; index < count; index++) begin
     row_addr_t row;
-    row = make_row(bank_t'($urandom_range(NUM_BANKS - 1)), row_t'($urandom_range(
-                   int'(cfg.quar_base) - 1)));
+    row = make_row(bank_t'($urandom_range(NUM_BANKS - 1)),
+                   row_t'($urandom_range(int'(cfg.quar_base) - 1)));
     hot_rows.push_back(row);
   end
 endtask
@@ -47,17 +47,17 @@ endtask
 // Block-only reset: DRAM and the front end keep what they hold
 task automatic block_reset(bit warm);
   @(negedge clk);
-  cut_valid = mv_active;
+  cut_valid  = mv_active;
   cut_expect = -1;
   if (mv_active && (mv_abandoned || mv_fpt_issued == 0)) cut_expect = 0;
   else if (mv_active && mv_fpt_acked >= 2) cut_expect = 1;
-  cut_row = mv_row;
+  cut_row  = mv_row;
   cut_from = mv_released ? location_of(mv_row) : mv_from;
-  cut_to = mv_released ? location_of(mv_row) : (mv_to_known ? mv_to : mv_from);
-  rst_ni = 1'b0;
+  cut_to   = mv_released ? location_of(mv_row) : (mv_to_known ? mv_to : mv_from);
+  rst_ni   = 1'b0;
   resets_done++;
-  mv_active = 1'b0;
-  reset_at = 0;
+  mv_active  = 1'b0;
+  reset_at   = 0;
   host_valid = 1'b0;
   host_queue.delete();
   host_recs.delete();
@@ -90,7 +90,7 @@ task automatic block_reset(bit warm);
   repeat (2 + $urandom_range(3)) @(negedge clk);
   // A request waits on req_i from the first cycle after reset
   host_queue.push_back('{rank: hot_rows[0].rank, bg: hot_rows[0].bg, ba: hot_rows[0].ba,
-                         row: hot_rows[0].row, col: '0, tag: 8'd0, write: 1'b0});
+                       row: hot_rows[0].row, col: '0, tag: 8'd0, write: 1'b0});
   tag_busy[0] = 1'b1;
   host_req = host_queue[0];
   host_valid = 1'b1;
@@ -118,7 +118,7 @@ endtask
 
 initial begin
   reset_busy = 1'b0;
-  reset_now = 1'b0;
+  reset_now  = 1'b0;
   forever begin
     @(negedge clk);
     if ((reset_at != 0 && cycle >= reset_at && resets_left != 0) || reset_now) begin
@@ -146,8 +146,8 @@ task automatic wait_quiet(int unsigned limit);
     @(negedge clk);
     count++;
     if (count > limit) begin
-      $fatal(1, "not quiet after %0d cycles: %0d requests, %0d quarantine jobs, move %0d",
-             limit, host_outstanding, qjobs.size(), mv_active);
+      $fatal(1, "not quiet after %0d cycles: %0d requests, %0d quarantine jobs, move %0d", limit,
+             host_outstanding, qjobs.size(), mv_active);
     end
     if (host_outstanding == 0 && host_queue.size() == 0 && qjobs.size() == 0 &&
         pass_jobs.size() == 0 && job_queue.size() == 0 && !job_pending && !mitq_vref_valid &&
@@ -188,7 +188,7 @@ task automatic final_checks();
   $display("migrations %0d onward %0d returns %0d refusals %0d clears %0d resets %0d",
            moves_done[MOVE_MIGRATE], moves_done[MOVE_ONWARD], moves_done[MOVE_RETURN], refusals,
            clears_done, resets_done);
-  if (host_left == 0 || host_reads_checked == 0) fail("no request traffic");
+  if (host_left == 0 || (host_reads_checked == 0 && !skip_tables)) fail("no request traffic");
 endtask
 
 // A boundary makes the halves that wait after a start free
@@ -311,8 +311,10 @@ task automatic test_ptr_errors(bit both);
     if (ptr_fatal_seen == 0 || loss_ptr_seen == 0) fail("no ERR_PTR_FATAL or LOSS_PTR pulse");
     foreach (error_rows[key]) begin
       if (error_rows[key] != 0) begin
-        fail($sformatf("row %h: %0d requests left without error after both copies failed", key,
-                       error_rows[key]));
+        fail(
+            $sformatf(
+            "row %h: %0d requests left without error after both copies failed", key, error_rows[key]
+            ));
       end
     end
     $display("fatal pulses %0d loss pulses %0d", ptr_fatal_seen, loss_ptr_seen);
@@ -337,8 +339,13 @@ task automatic test_full_half();
   pick_hot_rows(SLOTS_PER_HALF + 2);
   migrate_hot();
   if (moves_done[MOVE_MIGRATE] != SLOTS_PER_HALF) begin
-    fail($sformatf("%0d migrations into one half of %0d slots, %0d refusals, %0d abandoned",
-                   moves_done[MOVE_MIGRATE], SLOTS_PER_HALF, refusals, abandoned));
+    fail($sformatf(
+         "%0d migrations into one half of %0d slots, %0d refusals, %0d abandoned",
+         moves_done[MOVE_MIGRATE],
+         SLOTS_PER_HALF,
+         refusals,
+         abandoned
+         ));
   end
   pick_hot_rows(6);
   drain_all();
@@ -392,16 +399,16 @@ task automatic hold_rows(bit rpt_primary, bit rpt_mirror, bit fpt_primary, bit f
   for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
     int unsigned base;
     base = cfg.table_base;
-    if (rpt_primary) due_rows[row_key(make_row(bank_t'(bank), row_t'(base + RPT_ROW_OFFSET)))] = 1;
+    if (rpt_primary) due_rows[row_key(make_row(bank_t'(bank), row_t'(base+RPT_ROW_OFFSET)))] = 1;
     if (rpt_mirror) begin
-      due_rows[row_key(make_row(bank_t'(bank), row_t'(base + RPT_MIRROR_ROW_OFFSET)))] = 1;
+      due_rows[row_key(make_row(bank_t'(bank), row_t'(base+RPT_MIRROR_ROW_OFFSET)))] = 1;
     end
     for (int unsigned part = 0; part < FPT_DRAM_ROWS; part++) begin
       if (fpt_primary) begin
-        due_rows[row_key(make_row(bank_t'(bank), row_t'(base + FPT_ROW_OFFSET + part)))] = 1;
+        due_rows[row_key(make_row(bank_t'(bank), row_t'(base+FPT_ROW_OFFSET+part)))] = 1;
       end
       if (fpt_mirror) begin
-        due_rows[row_key(make_row(bank_t'(bank), row_t'(base + FPT_MIRROR_ROW_OFFSET + part)))] = 1;
+        due_rows[row_key(make_row(bank_t'(bank), row_t'(base+FPT_MIRROR_ROW_OFFSET+part)))] = 1;
       end
     end
   end
@@ -433,9 +440,9 @@ task automatic cut_move(int unsigned step, int unsigned delay, int where);
     waited += 100;
   end
   if (resets_left != 0) fail($sformatf("the move never reached step %0d", step));
-  expect_cut_at = -1;
+  expect_cut_at   = -1;
   due_after_reset = 1'b0;
-  reset_no_wait = 1'b0;
+  reset_no_wait   = 1'b0;
 endtask
 
 // Hold pointer writes once the move has issued its copy read, so that its
@@ -498,14 +505,14 @@ task automatic test_murphi(string name);
       one_job(hot_rows[0]);
       hold_after_copy_read(1'b0, 1'b0, 1'b1, 1'b0);
       due_after_reset = 1'b1;
-      reset_no_wait = 1'b1;
+      reset_no_wait   = 1'b1;
       cut_move(5, 300, -1);
       // The warm start's FPT mirror repair is held, then a second reset
       host_enable = 1'b0;
       repeat (3000) @(negedge clk);
       if (started) fail("warm start ended with an FPT repair held");
       due_after_reset = 1'b0;
-      reset_no_wait = 1'b0;
+      reset_no_wait   = 1'b0;
       if (warm_rpt_writes != 0) fail("RPT repaired while an FPT repair was held");
       reset_now = 1'b1;
       repeat (2) @(negedge clk);
@@ -531,7 +538,7 @@ initial begin
   verbose = $test$plusargs("verbose");
   void'($value$plusargs("watchdog=%d", watchdog_cycles));
 
-  cycle = 0;
+  cycle  = 0;
   errors = 0;
   traffic_defaults();
   write_serial = 0;
@@ -590,7 +597,7 @@ initial begin
   warm_start_running = 1'b0;
   started = 1'b0;
   host_queue.push_back('{rank: hot_rows[0].rank, bg: hot_rows[0].bg, ba: hot_rows[0].ba,
-                         row: hot_rows[0].row, col: '0, tag: 8'd0, write: 1'b1});
+                       row: hot_rows[0].row, col: '0, tag: 8'd0, write: 1'b1});
   tag_busy[0] = 1'b1;
   host_req = host_queue[0];
   host_valid = 1'b1;
