@@ -10,6 +10,7 @@ rtl/prim/rhm_ram_1r1w.sv
 rtl/prim/rhm_ram_1p.sv
 rtl/prim/rhm_fifo.sv
 rtl/prim/rhm_reg_slice.sv
+rtl/rhm_meta_pkg.sv
 rtl/rhm_meta.sv
 rtl/rhm_quar_pkg.sv
 rtl/rhm_remap.sv
