@@ -1097,6 +1097,226 @@ int rhm_model_remap_check(int rank, int bg, int ba, int row, int out_rank, int o
   return 1;
 }
 
+/* Pointer tables */
+
+/* Both copies of FPT (one entry per row) and RPT (one per slot) as the front
+ * end has performed their writes. An entry is 0 when empty, else the slot or
+ * home row id plus 1. A row's location follows its FPT writes, because the
+ * block holds the row's requests from before the first FPT write until the
+ * release. */
+typedef struct {
+  int ready;
+  int starting;
+  int warm;
+  uint32_t quar_base;
+  uint32_t slots;
+  uint32_t *fpt[2];
+  uint32_t *rpt[2];
+  uint8_t *was_away;
+  uint32_t total_rows;
+  int64_t counter[RHM_MODEL_PTR_NUM_CNT];
+} ptr_model_t;
+
+static ptr_model_t ptr;
+
+/* The tables belong to the geometry they were set up with */
+static int ptr_ok(void) { return ptr.ready && m.ready && ptr.total_rows == m.total_rows; }
+
+static void ptr_error(const char *format, ...) {
+  va_list args;
+  m.counter[RHM_MODEL_CNT_REMAP_MISMATCHES]++;
+  ptr.counter[RHM_MODEL_PTR_CNT_ORDER_ERRORS]++;
+  if (m.messages >= m.max_messages) {
+    m.messages++;
+    return;
+  }
+  m.messages++;
+  printf("rhm_model: cycle %lld: pointer tables: ", (long long)m.cycle);
+  va_start(args, format);
+  vprintf(format, args);
+  va_end(args);
+  printf("\n");
+}
+
+static void ptr_free(void) {
+  int copy;
+  for (copy = 0; copy < 2; copy++) {
+    free(ptr.fpt[copy]);
+    free(ptr.rpt[copy]);
+  }
+  free(ptr.was_away);
+  memset(&ptr, 0, sizeof(ptr));
+}
+
+/* Slot s is in bank s mod banks, row quar_base + s / banks */
+static uint32_t slot_id(uint32_t slot) {
+  uint32_t banks = (uint32_t)m.banks;
+  return (slot % banks) * m.rows + ptr.quar_base + slot / banks;
+}
+
+/* Moves the row's location in the remap table, home when to_id is the row */
+static void ptr_locate(uint32_t id, uint32_t to_id) {
+  int rank, bg, ba, row, to_rank, to_bg, to_ba, to_row;
+  split_id(id, &rank, &bg, &ba, &row);
+  split_id(to_id, &to_rank, &to_bg, &to_ba, &to_row);
+  rhm_model_remap_move(rank, bg, ba, row, to_rank, to_bg, to_ba, to_row);
+  if (to_id != id) ptr.was_away[id] = 1;
+}
+
+static uint32_t location_of(uint32_t id) {
+  entry_t *entry = map_find(&m.remap, id);
+  return entry ? entry->value : id;
+}
+
+int rhm_model_ptr_setup(int quar_base, int slots) {
+  int copy;
+  ptr_free();
+  if (!m.ready || quar_base < 0 || slots <= 0 || slots % m.banks != 0 ||
+      (uint32_t)quar_base + (uint32_t)slots / (uint32_t)m.banks > m.rows) {
+    printf("rhm_model: pointer tables: bad geometry\n");
+    return -1;
+  }
+  ptr.quar_base = (uint32_t)quar_base;
+  ptr.slots = (uint32_t)slots;
+  for (copy = 0; copy < 2; copy++) {
+    ptr.fpt[copy] = (uint32_t *)calloc(m.total_rows, sizeof(uint32_t));
+    ptr.rpt[copy] = (uint32_t *)calloc(ptr.slots, sizeof(uint32_t));
+  }
+  ptr.was_away = (uint8_t *)calloc(m.total_rows, 1);
+  if (!ptr.fpt[0] || !ptr.fpt[1] || !ptr.rpt[0] || !ptr.rpt[1] || !ptr.was_away) {
+    ptr_free();
+    return -1;
+  }
+  ptr.total_rows = m.total_rows;
+  ptr.ready = 1;
+  return 0;
+}
+
+void rhm_model_ptr_start(int warm) {
+  if (!ptr_ok()) return;
+  ptr.starting = 1;
+  ptr.warm = warm;
+}
+
+/* DRAM lost: every entry empty and every row at home */
+void rhm_model_ptr_forget(void) {
+  uint32_t id;
+  int copy;
+  if (!ptr_ok()) return;
+  for (id = 0; id < m.total_rows; id++) {
+    if (location_of(id) != id) ptr_locate(id, id);
+  }
+  for (copy = 0; copy < 2; copy++) {
+    memset(ptr.fpt[copy], 0, m.total_rows * sizeof(uint32_t));
+    memset(ptr.rpt[copy], 0, ptr.slots * sizeof(uint32_t));
+  }
+}
+
+/* The start has ended. A cold start must leave every entry empty. A warm one
+ * must leave both copies equal and FPT[X] = S exactly when RPT[S] = X, and
+ * every row where its primary FPT entry says. */
+int rhm_model_ptr_open(void) {
+  int64_t before = ptr.counter[RHM_MODEL_PTR_CNT_ORDER_ERRORS];
+  uint32_t id;
+  uint32_t slot;
+  if (!ptr_ok()) return 0;
+  ptr.starting = 0;
+  for (id = 0; id < m.total_rows; id++) {
+    uint32_t primary = ptr.fpt[0][id];
+    uint32_t target;
+    if (!ptr.warm) {
+      if (primary || ptr.fpt[1][id]) ptr_error("cold start left FPT of row id %u set", id);
+      continue;
+    }
+    if (primary != ptr.fpt[1][id])
+      ptr_error("warm start left the FPT copies of row id %u apart (%u, %u)", id, primary,
+                ptr.fpt[1][id]);
+    if (primary && (ptr.rpt[0][primary - 1] != id + 1 || ptr.rpt[1][primary - 1] != id + 1))
+      ptr_error("warm start left FPT of row id %u on slot %u, whose RPT does not name it", id,
+                primary - 1);
+    target = primary ? slot_id(primary - 1) : id;
+    if (location_of(id) != target) ptr_locate(id, target);
+  }
+  for (slot = 0; slot < ptr.slots; slot++) {
+    uint32_t entry = ptr.rpt[0][slot];
+    if (!ptr.warm) {
+      if (entry || ptr.rpt[1][slot]) ptr_error("cold start left RPT of slot %u set", slot);
+      continue;
+    }
+    if (entry != ptr.rpt[1][slot])
+      ptr_error("warm start left the RPT copies of slot %u apart (%u, %u)", slot, entry,
+                ptr.rpt[1][slot]);
+    if (entry && ptr.fpt[0][entry - 1] != slot + 1)
+      ptr_error("warm start left RPT of slot %u naming row id %u, whose FPT does not name it",
+                slot, entry - 1);
+  }
+  if (!ptr.warm) rhm_model_ptr_forget();
+  return (int)(ptr.counter[RHM_MODEL_PTR_CNT_ORDER_ERRORS] - before);
+}
+
+void rhm_model_fpt_write(int rank, int bg, int ba, int row, int mirror, int valid, int slot) {
+  uint32_t id;
+  uint32_t entry;
+  if (!ptr_ok() || row_id(rank, bg, ba, row, &id) < 0) return;
+  mirror = mirror != 0;
+  if (valid && (slot < 0 || (uint32_t)slot >= ptr.slots)) {
+    ptr_error("FPT of row %d/%d/%d/%d written with slot %d out of range", rank, bg, ba, row, slot);
+    return;
+  }
+  entry = valid ? (uint32_t)slot + 1 : 0;
+  ptr.counter[RHM_MODEL_PTR_CNT_FPT_WRITES]++;
+  ptr.fpt[mirror][id] = entry;
+  if (ptr.starting) return;
+
+  if (valid) {
+    uint32_t to_id = slot_id((uint32_t)slot);
+    uint32_t from_id = location_of(id);
+    if (ptr.rpt[0][slot] != id + 1 || ptr.rpt[1][slot] != id + 1)
+      ptr_error("FPT of row %d/%d/%d/%d names slot %d before both RPT copies name the row", rank,
+                bg, ba, row, slot);
+    if (from_id != to_id) {
+      ptr.counter[from_id == id ? RHM_MODEL_PTR_CNT_MIGRATIONS : RHM_MODEL_PTR_CNT_ONWARD]++;
+      ptr_locate(id, to_id);
+    }
+  } else if (location_of(id) != id) {
+    ptr.counter[RHM_MODEL_PTR_CNT_RETURNS]++;
+    ptr_locate(id, id);
+  }
+}
+
+void rhm_model_rpt_write(int slot, int mirror, int valid, int home_rank, int home_bg, int home_ba,
+                         int home_row) {
+  uint32_t id = 0;
+  uint32_t old;
+  if (!ptr_ok()) return;
+  if (slot < 0 || (uint32_t)slot >= ptr.slots) return;
+  mirror = mirror != 0;
+  if (valid && row_id(home_rank, home_bg, home_ba, home_row, &id) < 0) return;
+  if (valid && (uint32_t)home_row >= ptr.quar_base) {
+    ptr_error("RPT of slot %d names row %d inside the reserved region", slot, home_row);
+    return;
+  }
+  old = ptr.rpt[mirror][slot];
+  ptr.counter[RHM_MODEL_PTR_CNT_RPT_WRITES]++;
+  ptr.rpt[mirror][slot] = valid ? id + 1 : 0;
+  if (ptr.starting || !old || old == ptr.rpt[mirror][slot]) return;
+
+  /* The old occupant must have left: neither FPT copy may still name the slot */
+  if (ptr.fpt[0][old - 1] == (uint32_t)slot + 1 || ptr.fpt[1][old - 1] == (uint32_t)slot + 1)
+    ptr_error("RPT of slot %d changed while FPT of row id %u still names the slot", slot, old - 1);
+}
+
+int rhm_model_ptr_was_away(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  if (!ptr_ok() || row_id(rank, bg, ba, row, &id) < 0) return 0;
+  return ptr.was_away[id];
+}
+
+long long rhm_model_ptr_counter(int id) {
+  if (id < 0 || id >= RHM_MODEL_PTR_NUM_CNT) return -1;
+  return ptr.counter[id];
+}
+
 /* End of test */
 
 void rhm_model_summary(void) {

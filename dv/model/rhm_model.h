@@ -156,6 +156,35 @@ int rhm_model_remap_occupant(int rank, int bg, int ba, int row, int *home_rank, 
 int rhm_model_remap_check(int rank, int bg, int ba, int row, int out_rank, int out_bg, int out_ba,
                           int out_row);
 
+/* Pointer tables in DRAM, both copies, from the entry writes that the front
+ * end performs. rhm_model_ptr_setup gives the first quarantine row and the
+ * number of slots (slot s is in bank s mod banks, row quar_base + s / banks).
+ * Between rhm_model_ptr_start and rhm_model_ptr_open (the block's cold or warm
+ * start) writes are only recorded. Otherwise an FPT write that names a slot
+ * before both RPT copies of that slot name the row, or an RPT change while an
+ * FPT copy of the old occupant still names the slot, is a remap mismatch, and
+ * every FPT write moves the row's location in the remap table. open checks
+ * the tables that the start left and returns the faults found (also counted).
+ * rhm_model_ptr_forget empties both tables, for DRAM lost at power-up. */
+#define RHM_MODEL_PTR_CNT_FPT_WRITES 0
+#define RHM_MODEL_PTR_CNT_RPT_WRITES 1
+#define RHM_MODEL_PTR_CNT_MIGRATIONS 2
+#define RHM_MODEL_PTR_CNT_ONWARD 3
+#define RHM_MODEL_PTR_CNT_RETURNS 4
+#define RHM_MODEL_PTR_CNT_ORDER_ERRORS 5
+#define RHM_MODEL_PTR_NUM_CNT 6
+
+int rhm_model_ptr_setup(int quar_base, int slots);
+void rhm_model_ptr_start(int warm);
+int rhm_model_ptr_open(void);
+void rhm_model_ptr_forget(void);
+void rhm_model_fpt_write(int rank, int bg, int ba, int row, int mirror, int valid, int slot);
+void rhm_model_rpt_write(int slot, int mirror, int valid, int home_rank, int home_bg, int home_ba,
+                         int home_row);
+/* 1 if the row has been away from home since the setup */
+int rhm_model_ptr_was_away(int rank, int bg, int ba, int row);
+long long rhm_model_ptr_counter(int id);
+
 /* End of test: prints the summary and returns the number of errors */
 int rhm_model_final_check(void);
 void rhm_model_summary(void);

@@ -207,6 +207,47 @@ package rhm_model_dpi;
     input int out_row
   );
 
+  // Pointer tables
+  localparam int PTR_CNT_FPT_WRITES = 0;
+  localparam int PTR_CNT_RPT_WRITES = 1;
+  localparam int PTR_CNT_MIGRATIONS = 2;
+  localparam int PTR_CNT_ONWARD = 3;
+  localparam int PTR_CNT_RETURNS = 4;
+  localparam int PTR_CNT_ORDER_ERRORS = 5;
+
+  import "DPI-C" function int rhm_model_ptr_setup(
+    input int quar_base,
+    input int slots
+  );
+  import "DPI-C" function void rhm_model_ptr_start(input int warm);
+  import "DPI-C" function int rhm_model_ptr_open();
+  import "DPI-C" function void rhm_model_ptr_forget();
+  import "DPI-C" function void rhm_model_fpt_write(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row,
+    input int mirror,
+    input int valid,
+    input int slot
+  );
+  import "DPI-C" function void rhm_model_rpt_write(
+    input int slot,
+    input int mirror,
+    input int valid,
+    input int home_rank,
+    input int home_bg,
+    input int home_ba,
+    input int home_row
+  );
+  import "DPI-C" function int rhm_model_ptr_was_away(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row
+  );
+  import "DPI-C" function longint rhm_model_ptr_counter(input int id);
+
   // End of test
   import "DPI-C" function int rhm_model_final_check();
   import "DPI-C" function void rhm_model_summary();

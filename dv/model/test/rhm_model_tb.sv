@@ -36,6 +36,14 @@ module rhm_model_tb;
     rhm_model_remap_move(0, 0, 0, 5, 0, 0, 0, 900);
     if (rhm_model_translate(0, 0, 0, 5, rank, bg, ba, row) != 1) errors++;
     if (rank != 0 || bg != 0 || ba != 0 || row != 900) errors++;
+
+    // Pointer tables: slot 3 of one bank is row 963
+    if (rhm_model_ptr_setup(960, 8) != 0) errors++;
+    rhm_model_rpt_write(3, 0, 1, 0, 0, 0, 6);
+    rhm_model_rpt_write(3, 1, 1, 0, 0, 0, 6);
+    rhm_model_fpt_write(0, 0, 0, 6, 0, 1, 3);
+    if (rhm_model_translate(0, 0, 0, 6, rank, bg, ba, row) != 1 || row != 963) errors++;
+    if (rhm_model_ptr_counter(PTR_CNT_MIGRATIONS) != 64'd1) errors++;
     if (rhm_model_final_check() != 0) errors++;
     rhm_model_free();
 

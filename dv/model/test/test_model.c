@@ -537,6 +537,76 @@ static void test_remap(void) {
   rhm_model_free();
 }
 
+/* Two banks, slots 0 .. 7 from row 960: slot s is in bank s % 2, row 960 + s / 2 */
+static void test_pointer_tables(void) {
+  int rank;
+  int bg;
+  int ba;
+  int row;
+  CHECK_EQ(rhm_model_init(1, 1, 2, 1024, 128, 8, 1, 1), 0);
+  rhm_model_set_verbose(0);
+  CHECK_EQ(rhm_model_ptr_setup(960, 8), 0);
+
+  /* Cold start over a stale entry: open finds it unless it was cleared */
+  rhm_model_ptr_start(0);
+  rhm_model_rpt_write(2, 1, 1, 0, 0, 0, 40);
+  CHECK_EQ(rhm_model_ptr_open(), 1);
+  rhm_model_ptr_start(0);
+  rhm_model_rpt_write(2, 1, 0, 0, 0, 0, 0);
+  CHECK_EQ(rhm_model_ptr_open(), 0);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 1);
+
+  /* Migration of row 5 into slot 3 in the right order */
+  rhm_model_rpt_write(3, 0, 1, 0, 0, 0, 5);
+  rhm_model_rpt_write(3, 1, 1, 0, 0, 0, 5);
+  rhm_model_fpt_write(0, 0, 0, 5, 1, 1, 3);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(ba, 1);
+  CHECK_EQ(row, 961);
+  rhm_model_fpt_write(0, 0, 0, 5, 0, 1, 3);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 1);
+  CHECK_EQ(rhm_model_ptr_counter(RHM_MODEL_PTR_CNT_MIGRATIONS), 1);
+
+  /* Onward to slot 4 with one RPT copy missing, then the old RPT cleared early */
+  rhm_model_rpt_write(4, 0, 1, 0, 0, 0, 5);
+  rhm_model_fpt_write(0, 0, 0, 5, 0, 1, 4);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 2);
+  rhm_model_rpt_write(3, 0, 0, 0, 0, 0, 0);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 3);
+  rhm_model_rpt_write(4, 1, 1, 0, 0, 0, 5);
+  rhm_model_fpt_write(0, 0, 0, 5, 1, 1, 4);
+  rhm_model_rpt_write(3, 1, 0, 0, 0, 0, 0);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 3);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(ba, 0);
+  CHECK_EQ(row, 962);
+  CHECK_EQ(rhm_model_ptr_counter(RHM_MODEL_PTR_CNT_ONWARD), 1);
+
+  /* Warm start with the copies apart, then repaired */
+  rhm_model_ptr_start(1);
+  CHECK_EQ(rhm_model_ptr_open(), 0);
+  rhm_model_ptr_start(1);
+  rhm_model_fpt_write(0, 0, 1, 9, 1, 1, 4);
+  CHECK_EQ(rhm_model_ptr_open(), 1);
+  rhm_model_ptr_start(1);
+  rhm_model_fpt_write(0, 0, 1, 9, 1, 0, 0);
+  CHECK_EQ(rhm_model_ptr_open(), 0);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 1);
+  CHECK_EQ(row, 962);
+
+  /* Return home: FPT cleared in both copies, then RPT */
+  rhm_model_fpt_write(0, 0, 0, 5, 0, 0, 0);
+  CHECK_EQ(rhm_model_translate(0, 0, 0, 5, &rank, &bg, &ba, &row), 0);
+  rhm_model_fpt_write(0, 0, 0, 5, 1, 0, 0);
+  rhm_model_rpt_write(4, 0, 0, 0, 0, 0, 0);
+  rhm_model_rpt_write(4, 1, 0, 0, 0, 0, 0);
+  CHECK_EQ(COUNTER(REMAP_MISMATCHES), 4);
+  CHECK_EQ(rhm_model_ptr_counter(RHM_MODEL_PTR_CNT_RETURNS), 1);
+  CHECK_EQ(rhm_model_ptr_was_away(0, 0, 0, 5), 1);
+  CHECK_EQ(rhm_model_ptr_was_away(0, 0, 0, 6), 0);
+  rhm_model_free();
+}
+
 static void test_full_geometry(void) {
   int i;
   int events = 0;
@@ -576,6 +646,7 @@ int rhm_model_unit_test(void) {
   test_half_double();
   test_failsafe_chain();
   test_remap();
+  test_pointer_tables();
   test_full_geometry();
   printf("model unit test: %d checks, %d failed\n", checks, failures);
   return failures;
