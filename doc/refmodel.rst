@@ -83,6 +83,39 @@ The model also keeps each row's true count since its last reported
 mitigation or the start of the epoch, and reports an underestimate if the
 estimate is ever below it.
 
+Pointer tables
+--------------
+
+In the quarantine build the model keeps both copies of both pointer tables,
+FPT (one entry per row) and RPT (one per slot), as the front end performs
+their writes. The testbench decodes every entry that a write lands on,
+through the table layout of the quarantine specification, and reports it
+with ``rhm_model_fpt_write`` or ``rhm_model_rpt_write``. Slot s lies in bank
+s mod the number of banks, at row quar_base + s / banks.
+
+An FPT write is what moves a row. FPT[X] written with slot S puts X at S's
+location, and FPT[X] cleared puts it home. The block holds X's requests from
+before the first FPT write until the release, so no request of X can leave
+between the write and the release, and every request that leaves is checked
+exactly against the row's location at that time. A move is a migration when
+the row was home and an onward move when it was in a slot. The model also
+checks the order of the writes:
+
+* FPT[X] may name S only after both copies of RPT[S] name X;
+* RPT[S] may change only after neither FPT copy of its old row names S;
+* a move may not go into a slot that holds another row, or into a slot used
+  earlier in the epoch (as for ``rhm_model_remap_move``).
+
+Between ``rhm_model_ptr_start`` and ``rhm_model_ptr_open``, which bracket the
+block's cold or warm start, writes are only recorded. When the start ends, a
+cold start must have left every entry of both copies empty, and every row is
+then at home. A warm start must have left the two copies of every entry
+equal, and FPT[X] = S exactly when RPT[S] = X. Each row is then where its
+primary FPT entry says. Every failed check counts as a remap mismatch. For
+example, with two banks and slots from row 960, slot 3 is row 961 of bank 1:
+RPT[3] := row 5 in both copies and then FPT[5] := 3 moves row 5 there, while
+FPT[5] := 4 with only one copy of RPT[4] written is a mismatch.
+
 Device oracle
 -------------
 
@@ -175,6 +208,14 @@ Interface
        ``rhm_model_remap_occupant``, ``rhm_model_remap_check``
      - Remap table: moves, where a row's data is, what a slot holds, and a
        check of a translation
+   * - ``rhm_model_ptr_setup``, ``rhm_model_ptr_start``, ``rhm_model_ptr_open``,
+       ``rhm_model_ptr_forget``
+     - Pointer tables: geometry, a start and its end, DRAM lost
+   * - ``rhm_model_fpt_write``, ``rhm_model_rpt_write``
+     - One pointer entry that the front end has written
+   * - ``rhm_model_ptr_was_away``, ``rhm_model_ptr_counter``
+     - Whether a row has ever left home, and the counts of entry writes,
+       migrations, onward moves, returns and order faults
    * - ``rhm_model_final_check``, ``rhm_model_summary``
      - Summary, and the number of errors
 
@@ -196,17 +237,16 @@ Interface
    * - late
      - Due rows that took slack or more ACTs before their report
    * - remap mismatches
-     - Translations that differ from the table, and moves into a slot that
-       is occupied or was used earlier in the epoch
+     - Translations that differ from the table, moves into a slot that is
+       occupied or was used earlier in the epoch, pointer writes out of order,
+       and tables that a start left wrong
 
 Not modeled
 -----------
 
-* The remap table holds FPT (a row's location) and RPT (a slot's row) as
-  the testbench reports moves. It flags a move into a slot that holds another
-  row, or into a slot already used in this epoch. The DRAM copies of the
-  tables, their warm-start repair, the Bloom filters and the pointer cache
-  are not modeled.
+* The warm start's decisions, the Bloom filters and the pointer cache are
+  not modeled. The model checks the tables that a start leaves, not the
+  steps it takes.
 * RFM is ignored. An in-DRAM RFM restores victims in a real device, so the
   oracle is conservative there.
 * The device does not refresh in self-refresh, because no REF is reported
@@ -224,5 +264,6 @@ estimate at T_G and with T_G above T_H - 1, double-sided hammering to due
 with the slack check, T_H - 1 ACTs on each side of an epoch boundary under a
 threshold change, REFsb and self-refresh counting, the rolling refresh,
 Half-Double at blast radius 2 through a swizzle, a fail-safe chain over a
-whole bank with table rows, and the full geometry. ``model-dpi-check``
+whole bank with table rows, the pointer tables (write order, onward move,
+return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.

@@ -13,6 +13,15 @@ from the reference model (tracker, due rows, oracle) or from the testbench's
 own bookkeeping (request order, handshakes, reset rules), never from the
 design.
 
+The testbench builds in two ways. The base build (``dv/top/rhm_tb.f``) takes
+``rtl/rhm_base.f``, without the quarantine and PRAC. The quarantine build
+(``dv/top/rhm_tb_quar.f``) takes ``rtl/rhm_noprac.f`` and defines
+``RHM_TB_QUAR``, and the testbench stops at once if that define and the
+build's ``HAS_QUAR`` disagree. In the quarantine build the set-up writes
+``QUAR_KEY`` and ``QUAR_CTRL`` (``ENABLE`` set, so that rows are migrated,
+and ``WARM`` as the test asks) before ``CTRL.ENABLE``, then waits for
+``req_ready_o`` to rise, which ends the start.
+
 Every test runs the reduced configuration (``RHM_CFG_REDUCED``: 2 ranks, 4
 banks per rank, 8,192 rows per bank) from a random initial state with
 assertions on, with backpressure on every port that has a ready. The epoch is
@@ -50,7 +59,8 @@ Structure
    * - ``dv/top/rhm_tb_apb.sv``, ``dv/top/rhm_tb_regs_pkg.sv``
      - APB4 master and the register addresses it uses
    * - ``dv/top/rhm_tb_pkg.sv``
-     - Knobs, DDR5 timings, shared queues and statistics
+     - Knobs, DDR5 timings, the device data and the host's values, shared
+       queues and statistics
 
 The scheduler is a closed-page model. Each request that leaves the block
 becomes one demand ACT, and a PRE follows after tRAS. It keeps tRC (30
@@ -68,10 +78,31 @@ only when neither is ready. A strict priority of injections would starve the
 metadata ACTs of a bank during a fail-safe chain and time out its RCT writes. A refresh-row injection becomes an ACT and a PRE with source injected,
 and an RFM injection waits for its banks to close.
 
+The device holds the 64-byte data of every line that anything has touched,
+and a line never written reads as zero. A request that the scheduler accepts
+from ``req_o`` is performed at once at its translated location. A write
+stores a fresh value (its write number and host line), and a read must find
+the value of the last write to its host line. That value is kept per host
+row and column, so a write that is lost or goes to the wrong place fails the
+next read of its line. Requests that leave with ``error`` set are not
+performed.
+
 The front end accepts metadata requests with random backpressure, asks the
 scheduler for a metadata ACT of the line's row (one for a whole row burst),
 and answers at least 4 cycles after that ACT, after a random latency, in
-random order. It stores line data with byte masks and the poison bit, and it
+random order. A metadata read takes the line's data when it is accepted, and
+a write lands when it is answered, so every request-path transfer accepted
+earlier is performed before the access (rule 1 of the metadata port) and a
+transfer accepted later is not copied. The ACT of a row burst first
+completes every demand transfer to its row that the scheduler still holds,
+inside that activation, whatever ``act_allow_o`` says (rule 2). Only the
+quarantine's row bursts may reach rows outside the reserved region. Each
+pointer-table entry that a write lands on goes to the reference model, and a
+pointer entry written with a partial byte mask fails. A test can make a
+pointer line answer every read as uncorrectable or out of range (every byte
+255) until it is written. When DRAM is powered up in the quarantine build,
+the pointer rows hold random values, which the cold start must clear. The
+front end stores line data with byte masks and the poison bit, and it
 poisons every line of a row that the oracle reports as flipped. On a test's
 command it answers the next RCT reads as corrected, uncorrectable, poisoned
 or with out-of-range counts (every byte 255), withholds an answer past the
@@ -101,7 +132,21 @@ Checks
    * - Each request leaves once, unchanged, one cycle after acceptance, in
        arrival order, with ``error`` set exactly for the table groups, and
        translated as the model's remap table says
+     - Request output, base build
+   * - Each request leaves once, with its column and direction, after every
+       earlier request to its row, exactly at the location that the model's
+       remap table gives for its row at that time, with ``error`` set exactly
+       for the reserved region (and then untranslated) or for rows of a
+       pointer line that a test has made bad in both copies
+     - Request output, quarantine build
+   * - Every read finds the latest value written to its host line
      - Request output
+   * - FPT names a slot only after both copies of that slot's RPT entry name
+       the row, an RPT entry changes only after both FPT copies of its old
+       row have moved away, no move goes into an occupied slot or a slot
+       used earlier in the epoch, and a start leaves the tables empty (cold)
+       or consistent (warm)
+     - Every pointer entry that lands, and the end of each start
    * - Metadata requests only to the reserved region, never two to one line,
        no tag reused while outstanding, nothing issued after a reset before
        ``meta_idle_i`` was high
@@ -253,6 +298,112 @@ in flight finish, and running the model's final check. It prints
      - Demand ACT rate
      - DR-11
 
+Quarantine tests
+----------------
+
+These tests run on the quarantine build only. Each ends as above, with no
+oracle violation and no device flip at the device threshold of T_RH 500, and
+with the data and pointer-table checks. Each fails if the scenario did not
+happen (for example no migration, no onward move or no return), so that a
+test never passes on a block that does not move rows. Every base test also
+runs on the quarantine build under its name with ``_quar`` appended, with
+migrations on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 62 18
+
+   * - Test
+     - Stimulus and what it checks
+     - Review finding
+   * - ``top_q_migration``
+     - Six rows in each of four banks hammered past T_H in turn, three times,
+       with reads and writes of their first four lines, over four epochs, so
+       that halves are drained and rows return.
+     -
+   * - ``top_q_half_double``
+     - 24 rows moved, so that slots fill three rows of every bank. In bank 2
+       the occupants of the lower two slot rows are brought to T_H - 2 and
+       the third is hammered to three times T_H, so that its moves and victim
+       refreshes activate its neighbors in the quarantine. Blast radius 2.
+     -
+   * - ``top_q_quar_hammer``
+     - Twelve moved rows hammered in turn to twice T_H inside the quarantine,
+       so that they move onward, with reads and writes.
+     -
+   * - ``top_q_juggernaut``
+     - One row hammered to T_H eight times over, with its home neighbors
+       between the rounds, so that it moves again and again and the copies'
+       and pointer lines' ACTs add to the counts.
+     -
+   * - ``top_q_ptr_errors``
+     - After eight rows of bank 6 have moved, the primary FPT line of one reads
+       uncorrectable and the primary RPT line of another reads out of range,
+       and the block alone is reset and warm-started. Right after the start,
+       while the pointer cache is empty and the drain has not reached them,
+       the two rows in the highest slots are read: the primary FPT line of
+       one is bad, so its walk must use the mirror and ``STAT_PTR_REPAIR``
+       must count, and both FPT copies of the other are bad, so its request
+       must leave with ``error`` set and ``ERR_PTR_FATAL`` must be raised.
+       The model enters fail-safe mode when that request leaves.
+     -
+   * - ``top_q_reset_warm``
+     - Six resets of the block alone, each a few cycles after the front end
+       sees a copy read, an RPT entry or an FPT entry land, first during
+       migrations and then during onward moves of rows already away. A warm
+       start follows each, and the host request held through the reset is
+       offered in the first cycle after it. Each step then waits two epoch
+       boundaries, because fail-safe mode after the reset takes no
+       migration.
+     - R2-2
+   * - ``top_q_reset_cold``
+     - A reset of the block alone while a migration is copying, with four
+       rows away, then a cold start. Every row must be home and the tables
+       empty, and after fail-safe mode has ended two more rows must move.
+     -
+   * - ``top_q_bloom_clear``
+     - Six rows moved in one epoch. Through the next epoch, in which they
+       return and their half's filter is cleared, a write and a read of the
+       same line of each are sent back to back with no backpressure, so that
+       a read overtaking its write finds the old value.
+     - R2-5
+   * - ``top_q_dr06``
+     - Bank 7 throttled by a pool at T_H - 1 while one row is written three
+       times T_H over, so that its copy is requested while demand writes to
+       it wait for ``act_allow_o``. Fails if no demand transfer was
+       completed inside a copy's burst.
+     - DR-06
+   * - ``top_q_dr12``
+     - At T_RH 128 (T_H 56) and 128 REFs per epoch, eight rows of every
+       bank hammered in turn through a whole epoch, so that migrations and
+       onward moves take every slot of the current half. Fails if the half
+       took more or fewer than its 256 slots in the epoch, or if
+       ``STAT_QUAR_REFUSED`` counted no refusal.
+     - DR-12
+   * - ``top_q_dr13``
+     - One row of every bank hammered past T_H at four points of the epoch,
+       so that the admission budget shrinks as REFs pass. Refused jobs must
+       still be refreshed.
+     - DR-13
+   * - ``top_q_latency``
+     - See below.
+     -
+
+The latency test moves eight rows, waits until nothing is in flight, clears
+the statistics, and sends requests to moved and never-moved rows with
+``req_ready_i`` always high. For each request it measures the cycles from
+acceptance to the first cycle on ``req_o``. At the end of the window, with
+nothing inside the block, the rule checked is:
+
+- the requests that took 1 cycle are exactly as many as ``STAT_BLOOM_NEG``
+  counted, so every Bloom-negative request took 1 cycle;
+- the requests that took 2 or 3 cycles are exactly as many as
+  ``STAT_PCACHE_HIT`` counted, so every pointer-cache hit took at most 3;
+- the requests of rows never moved that took more than 1 cycle are no more
+  than ``STAT_BLOOM_POS``, so they can only be filter false positives.
+
+A window in which ``req_ready_i`` fell, or in which no hit was counted, fails.
+
 Running
 -------
 
@@ -313,16 +464,7 @@ also in the second simulator), on the build without quarantine and PRAC
 Planned tests
 -------------
 
-The quarantine with remap and PRAC handling are not built yet. When they
-are, these cases of the plan's reviews become top-level tests:
-
-- a reset between the pointer-table writes of an onward move, and between
-  the two FPT copies, followed by a warm start (review case R2-2, traces in
-  ``dv/tests/cases/migration_*.txt``);
-- a read accepted in the cycle a Bloom filter clear starts, behind a write to
-  the same row in the pointer-cache stages (R2-5, ``migration_bloom_clear``);
-- victim-refresh and metadata ACTs to a bank at RAAMMT and during alert
-  back-off, which ``act_stop_o`` must stop, and an RFM that arrives while a
-  row burst is open (R2-3);
-- write hammering of a row under migration while its bank is throttled
-  (DR-06), full halves (DR-12) and admission control (DR-13).
+PRAC handling is not built yet. When it is, victim-refresh and metadata ACTs
+to a bank at RAAMMT and during alert back-off, which ``act_stop_o`` must
+stop, and an RFM that arrives while a row burst is open (review case R2-3)
+become top-level tests.

@@ -14,6 +14,9 @@ function automatic void identity_swizzle();
 endfunction
 int unsigned device_threshold = 0;
 bit models_up = 1'b0;
+bit quar_started = 1'b0;
+longint unsigned quar_start_cycle;
+longint unsigned quar_start_limit = 200_000;
 longint unsigned meas_acts_start;
 longint unsigned meas_cycle_start;
 
@@ -49,6 +52,12 @@ task automatic power_up_models();
                                  int'($urandom % ROWS_PER_BANK));
   end
   u_meta.cold_start();
+  if (HAS_QUAR) begin
+    if (rhm_model_ptr_setup(int'(QUAR_BASE_DEFAULT), int'(2 * SLOTS_PER_HALF)) != 0) begin
+      $fatal(1, "%s: reference model refused the pointer tables", TEST);
+    end
+    u_meta.scramble_pointer_tables();
+  end
 endtask
 
 // Reset of the block alone: asserted between edges, released on an edge. In
@@ -142,6 +151,7 @@ task automatic program_block(input bit cold_boot);
     u_device.blast_now = REG_BLAST_RESET;
   end
   if (act_allow != '0) fail("act_allow high while the block is disabled");
+  if (HAS_QUAR) program_quarantine();
   u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
 
   // The model's release returns it to the reset thresholds, so the shadow
@@ -153,11 +163,47 @@ task automatic program_block(input bit cold_boot);
     u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
     rhm_model_end_failsafe();
   end
+  if (HAS_QUAR) wait_quarantine_open();
+endtask
+
+// Quarantine registers before the enable. A cold start after the first one
+// abandons the data of every row that was away, so the host's values are
+// dropped and only lines written afterwards are checked.
+task automatic program_quarantine();
+  int unsigned ctrl;
+  ctrl = (knobs.quar_enable ? REG_QUAR_CTRL_ENABLE : 0) | (knobs.quar_warm ? REG_QUAR_CTRL_WARM : 0);
+  u_apb.write(REG_QUAR_KEY, knobs.quar_key);
+  u_apb.write(REG_QUAR_CTRL, ctrl);
+  if (!knobs.quar_warm && quar_started) begin
+    host_data.delete();
+    host_data_complete = 1'b0;
+  end
+  quar_started = 1'b1;
+  rhm_model_ptr_start(int'(knobs.quar_warm));
+  quar_start_cycle = cycle;
+endtask
+
+// The start ends when req_ready_o rises; the tables it left go to the model
+task automatic wait_quarantine_open();
+  longint unsigned end_cycle;
+  int faults;
+  end_cycle = cycle + quar_start_limit;
+  while (!req_ready && cycle < end_cycle) @(posedge clk);
+  if (!req_ready) begin
+    $fatal(1, "%s: req_ready_o still low %0d cycles after the %s start began", TEST,
+           cycle - quar_start_cycle, knobs.quar_warm ? "warm" : "cold");
+  end
+  faults = rhm_model_ptr_open();
+  $display("%s: %s start of the quarantine took %0d cycles", TEST,
+           knobs.quar_warm ? "warm" : "cold", cycle - quar_start_cycle);
+  if (faults != 0) fail($sformatf("the %s start left %0d pointer-table faults",
+                                  knobs.quar_warm ? "warm" : "cold", faults));
 endtask
 
 // Power-up of everything, then traffic
 task automatic start_env(input bit cold_boot);
   if (knobs.device_radius < knobs.blast) knobs.device_radius = knobs.blast;
+  if (TB_QUAR != HAS_QUAR) $fatal(1, "%s: RHM_TB_QUAR does not match the build's quarantine", TEST);
   power_up_models();
   u_sched.start();
   reset_block(urange(4, 12));
@@ -188,7 +234,7 @@ endtask
 task automatic hammer(input int unsigned bank, input int unsigned rows[$], input int unsigned count);
   for (int unsigned n = 0; n < count; n++) begin
     foreach (rows[i]) begin
-      host_q.push_back(make_req(bank, rows[i], $urandom % LINES_PER_ROW, chance(30)));
+      host_q.push_back(make_req(bank, rows[i], $urandom % knobs.col_limit, chance(30)));
     end
   end
 endtask
@@ -290,6 +336,14 @@ task automatic finish_test();
            rhm_model_counter(CNT_LATE), rhm_model_counter(CNT_MAX_DISTURB));
   $display("%s: %0d refresh ACTs of jobs lost in reset, %0d of no logged job, %0d jobs lost, %0d jobs open",
            TEST, u_device.stale_acts, u_device.stray_acts, u_device.jobs_lost, u_device.jobs_open());
+  $display("%s: %0d host writes, %0d reads checked against the device data, %0d demand transfers completed in row bursts",
+           TEST, data_writes, data_reads_checked, u_sched.burst_completed);
+  if (HAS_QUAR) begin
+    $display("%s: %0d migrations, %0d onward moves, %0d returns, %0d FPT and %0d RPT entry writes, %0d bad pointer-line reads, %0d requests lost to a pointer line",
+             TEST, rhm_model_ptr_counter(PTR_CNT_MIGRATIONS), rhm_model_ptr_counter(PTR_CNT_ONWARD),
+             rhm_model_ptr_counter(PTR_CNT_RETURNS), rhm_model_ptr_counter(PTR_CNT_FPT_WRITES),
+             rhm_model_ptr_counter(PTR_CNT_RPT_WRITES), u_meta.bad_line_reads, ptr_loss_requests);
+  end
   foreach (repeats[kind]) begin
     if (repeats[kind] != 0) $display("%s: %0d more failures of kind '%s'", TEST, repeats[kind], kind);
   end

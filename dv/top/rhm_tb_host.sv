@@ -34,7 +34,7 @@ module rhm_tb_host
     end else begin
       row = $urandom % host_row_limit();
     end
-    return make_req(bank, row, $urandom % LINES_PER_ROW, chance(knobs.write_percent));
+    return make_req(bank, row, $urandom % knobs.col_limit, chance(knobs.write_percent));
   endfunction
 
   always @(posedge clk_i) begin

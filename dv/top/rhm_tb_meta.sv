@@ -25,6 +25,7 @@ module rhm_tb_meta
     longint unsigned earliest;
     fault_e fault;
     bit late;
+    logic [LINE_BITS-1:0] rdata;
   } entry_t;
 
   entry_t held[$];
@@ -33,9 +34,17 @@ module rhm_tb_meta
   int unsigned write_timeout_pending = 0;
   longint unsigned write_timeouts;
 
-  // Line store: data and poison per line address
-  logic [LINE_BITS-1:0] store[longint unsigned];
-  bit poisoned[longint unsigned];
+  // Pointer lines that answer every read with a fault until they are written
+  fault_e bad_line[longint unsigned];
+  longint unsigned bad_line_reads;
+  longint unsigned ptr_entries_written;
+
+  // Steps of the quarantine's moves as the front end sees them: row bursts
+  // accepted (copy read, copy write) and pointer entries landed (RPT, FPT)
+  longint unsigned copy_reads;
+  longint unsigned copy_writes;
+  longint unsigned rpt_landed;
+  longint unsigned fpt_landed;
 
   int unsigned next_act_id = 0;
   bit burst_open[NUM_BANKS];
@@ -72,6 +81,116 @@ module rhm_tb_meta
     return HAS_QUAR && addr.row >= QUAR_BASE_DEFAULT && addr.row < table_base;
   endfunction
 
+  function automatic bit is_rct_row(input int unsigned row);
+    return is_table_row(row) && row - table_base >= RCT_ROW_OFFSET &&
+        row - table_base < RCT_ROW_OFFSET + RCT_DRAM_ROWS;
+  endfunction
+
+  // Table row offsets of the pointer lines: FPT, FPT mirror, RPT, RPT mirror
+  function automatic int ptr_kind(input int unsigned row);
+    int unsigned offset;
+    if (!HAS_QUAR || !is_table_row(row)) return -1;
+    offset = row - table_base;
+    if (offset >= FPT_ROW_OFFSET && offset < FPT_ROW_OFFSET + FPT_DRAM_ROWS) return 0;
+    if (offset >= FPT_MIRROR_ROW_OFFSET && offset < FPT_MIRROR_ROW_OFFSET + FPT_DRAM_ROWS) return 1;
+    if (offset >= RPT_ROW_OFFSET && offset < RPT_ROW_OFFSET + RPT_DRAM_ROWS) return 2;
+    if (offset >= RPT_MIRROR_ROW_OFFSET && offset < RPT_MIRROR_ROW_OFFSET + RPT_DRAM_ROWS) return 3;
+    return -1;
+  endfunction
+
+  // Home row of entry k of an FPT line, and slot of entry k of an RPT line
+  function automatic row_addr_t fpt_home(input line_addr_t addr, input bit mirror,
+                                         input int unsigned k);
+    bank_t bank;
+    row_t row;
+    bank = bank_of(addr.rank, addr.bg, addr.ba);
+    if (mirror) bank = partner_bank(bank);
+    row = row_t'(((addr.row - table_base - (mirror ? FPT_MIRROR_ROW_OFFSET : FPT_ROW_OFFSET)) <<
+                  PTR_PER_ROW_W) | (32'(addr.col) << PTR_PER_LINE_W) | k);
+    return row_addr_t'({bank, row});
+  endfunction
+
+  function automatic int unsigned rpt_slot(input line_addr_t addr, input bit mirror,
+                                           input int unsigned k);
+    bank_t bank;
+    bank = bank_of(addr.rank, addr.bg, addr.ba);
+    if (mirror) bank = partner_bank(bank);
+    return (32'(addr.col) << (BANK_W + PTR_PER_LINE_W)) | (k << BANK_W) | bank;
+  endfunction
+
+  // Every whole entry of a pointer line write goes to the model as it lands.
+  // The encoding back through the package helpers guards the decoding above.
+  function automatic void ptr_write_landed(input meta_req_t req);
+    int kind;
+    kind = ptr_kind(req.addr.row);
+    if (kind < 0) return;
+    for (int unsigned k = 0; k < PTR_PER_LINE; k++) begin
+      logic [3:0] mask;
+      logic [31:0] value;
+      mask = req.mask[4*k+:4];
+      value = req.data[32*k+:32];
+      if (mask == 4'b0000) continue;
+      if (mask != 4'b1111) begin
+        fail($sformatf("pointer entry %0d of line %h written with byte mask %b", k, req.addr, mask));
+        continue;
+      end
+      ptr_entries_written++;
+      if (kind < 2) fpt_landed++;
+      else rpt_landed++;
+      if (kind < 2) begin
+        row_addr_t home;
+        fpt_entry_t entry;
+        home = fpt_home(req.addr, kind == 1, k);
+        entry = fpt_entry_t'(value);
+        if (fpt_line(bank_of(home.rank, home.bg, home.ba), home.row, kind == 1, row_t'(table_base)) !=
+            req.addr) begin
+          $fatal(1, "FPT line decoding disagrees with fpt_line for line %h", req.addr);
+        end
+        rhm_model_fpt_write(int'(home.rank), int'(home.bg), int'(home.ba), int'(home.row),
+                            kind == 1, int'(entry.valid), int'(entry.slot));
+      end else begin
+        int unsigned slot;
+        rpt_entry_t entry;
+        slot = rpt_slot(req.addr, kind == 3, k);
+        entry = rpt_entry_t'(value);
+        if (slot >= 2 * SLOTS_PER_HALF) continue;
+        if (rpt_line(slot_t'(slot), kind == 3, row_t'(table_base)) != req.addr) begin
+          $fatal(1, "RPT line decoding disagrees with rpt_line for line %h", req.addr);
+        end
+        rhm_model_rpt_write(int'(slot), kind == 3, int'(entry.valid), int'(entry.home.rank),
+                            int'(entry.home.bg), int'(entry.home.ba), int'(entry.home.row));
+      end
+    end
+  endfunction
+
+  // Fresh DRAM: the pointer lines hold random values, which only a cold start
+  // clears, and the model learns them as a start's writes
+  function automatic void scramble_pointer_tables();
+    line_addr_t addr;
+    meta_req_t req;
+    if (!HAS_QUAR) return;
+    rhm_model_ptr_start(0);
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      for (int unsigned offset = FPT_ROW_OFFSET; offset < TABLE_ROWS_USED; offset++) begin
+        for (int unsigned c = 0; c < LINES_PER_ROW; c++) begin
+          addr = line_addr_t'({bank_t'(b), row_t'(table_base + offset), col_t'(c)});
+          req = '0;
+          req.op = META_WR;
+          req.addr = addr;
+          req.mask = '1;
+          for (int unsigned w = 0; w < LINE_BITS / 32; w++) req.data[32*w+:32] = $urandom;
+          dram_data[line_key(addr)] = req.data;
+          ptr_write_landed(req);
+        end
+      end
+    end
+  endfunction
+
+  // A pointer line answers reads with a fault until it is written
+  function automatic void make_line_bad(input line_addr_t addr, input fault_e fault);
+    bad_line[line_key(addr)] = fault;
+  endfunction
+
   // Force a class on the next RCT reads
   function automatic void inject(input fault_e fault, input int unsigned count);
     repeat (count) begin
@@ -89,7 +208,7 @@ module rhm_tb_meta
     addr.row = row_t'(row);
     for (int unsigned c = 0; c < LINES_PER_ROW; c++) begin
       addr.col = col_t'(c);
-      poisoned[line_key(addr)] = 1'b1;
+      dram_poison[line_key(addr)] = 1'b1;
     end
   endfunction
 
@@ -97,7 +216,7 @@ module rhm_tb_meta
   // model's rows of that line are raised the same way
   function automatic void report_lost(input line_addr_t addr);
     int unsigned first;
-    if (!is_table_row(addr.row)) return;
+    if (!is_rct_row(addr.row)) return;
     first = (addr.row - table_base - RCT_ROW_OFFSET) * (ROW_BYTES * 8 / COUNT_W) +
         addr.col * RCT_ROWS_PER_LINE;
     lines_lost++;
@@ -115,8 +234,11 @@ module rhm_tb_meta
     lost_q.delete();
     meta_act_q.delete();
     meta_act_done.delete();
-    store.delete();
-    poisoned.delete();
+    dram_data.delete();
+    dram_poison.delete();
+    host_data.delete();
+    host_data_complete = 1'b1;
+    bad_line.delete();
     unknown_tag_pending = 0;
     write_timeout_pending = 0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) burst_open[b] = 1'b0;
@@ -155,9 +277,11 @@ module rhm_tb_meta
     if (meta_req_valid_i && meta_req_ready_o) begin
       entry_t e;
       int unsigned bank;
+      longint unsigned key_in;
       stat_meta_req++;
       if (wait_idle) fail("metadata request issued after reset before meta_idle_i was high");
-      if (!in_region(meta_req_i.addr)) begin
+      // Only the quarantine's copies, which are row bursts, reach home rows
+      if (!in_region(meta_req_i.addr) && !(HAS_QUAR && meta_req_i.burst != BURST_NONE)) begin
         fail($sformatf("metadata request outside the reserved region: row %0d",
                        meta_req_i.addr.row));
       end
@@ -177,6 +301,10 @@ module rhm_tb_meta
         end
       end
       bank = bank_index(meta_req_i.addr.rank, meta_req_i.addr.bg, meta_req_i.addr.ba);
+      if (meta_req_i.burst == BURST_FIRST && !is_table_row(meta_req_i.addr.row)) begin
+        if (meta_req_i.op == META_RD) copy_reads++;
+        else copy_writes++;
+      end
       e.req = meta_req_i;
       e.accepted = now;
       e.earliest = now + urange(knobs.meta_lat_min, knobs.meta_lat_max);
@@ -195,13 +323,22 @@ module rhm_tb_meta
         a.bank = bank;
         a.row = meta_req_i.addr.row;
         a.hold = (meta_req_i.burst == BURST_FIRST) ? 2 * LINES_PER_ROW + 8 : 4;
+        a.burst = meta_req_i.burst == BURST_FIRST;
         a.asked = now;
         meta_act_q.push_back(a);
         e.act_id = a.id;
       end
       burst_open[bank] = meta_req_i.burst == BURST_FIRST || meta_req_i.burst == BURST_NEXT;
       burst_act[bank] = e.act_id;
-      if (meta_req_i.op == META_RD && is_table_row(meta_req_i.addr.row) && fault_q.size() != 0) begin
+      // A read is performed when it is accepted, after every request-path
+      // transfer accepted earlier, so that a later transfer is never copied
+      key_in = line_key(meta_req_i.addr);
+      e.rdata = dram_data.exists(key_in) ? dram_data[key_in] : '0;
+      if (meta_req_i.op == META_RD && bad_line.exists(key_in)) begin
+        e.fault = bad_line[key_in];
+        bad_line_reads++;
+      end
+      if (meta_req_i.op == META_RD && is_rct_row(meta_req_i.addr.row) && fault_q.size() != 0) begin
         e.fault = fault_q.pop_front();
         fault_count[e.fault]++;
       end
@@ -264,17 +401,19 @@ module rhm_tb_meta
           rsp.status = RSP_OK;
           if (e.late) late_rsp++;
           if (e.req.op == META_WR) begin
-            if (!store.exists(key)) store[key] = '0;
+            if (!dram_data.exists(key)) dram_data[key] = '0;
             for (int unsigned k = 0; k < LINE_BYTES; k++) begin
-              if (e.req.mask[k]) store[key][8*k+:8] = e.req.data[8*k+:8];
+              if (e.req.mask[k]) dram_data[key][8*k+:8] = e.req.data[8*k+:8];
             end
-            poisoned[key] = e.req.poison;
+            dram_poison[key] = e.req.poison;
+            if (bad_line.exists(key)) bad_line.delete(key);
+            ptr_write_landed(e.req);
             rsp.data = '0;
           end else begin
-            rsp.data = store.exists(key) ? store[key] : '0;
-            if (poisoned.exists(key) && poisoned[key]) rsp.status = RSP_POISONED;
+            rsp.data = e.rdata;
+            if (dram_poison.exists(key) && dram_poison[key]) rsp.status = RSP_POISONED;
           end
-          if (e.req.op == META_RD && !e.late &&
+          if (e.req.op == META_RD && !e.late && is_rct_row(e.req.addr.row) &&
               (rsp.status == RSP_POISONED || e.fault == FAULT_UNCORR ||
                e.fault == FAULT_POISONED || e.fault == FAULT_OUT_OF_RANGE)) begin
             report_lost(e.req.addr);

@@ -4,6 +4,13 @@ package rhm_tb_pkg;
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
 
+  // Build under test: the quarantine build's file list defines RHM_TB_QUAR
+`ifdef RHM_TB_QUAR
+  localparam bit TB_QUAR = 1'b1;
+`else
+  localparam bit TB_QUAR = 1'b0;
+`endif
+
   // DDR5-4800 timings in block cycles of four DRAM clocks
   typedef struct {
     int unsigned rc;
@@ -90,6 +97,11 @@ package rhm_tb_pkg;
     int unsigned meta_rsp_bp_percent;
     // device
     int unsigned device_radius;
+    // quarantine: QUAR_CTRL fields and key, columns the host uses
+    bit quar_enable;
+    bit quar_warm;
+    int unsigned quar_key;
+    int unsigned col_limit;
   } knobs_t;
 
   knobs_t knobs;
@@ -124,6 +136,10 @@ package rhm_tb_pkg;
     knobs.meta_lat_max = 60;
     knobs.meta_rsp_bp_percent = 0;
     knobs.device_radius = 2;
+    knobs.quar_enable = 1'b1;
+    knobs.quar_warm = 1'b0;
+    knobs.quar_key = 'h9E37_79B9;
+    knobs.col_limit = LINES_PER_ROW;
   endfunction
 
   // Run state
@@ -210,12 +226,14 @@ package rhm_tb_pkg;
   int unsigned tags_inside[1<<REQ_TAG_W];
 
   // Metadata ACTs asked of the scheduler by the front end, and the cycle each
-  // was issued
+  // was issued. The ACT of a row burst first completes the row's demand
+  // transfers that the scheduler holds.
   typedef struct {
     int unsigned id;
     int unsigned bank;
     int unsigned row;
     int unsigned hold;
+    bit burst;
     longint unsigned asked;
   } meta_act_t;
 
@@ -233,6 +251,43 @@ package rhm_tb_pkg;
     FAULT_OUT_OF_RANGE,
     FAULT_UNKNOWN_TAG
   } fault_e;
+
+  // Device data of every line touched, by line address, shared by the request
+  // path and the metadata port, and the host's latest value of each of its
+  // lines. A line never written holds 0. After a cold start of the quarantine
+  // the host's values of moved rows are lost, so host_data_complete is 0 and
+  // only lines written since then are checked.
+  logic [LINE_BITS-1:0] dram_data[longint unsigned];
+  bit dram_poison[longint unsigned];
+  logic [LINE_BITS-1:0] host_data[longint unsigned];
+  bit host_data_complete = 1'b1;
+  longint unsigned data_writes;
+  longint unsigned data_reads_checked;
+
+  function automatic longint unsigned line_key_of(input rank_t rank, input bg_t bg, input ba_t ba,
+                                                  input row_t row, input col_t col);
+    line_addr_t addr;
+    addr.rank = rank;
+    addr.bg = bg;
+    addr.ba = ba;
+    addr.row = row;
+    addr.col = col;
+    return longint'(addr);
+  endfunction
+
+  // Requests to rows outside the reserved region may leave with error set
+  // only after a test has made a pointer line bad in both copies
+  bit ptr_loss_allowed = 1'b0;
+  longint unsigned ptr_loss_requests;
+
+  // Added latency of each request that left, from acceptance to the first
+  // cycle shown on req_o, while req_ready_i was high
+  longint unsigned lat_one;
+  longint unsigned lat_two_three;
+  longint unsigned lat_more;
+  longint unsigned lat_home_slow;
+  longint unsigned lat_away;
+  bit lat_measure = 1'b0;
 
   // Flipped rows whose lines the device poisons, as bank * rows + row
   int unsigned poison_q[$];

@@ -35,6 +35,9 @@ module rhm_tb_reqsb
   longint unsigned max_latency;
   longint unsigned latency_sum;
   longint unsigned errors_flagged;
+  longint unsigned last_stall = 0;
+  longint unsigned lat_excluded = 0;
+  longint unsigned data_value = 0;
 
   initial begin
     seq = 0;
@@ -47,6 +50,58 @@ module rhm_tb_reqsb
   function automatic longint unsigned row_key(input rank_t rank, input bg_t bg, input ba_t ba,
                                               input row_t row);
     return longint'(bank_index(rank, bg, ba)) * ROWS_PER_BANK + row;
+  endfunction
+
+  // The transfer on the device at its translated location: a write stores a
+  // fresh value, a read must find the host line's latest value
+  function automatic void perform(input req_t host, input req_out_t out);
+    longint unsigned device_key;
+    longint unsigned host_key;
+    logic [LINE_BITS-1:0] found;
+    device_key = line_key_of(out.rank, out.bg, out.ba, out.row, out.col);
+    host_key = line_key_of(host.rank, host.bg, host.ba, host.row, host.col);
+    if (host.write) begin
+      logic [LINE_BITS-1:0] value;
+      data_value++;
+      value = {LINE_BITS / 128{data_value, host_key}};
+      dram_data[device_key] = value;
+      host_data[host_key] = value;
+      data_writes++;
+      return;
+    end
+    if (!host_data.exists(host_key) && !host_data_complete) return;
+    found = dram_data.exists(device_key) ? dram_data[device_key] : '0;
+    data_reads_checked++;
+    if (found != (host_data.exists(host_key) ? host_data[host_key] : '0)) begin
+      fail_once("data", $sformatf("read of row %0d/%0d/%0d/%0d col %0d at %0d/%0d/%0d/%0d found %s, not the latest write %s",
+                        host.rank, host.bg, host.ba, host.row, host.col, out.rank, out.bg,
+                        out.ba, out.row, data_name(found), host_data.exists(host_key) ?
+                        data_name(host_data[host_key]) : "(none)"));
+    end
+  endfunction
+
+  // A written value names its write number and line
+  function automatic string data_name(input logic [LINE_BITS-1:0] value);
+    if (value == '0) return "zero";
+    return $sformatf("write %0d of line %h", value[127:64], value[63:0]);
+  endfunction
+
+  // Latency of a request that left while req_ready_i stayed high
+  function automatic void measure_latency(input entry_t e, input longint unsigned shown);
+    longint unsigned latency;
+    if (last_stall >= e.accepted) begin
+      lat_excluded++;
+      return;
+    end
+    latency = shown - e.accepted;
+    if (latency == 1) lat_one++;
+    else if (latency <= 3) lat_two_three++;
+    else lat_more++;
+    if (rhm_model_ptr_was_away(int'(e.req.rank), int'(e.req.bg), int'(e.req.ba), int'(e.req.row))) begin
+      lat_away++;
+    end else if (latency > 1) begin
+      lat_home_slow++;
+    end
   endfunction
 
   function automatic int unsigned inside_count();
@@ -119,9 +174,16 @@ module rhm_tb_reqsb
           expect_error = is_table_row(e.req.row) ||
               (QUAR_EN && e.req.row >= QUAR_BASE_DEFAULT);
           if (out_i.error) errors_flagged++;
-          if (out_i.error != expect_error && !(QUAR_EN && out_i.error)) begin
+          if (QUAR_EN && out_i.error && !expect_error && ptr_loss_allowed) begin
+            ptr_loss_requests++;
+          end else if (out_i.error != expect_error) begin
             fail_once("error flag", $sformatf("request to row %0d left with error %0b, expected %0b", e.req.row,
                            out_i.error, expect_error));
+          end
+          if (out_i.error && {out_i.rank, out_i.bg, out_i.ba, out_i.row} !=
+              {e.req.rank, e.req.bg, e.req.ba, e.req.row}) begin
+            fail_once("error translated", $sformatf("request to row %0d left with error set, translated to row %0d",
+                                   e.req.row, out_i.row));
           end
           if (!out_i.error &&
               rhm_model_remap_check(int'(e.req.rank), int'(e.req.bg), int'(e.req.ba),
@@ -130,6 +192,8 @@ module rhm_tb_reqsb
             fail($sformatf("request to row %0d translated to row %0d against the model",
                            e.req.row, out_i.row));
           end
+          if (!out_i.error) perform(e.req, out_i);
+          if (QUAR_EN && lat_measure) measure_latency(e, presented);
         end
         if (tags_inside[e.req.tag] != 0) tags_inside[e.req.tag]--;
         last_handshake = cycle;
@@ -149,6 +213,7 @@ module rhm_tb_reqsb
       end
 
       out_busy_q = out_valid_i && !out_ready_i;
+      if (out_valid_i && !out_ready_i) last_stall = cycle;
     end
   end
 

@@ -53,6 +53,7 @@ module rhm_tb_sched
   longint unsigned inj_act_at[NUM_BANKS][$];
   inj_t inj_rfm_q[NUM_RANKS][$];
   int unsigned demand_rr;
+  longint unsigned burst_completed = 0;
 
   // Throttle history. A command chosen at a clock edge is shown in the next
   // cycle c, so the inputs read at that edge are from c - 1, index 0 holds
@@ -189,6 +190,19 @@ module rhm_tb_sched
       b = r * BANKS_PER_RANK + k;
       if (ba < 0 || int'(ba_of_bank(b)) == ba) begin
         if (idle_at[b] < end_cycle) idle_at[b] = end_cycle;
+      end
+    end
+  endfunction
+
+  // A row burst's ACT first completes the demand transfers to its row that
+  // wait here, inside that activation and whatever act_allow says
+  function automatic void complete_in_burst(input int unsigned b, input int unsigned row);
+    for (int i = demand_q[b].size() - 1; i >= 0; i--) begin
+      if (demand_q[b][i].row == row_t'(row)) begin
+        demand_q[b].delete(i);
+        pending--;
+        served_bank[b]++;
+        burst_completed++;
       end
     end
   endfunction
@@ -370,6 +384,9 @@ module rhm_tb_sched
           do_act(meta_act_q[meta_index].bank, meta_act_q[meta_index].row, SRC_META,
                  meta_act_q[meta_index].hold, now, o);
           meta_act_done[meta_act_q[meta_index].id] = now;
+          if (meta_act_q[meta_index].burst) begin
+            complete_in_burst(meta_act_q[meta_index].bank, meta_act_q[meta_index].row);
+          end
           meta_act_q.delete(meta_index);
           issued = 1'b1;
         end else if (inj_bank >= 0) begin

@@ -502,8 +502,615 @@ task automatic test_dr11();
   expect_no_error(1 << ERR_EVT_OVERFLOW_BIT, "tracker event FIFO");
 endtask
 
+// Quarantine helpers
+
+function automatic bit is_away(input int unsigned bank, input int unsigned row);
+  int rank, bg, ba, to_row;
+  return rhm_model_translate(int'(rank_of_bank(bank)), int'(bg_of_bank(bank)),
+                             int'(ba_of_bank(bank)), int'(row), rank, bg, ba, to_row) != 0;
+endfunction
+
+// Reads and writes of the first knobs.col_limit lines of the given rows, so
+// that reads find earlier writes
+task automatic data_traffic(input int unsigned bank, input int unsigned rows[$],
+                            input int unsigned count, input int unsigned write_percent = 40);
+  repeat (count) begin
+    host_q.push_back(make_req(bank, rows[$urandom % rows.size()], $urandom % knobs.col_limit,
+                              chance(write_percent)));
+  end
+endtask
+
+// Hammer each row past T_H, a few at a time, and wait for the model to see
+// it leave home. Returns the number of rows that moved.
+task automatic migrate_rows(input int unsigned bank, input int unsigned rows[$],
+                            input longint unsigned limit, output int unsigned moved);
+  longint unsigned end_cycle;
+  int unsigned t_h;
+  t_h = rhm_model_t_h();
+  end_cycle = cycle + limit;
+  foreach (rows[i]) begin
+    if (!is_away(bank, rows[i])) hammer_row(bank, rows[i], t_h + 4);
+  end
+  wait_host_empty(limit);
+  moved = 0;
+  while (cycle < end_cycle) begin
+    moved = 0;
+    foreach (rows[i]) moved += is_away(bank, rows[i]);
+    if (moved == rows.size()) break;
+    wait_cycles(200);
+  end
+endtask
+
+task automatic quar_knobs();
+  knobs.col_limit = 4;
+  knobs.write_percent = 40;
+  knobs.n_pro = 255;
+  knobs.quar_enable = 1'b1;
+  knobs.quar_warm = 1'b0;
+endtask
+
+function automatic void expect_moves(input int kind, input longint unsigned at_least,
+                                     input string what);
+  if (rhm_model_ptr_counter(kind) < at_least) begin
+    fail($sformatf("scenario not reached: %0d %s, expected at least %0d",
+                   rhm_model_ptr_counter(kind), what, at_least));
+  end
+endfunction
+
+task automatic read_stat(input int unsigned index, output int unsigned value);
+  u_apb.read(reg_stat(index), value);
+endtask
+
+// Migration under random reads and writes: rows of four banks are hammered
+// past T_H one after another while reads and writes of them and of their
+// neighbors run, over three epochs so that the halves are drained again
+task automatic test_q_migration();
+  int unsigned rows[NUM_BANKS][$];
+  quar_knobs();
+  knobs.refs_per_epoch = 32;
+  knobs.traffic_percent = 20;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  for (int unsigned b = 0; b < NUM_BANKS; b += 2) begin
+    for (int k = 0; k < 6; k++) rows[b].push_back(500 + 300 * b + 40 * k);
+  end
+  for (int round = 0; round < 3; round++) begin
+    int unsigned t_h;
+    t_h = rhm_model_t_h();
+    for (int unsigned n = 0; n < t_h + 4; n++) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b += 2) begin
+        hammer(b, rows[b], 1);
+        if (n % 3 == 0) data_traffic(b, rows[b], 2);
+      end
+    end
+    wait_host_empty(300_000);
+    for (int unsigned b = 0; b < NUM_BANKS; b += 2) data_traffic(b, rows[b], 200, 30);
+    wait_boundaries(1, 300_000);
+    for (int unsigned b = 0; b < NUM_BANKS; b += 2) data_traffic(b, rows[b], 200, 30);
+    wait_host_empty(300_000);
+  end
+  wait_boundaries(1, 300_000);
+  for (int unsigned b = 0; b < NUM_BANKS; b += 2) data_traffic(b, rows[b], 300, 0);
+  wait_host_empty(300_000);
+  expect_moves(PTR_CNT_MIGRATIONS, 4, "migrations");
+  expect_moves(PTR_CNT_RETURNS, 1, "returns");
+  if (data_reads_checked < 1000) fail($sformatf("only %0d reads checked", data_reads_checked));
+endtask
+
+// Half-Double against quarantined rows: rows moved into neighboring slots of
+// one bank, the middle one brought to T_H - 2, then the outer one hammered
+// to three times T_H so that its moves and refreshes activate the middle one
+task automatic test_q_half_double();
+  int unsigned rows[$];
+  int unsigned moved;
+  quar_knobs();
+  knobs.refs_per_epoch = 64;
+  knobs.traffic_percent = 10;
+  knobs.blast = 2;
+  knobs.device_radius = 2;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+
+  // Slots fill bank by bank, so 3 * NUM_BANKS moves put three slot rows in every bank
+  for (int k = 0; k < int'(3 * NUM_BANKS); k++) rows.push_back(200 + 37 * k);
+  migrate_rows(1, rows, 400_000, moved);
+  $display("%s: %0d of %0d rows moved", TEST, moved, rows.size());
+  begin
+    int unsigned t_h;
+    int rank, bg, ba;
+    int unsigned occupant[$];
+    t_h = rhm_model_t_h();
+
+    // Occupants of three neighboring slot rows of bank 2
+    for (int r = 0; r + 2 < int'(SLOT_ROWS) && occupant.size() < 3; r++) begin
+      occupant.delete();
+      for (int d = 0; d < 3; d++) begin
+        foreach (rows[i]) begin
+          int to_row;
+          if (rhm_model_translate(int'(rank_of_bank(1)), int'(bg_of_bank(1)), int'(ba_of_bank(1)),
+                                  int'(rows[i]), rank, bg, ba, to_row) != 0 &&
+              bank_index(rank, bg, ba) == 2 && to_row == int'(QUAR_BASE_DEFAULT) + r + d) begin
+            occupant.push_back(rows[i]);
+          end
+        end
+        if (occupant.size() != d + 1) break;
+      end
+    end
+    if (occupant.size() < 3) begin
+      fail($sformatf("scenario not reached: %0d occupied slot rows in bank 2", occupant.size()));
+    end else begin
+      hammer_row(1, occupant[1], t_h - 2);
+      hammer_row(1, occupant[0], t_h - 2);
+      wait_host_empty(200_000);
+      hammer_row(1, occupant[2], 3 * t_h);
+      data_traffic(1, occupant, 200);
+      wait_host_empty(400_000);
+    end
+  end
+  expect_moves(PTR_CNT_MIGRATIONS, NUM_BANKS, "migrations");
+endtask
+
+// Hammering of the quarantine region: every moved row hammered in turn to
+// twice T_H, so that rows move onward, with reads and writes of them
+task automatic test_q_quar_hammer();
+  int unsigned rows[$];
+  int unsigned moved;
+  quar_knobs();
+  knobs.refs_per_epoch = 64;
+  knobs.traffic_percent = 10;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int k = 0; k < 12; k++) rows.push_back(1000 + 53 * k);
+  migrate_rows(3, rows, 300_000, moved);
+  $display("%s: %0d of %0d rows moved", TEST, moved, rows.size());
+  begin
+    int unsigned t_h;
+    t_h = rhm_model_t_h();
+    for (int unsigned n = 0; n < 2 * t_h; n++) begin
+      hammer(3, rows, 1);
+      if (n % 4 == 0) data_traffic(3, rows, 4);
+    end
+    wait_host_empty(600_000);
+  end
+  expect_moves(PTR_CNT_MIGRATIONS, 6, "migrations");
+  expect_moves(PTR_CNT_ONWARD, 3, "onward moves");
+endtask
+
+// Juggernaut: one row hammered on and on, so that it moves again and again
+// and the moves' own copy and pointer ACTs add to its neighbors' counts,
+// with its home neighbors hammered in between
+task automatic test_q_juggernaut();
+  int unsigned row;
+  quar_knobs();
+  knobs.refs_per_epoch = 64;
+  knobs.traffic_percent = 5;
+  watchdog_limit = 1_800_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  row = 2222;
+  begin
+    int unsigned t_h;
+    int unsigned pair[$];
+    int unsigned single[$];
+    t_h = rhm_model_t_h();
+    single.push_back(row);
+    pair.push_back(neighbor(5, row, -1));
+    pair.push_back(neighbor(5, row, 1));
+    for (int round = 0; round < 8; round++) begin
+      hammer_row(5, row, t_h);
+      hammer(5, pair, t_h / 4);
+      data_traffic(5, single, 20);
+    end
+    wait_host_empty(900_000);
+  end
+  expect_moves(PTR_CNT_MIGRATIONS, 1, "migrations");
+  expect_moves(PTR_CNT_ONWARD, 3, "onward moves");
+endtask
+
+// Slot that holds a row, from the model's remap table
+function automatic int unsigned slot_of(input int unsigned bank, input int unsigned row);
+  int rank, bg, ba, to_row;
+  void'(rhm_model_translate(int'(rank_of_bank(bank)), int'(bg_of_bank(bank)),
+                            int'(ba_of_bank(bank)), int'(row), rank, bg, ba, to_row));
+  return (to_row - QUAR_BASE_DEFAULT) * NUM_BANKS + bank_index(rank, bg, ba);
+endfunction
+
+// Uncorrectable and out-of-range pointer-table responses: before a warm
+// start the primary FPT line of one moved row reads uncorrectable and the
+// primary RPT line of another reads out of range; after it, a walk finds a
+// bad primary FPT line, and last both FPT copies of a moved row are bad
+task automatic test_q_ptr_errors();
+  int unsigned rows[$];
+  int unsigned moved;
+  int unsigned value;
+  quar_knobs();
+  knobs.refs_per_epoch = 64;
+  knobs.traffic_percent = 10;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int k = 0; k < 8; k++) rows.push_back(3000 + 61 * k);
+  migrate_rows(6, rows, 300_000, moved);
+  data_traffic(6, rows, 200, 60);
+  wait_host_empty(200_000);
+  if (moved < 4) begin
+    fail($sformatf("scenario not reached: %0d of %0d rows moved", moved, rows.size()));
+    return;
+  end
+  begin
+    int unsigned bank;
+    int unsigned away[$];
+    bank = 6;
+    foreach (rows[i]) if (is_away(bank, rows[i])) away.push_back(rows[i]);
+
+    // Before the warm start
+    u_meta.make_line_bad(fpt_line(bank_t'(bank), row_t'(away[0]), 1'b0, row_t'(table_base)),
+                         FAULT_UNCORR);
+    u_meta.make_line_bad(rpt_line(slot_t'(slot_of(bank, away[1])), 1'b0, row_t'(table_base)),
+                         FAULT_OUT_OF_RANGE);
+    knobs.quar_warm = 1'b1;
+    reset_block(8);
+    program_block(1'b0);
+
+    // Right after the warm start the pointer cache is empty and the drain
+    // returns the rows slot by slot, so the two rows in the highest slots
+    // are still away: one walk meets a bad primary FPT line, the other both
+    // copies bad
+    u_apb.write(reg_stat(STAT_PTR_REPAIR_INDEX), 0);
+    away.sort() with (slot_of(bank, item));
+    away.reverse();
+    u_meta.make_line_bad(fpt_line(bank_t'(bank), row_t'(away[0]), 1'b0, row_t'(table_base)),
+                         FAULT_UNCORR);
+    u_meta.make_line_bad(fpt_line(bank_t'(bank), row_t'(away[1]), 1'b0, row_t'(table_base)),
+                         FAULT_UNCORR);
+    u_meta.make_line_bad(fpt_line(bank_t'(bank), row_t'(away[1]), 1'b1, row_t'(table_base)),
+                         FAULT_UNCORR);
+    ptr_loss_allowed = 1'b1;
+    host_q.push_back(make_req(bank, away[0], 0, 1'b0));
+    host_q.push_back(make_req(bank, away[1], 0, 1'b0));
+    wait_host_empty(200_000);
+    read_stat(STAT_PTR_REPAIR_INDEX, value);
+    if (value == 0) fail("no pointer repair after a walk found the primary FPT line bad");
+    if (ptr_loss_requests == 0) fail("a row whose FPT line is bad in both copies left without error");
+    else rhm_model_failsafe(int'(LOSS_PTR));
+    u_apb.read(REG_ERR_STATUS, value);
+    if ((value & (1 << ERR_PTR_FATAL_BIT)) == 0) fail("ERR_PTR_FATAL not raised");
+    begin
+      int unsigned rest[$];
+      for (int i = 2; i < away.size(); i++) rest.push_back(away[i]);
+      data_traffic(bank, rest, 100, 30);
+    end
+    wait_boundaries(2, 400_000);
+  end
+  if (u_meta.bad_line_reads == 0) fail("scenario not reached: no bad pointer line was read");
+endtask
+
+// Reset of the block alone in mid-move, at one step of a move after another,
+// each followed by a warm start, with a request offered in the first cycle.
+// After a reset of the block alone fail-safe mode lasts two boundaries and
+// takes no migration, so each step waits for them first.
+task automatic test_q_reset_warm();
+  int unsigned rows[$];
+  quar_knobs();
+  knobs.refs_per_epoch = 16;
+  knobs.traffic_percent = 10;
+  knobs.meta_lat_max = 120;
+  watchdog_limit = 1_800_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int k = 0; k < 12; k++) rows.push_back(700 + 45 * k);
+  for (int step = 0; step < 6; step++) begin
+    longint unsigned start;
+    longint unsigned end_cycle;
+    int unsigned t_h;
+    int unsigned row;
+    int unsigned one[$];
+    bit reached;
+    row = rows[step];
+    one.push_back(row);
+    t_h = rhm_model_t_h();
+
+    // Steps 3 to 5 reset during an onward move of a row already away
+    if (step >= 3) begin
+      int unsigned moved;
+      migrate_rows(4, one, 100_000, moved);
+      if (moved == 0) fail($sformatf("scenario not reached: row %0d did not move", row));
+    end
+    data_traffic(4, one, 16, 60);
+    case (step % 3)
+      0: start = u_meta.copy_reads;
+      1: start = u_meta.rpt_landed;
+      default: start = u_meta.fpt_landed;
+    endcase
+    hammer_row(4, row, 2 * t_h);
+    end_cycle = cycle + 200_000;
+    reached = 1'b0;
+    while (cycle < end_cycle && !reached) begin
+      @(posedge clk);
+      case (step % 3)
+        0: reached = u_meta.copy_reads > start;
+        1: reached = u_meta.rpt_landed > start;
+        default: reached = u_meta.fpt_landed > start;
+      endcase
+    end
+    if (!reached) fail($sformatf("scenario not reached: no move step %0d seen", step));
+    wait_cycles(urange(0, 6));
+    $display("%s: reset at move step %0d, cycle %0d", TEST, step, cycle);
+    knobs.quar_warm = 1'b1;
+    knobs.inj_bp_percent = 0;
+    reset_block(urange(1, 20));
+    knobs.inj_bp_percent = 20;
+    program_block(1'b0);
+    host_q.delete();
+    data_traffic(4, rows, 100, 30);
+    wait_host_empty(200_000);
+    wait_boundaries(2, 300_000);
+  end
+  data_traffic(4, rows, 200, 0);
+  wait_host_empty(200_000);
+endtask
+
+// Reset of the block alone in mid-move followed by a cold start: the tables
+// must come back empty and traffic must go home
+task automatic test_q_reset_cold();
+  int unsigned rows[$];
+  int unsigned moved;
+  int unsigned first[$];
+  int unsigned last[$];
+  quar_knobs();
+  knobs.refs_per_epoch = 32;
+  knobs.traffic_percent = 10;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int k = 0; k < 6; k++) rows.push_back(4000 + 29 * k);
+  for (int k = 0; k < 4; k++) first.push_back(rows[k]);
+  for (int k = 4; k < 6; k++) last.push_back(rows[k]);
+  migrate_rows(2, first, 300_000, moved);
+  begin
+    longint unsigned start;
+    start = u_meta.copy_reads;
+    hammer_row(2, rows[4], 2 * rhm_model_t_h());
+    while (u_meta.copy_reads == start && cycle < 2_000_000) @(posedge clk);
+  end
+  wait_cycles(urange(0, 40));
+  knobs.quar_warm = 1'b0;
+  reset_block(10);
+  program_block(1'b0);
+  host_q.delete();
+  foreach (rows[i]) begin
+    if (is_away(2, rows[i])) fail($sformatf("row %0d still away after a cold start", rows[i]));
+  end
+  data_traffic(2, rows, 300, 40);
+  wait_host_empty(200_000);
+  wait_boundaries(2, 300_000);
+  migrate_rows(2, last, 300_000, moved);
+  data_traffic(2, rows, 300, 30);
+  wait_host_empty(200_000);
+  expect_moves(PTR_CNT_MIGRATIONS, 2, "migrations");
+endtask
+
+// R2-5: rows returned home from a half keep their filter bits until the
+// half's clear, so a write and a read of each are sent back to back during
+// the drain epoch; a read that overtakes its write finds the old data
+task automatic test_q_bloom_clear();
+  int unsigned rows[$];
+  int unsigned moved;
+  longint unsigned ready_low;
+  longint unsigned boundary;
+  quar_knobs();
+  knobs.refs_per_epoch = 24;
+  knobs.traffic_percent = 0;
+  knobs.req_bp_percent = 0;
+  knobs.pending_max = 100_000;
+  watchdog_limit = 1_800_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int k = 0; k < 6; k++) rows.push_back(1500 + 70 * k);
+  migrate_rows(0, rows, 200_000, moved);
+  $display("%s: %0d of %0d rows moved", TEST, moved, rows.size());
+  wait_boundaries(1, 300_000);
+  ready_low = 0;
+
+  // Write and read pairs of the returned rows until the drain epoch has ended
+  boundary = u_device.boundaries;
+  for (int n = 0; u_device.boundaries == boundary && n < 200_000; n++) begin
+    int unsigned row;
+    int unsigned col;
+    row = rows[n % rows.size()];
+    col = $urandom % knobs.col_limit;
+    host_q.push_back(make_req(0, row, col, 1'b1));
+    host_q.push_back(make_req(0, row, col, 1'b0));
+    while (host_q.size() > 8) begin
+      @(posedge clk);
+      if (!req_ready && req_valid && rst_n) ready_low++;
+    end
+  end
+  wait_host_empty(200_000);
+  $display("%s: %0d cycles with a request offered and req_ready_o low", TEST, ready_low);
+  expect_moves(PTR_CNT_RETURNS, 1, "returns");
+endtask
+
+// DR-06: a row written again and again while its bank is throttled by a pool
+// at T_H - 1, so that its copy must not wait behind held demand writes
+task automatic test_q_dr06();
+  int unsigned pool[$];
+  int unsigned row;
+  quar_knobs();
+  knobs.refs_per_epoch = 64;
+  knobs.traffic_percent = 5;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  row = 5100;
+  for (int k = 0; k < 8; k++) pool.push_back(neighbor(7, 6000, 4 * k));
+  begin
+    int unsigned t_h;
+    t_h = rhm_model_t_h();
+    for (int unsigned n = 0; n + 1 < t_h; n++) hammer(7, pool, 1);
+    wait_host_empty(300_000);
+    for (int unsigned n = 0; n < 3 * t_h; n++) begin
+      host_q.push_back(make_req(7, row, n % knobs.col_limit, 1'b1));
+      if (n % 16 == 0) hammer(7, pool, 1);
+      if (n % 8 == 0) host_q.push_back(make_req(7, row, $urandom % knobs.col_limit, 1'b0));
+    end
+    wait_host_empty(400_000);
+    begin
+      int unsigned single[$];
+      single.push_back(row);
+      data_traffic(7, single, 64, 0);
+    end
+    wait_host_empty(100_000);
+  end
+  expect_moves(PTR_CNT_MIGRATIONS, 1, "migrations");
+  if (u_sched.burst_completed == 0) fail("scenario not reached: no demand transfer waited for a copy");
+endtask
+
+// DR-12: at T_RH 128 (T_H 56) and 128 REFs per epoch, eight rows of every
+// bank hammered round robin through a whole epoch, so that moves and onward
+// moves fill the current half; the rest must be refused and refreshed
+task automatic test_q_dr12();
+  int unsigned value;
+  int unsigned rows[NUM_BANKS][$];
+  longint unsigned moves_start;
+  longint unsigned moves;
+  quar_knobs();
+  knobs.refs_per_epoch = 128;
+  knobs.traffic_percent = 0;
+  knobs.t_rh = T_RH_MIN;
+  knobs.slack = SLACK_MIN;
+  knobs.t_g = 32;
+  device_threshold = T_RH_DEFAULT;
+  knobs.timing.rc = 10;
+  knobs.timing.ras = 6;
+  knobs.timing.rp = 4;
+  watchdog_limit = 1_800_000;
+  start_env(1'b1);
+  wait_boundaries(1, 400_000);
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    for (int k = 0; k < 8; k++) rows[b].push_back(100 + 131 * k + 17 * b);
+  end
+  u_apb.write(reg_stat(STAT_QUAR_REFUSED_INDEX), 0);
+  moves_start = rhm_model_ptr_counter(PTR_CNT_MIGRATIONS) + rhm_model_ptr_counter(PTR_CNT_ONWARD);
+  begin
+    longint unsigned boundary;
+    boundary = u_device.boundaries;
+    while (u_device.boundaries == boundary) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) hammer(b, rows[b], 1);
+      while (host_q.size() > 256) @(posedge clk);
+    end
+  end
+  moves = rhm_model_ptr_counter(PTR_CNT_MIGRATIONS) + rhm_model_ptr_counter(PTR_CNT_ONWARD) -
+      moves_start;
+  wait_host_empty(300_000);
+  read_stat(STAT_QUAR_REFUSED_INDEX, value);
+  $display("%s: %0d moves into one half in the epoch, %0d refused", TEST, moves, value);
+  if (moves > SLOTS_PER_HALF) fail($sformatf("%0d moves into a half of %0d slots", moves, SLOTS_PER_HALF));
+  if (moves < SLOTS_PER_HALF) begin
+    fail($sformatf("scenario not reached: the half took %0d of %0d slots", moves, SLOTS_PER_HALF));
+  end
+  if (value == 0) fail("no migration refused after the half was full");
+endtask
+
+// DR-13: rows due early and late in an epoch; admission may refuse a
+// migration, and every refused job must still be refreshed
+task automatic test_q_dr13();
+  int unsigned value;
+  quar_knobs();
+  knobs.refs_per_epoch = 32;
+  knobs.traffic_percent = 10;
+  watchdog_limit = 1_500_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int phase = 0; phase < 4; phase++) begin
+    int unsigned t_h;
+    t_h = rhm_model_t_h();
+    wait_epoch_progress(phase * knobs.refs_per_epoch / 4);
+    for (int unsigned n = 0; n < t_h + 2; n++) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) hammer_row(b, 900 + 400 * phase + 7 * b, 1);
+    end
+    wait_host_empty(300_000);
+  end
+  read_stat(STAT_QUAR_REFUSED_INDEX, value);
+  $display("%s: %0d migrations refused, %0d done", TEST, value,
+           rhm_model_ptr_counter(PTR_CNT_MIGRATIONS));
+  expect_moves(PTR_CNT_MIGRATIONS, 1, "migrations");
+endtask
+
+// Latency targets: with no move running, every request that leaves in 1
+// cycle is counted by the block as Bloom-negative and every one in 2 or 3
+// as a pointer-cache hit, the counts must match exactly, and a row never
+// moved may be slower only as a filter false positive
+task automatic test_q_latency();
+  int unsigned rows[$];
+  int unsigned moved;
+  int unsigned negative;
+  int unsigned positive;
+  int unsigned hit;
+  longint window_moves;
+  quar_knobs();
+  knobs.refs_per_epoch = 64;
+  knobs.traffic_percent = 0;
+  knobs.req_bp_percent = 0;
+  knobs.pending_max = 100_000;
+  watchdog_limit = 1_200_000;
+  start_env(1'b1);
+  wait_boundaries(1, 300_000);
+  for (int k = 0; k < 8; k++) rows.push_back(2500 + 90 * k);
+  migrate_rows(1, rows, 300_000, moved);
+  wait_cycles(3000);
+  while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
+
+  // Window: statistics cleared with nothing inside the block
+  for (int unsigned s = STAT_BLOOM_NEG_INDEX; s <= STAT_PCACHE_MISS_INDEX; s++) u_apb.write(reg_stat(s), 0);
+  u_apb.write(reg_stat(STAT_BLOOM_POS_INDEX), 0);
+  wait_cycles(4);
+  lat_measure = 1'b1;
+  knobs.traffic_percent = 30;
+  window_moves = rhm_model_ptr_counter(PTR_CNT_FPT_WRITES);
+  for (int n = 0; n < 3000; n++) begin
+    if (n % 4 == 0) host_q.push_back(make_req(1, rows[$urandom % rows.size()], 0, chance(30)));
+    @(posedge clk);
+  end
+  knobs.traffic_percent = 0;
+  wait_host_empty(100_000);
+  wait_cycles(8);
+  lat_measure = 1'b0;
+  if (rhm_model_ptr_counter(PTR_CNT_FPT_WRITES) != window_moves) fail("a move ran in the latency window");
+  read_stat(STAT_BLOOM_NEG_INDEX, negative);
+  read_stat(STAT_BLOOM_POS_INDEX, positive);
+  read_stat(STAT_PCACHE_HIT_INDEX, hit);
+  $display("%s: latency 1: %0d, 2 to 3: %0d, more: %0d, excluded: %0d; home rows slower than 1: %0d; away rows: %0d",
+           TEST, lat_one, lat_two_three, lat_more, u_reqsb.lat_excluded, lat_home_slow, lat_away);
+  $display("%s: statistics: %0d Bloom-negative, %0d Bloom-positive, %0d pointer-cache hits", TEST,
+           negative, positive, hit);
+  if (rhm_model_ptr_counter(PTR_CNT_MIGRATIONS) == 0) fail("scenario not reached: no row moved");
+  if (u_reqsb.lat_excluded != 0) fail("req_ready_i fell during the latency window");
+  if (lat_one != negative) begin
+    fail($sformatf("%0d Bloom-negative requests but %0d left after 1 cycle", negative, lat_one));
+  end
+  if (lat_two_three != hit) begin
+    fail($sformatf("%0d pointer-cache hits but %0d left after 2 or 3 cycles", hit, lat_two_three));
+  end
+  if (lat_home_slow > positive) begin
+    fail($sformatf("%0d requests of rows never moved took more than 1 cycle, %0d Bloom positives",
+                   lat_home_slow, positive));
+  end
+  if (lat_away == 0 || hit == 0) fail("scenario not reached: no pointer-cache hit in the window");
+endtask
+
+// A base test named with _quar runs on the quarantine build with migrations on
 task automatic run_test();
-  case (TEST)
+  string name;
+  name = TEST;
+  if (name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == "_quar") begin
+    name = name.substr(0, name.len() - 6);
+    if (!HAS_QUAR) $fatal(1, "%s needs the quarantine build", TEST);
+  end
+  if (name.substr(0, 5) == "top_q_" && !HAS_QUAR) $fatal(1, "%s needs the quarantine build", TEST);
+  case (name)
     "top_uniform": test_uniform();
     "top_epoch_edge": test_epoch_edge();
     "top_half_double_r1": test_half_double(1);
@@ -522,6 +1129,18 @@ task automatic run_test();
     "top_dr09": test_dr09();
     "top_dr10": test_dr10();
     "top_dr11": test_dr11();
+    "top_q_migration": test_q_migration();
+    "top_q_half_double": test_q_half_double();
+    "top_q_quar_hammer": test_q_quar_hammer();
+    "top_q_juggernaut": test_q_juggernaut();
+    "top_q_ptr_errors": test_q_ptr_errors();
+    "top_q_reset_warm": test_q_reset_warm();
+    "top_q_reset_cold": test_q_reset_cold();
+    "top_q_bloom_clear": test_q_bloom_clear();
+    "top_q_dr06": test_q_dr06();
+    "top_q_dr12": test_q_dr12();
+    "top_q_dr13": test_q_dr13();
+    "top_q_latency": test_q_latency();
     default: $fatal(1, "unknown test %s", TEST);
   endcase
 endtask
