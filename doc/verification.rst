@@ -397,8 +397,11 @@ nothing inside the block, the rule checked is:
 
 - the requests that took 1 cycle are exactly as many as ``STAT_BLOOM_NEG``
   counted, so every Bloom-negative request took 1 cycle;
-- the requests that took 2 or 3 cycles are exactly as many as
-  ``STAT_PCACHE_HIT`` counted, so every pointer-cache hit took at most 3;
+- the requests that took 2 or 3 cycles are no more than ``STAT_PCACHE_HIT``
+  counted, and the hits beyond them are no more than the slow requests
+  accepted while an earlier slow request of their row was still inside
+  (a hit parks behind its row's walk, rule 2 of the remap ordering), so
+  every other pointer-cache hit took at most 3;
 - the requests of rows never moved that took more than 1 cycle are no more
   than ``STAT_BLOOM_POS``, so they can only be filter false positives.
 

@@ -37,6 +37,8 @@ module rhm_tb_reqsb
   longint unsigned errors_flagged;
   longint unsigned last_stall = 0;
   longint unsigned lat_excluded = 0;
+  longint unsigned lat_behind = 0;
+  longint unsigned last_slow_leave[longint unsigned];
   longint unsigned data_value = 0;
 
   initial begin
@@ -97,6 +99,15 @@ module rhm_tb_reqsb
     if (latency == 1) lat_one++;
     else if (latency <= 3) lat_two_three++;
     else lat_more++;
+
+    // A slow request accepted while an earlier slow one of its row was still
+    // inside may have hit in the cache and parked behind it
+    if (latency > 3) begin
+      longint unsigned key;
+      key = row_key(e.req.rank, e.req.bg, e.req.ba, e.req.row);
+      if (last_slow_leave.exists(key) && last_slow_leave[key] >= e.accepted) lat_behind++;
+      last_slow_leave[key] = cycle;
+    end
     if (rhm_model_ptr_was_away(int'(e.req.rank), int'(e.req.bg), int'(e.req.ba), int'(e.req.row))) begin
       lat_away++;
     end else if (latency > 1) begin

@@ -1091,8 +1091,9 @@ task automatic test_q_latency();
   if (lat_one != negative) begin
     fail($sformatf("%0d Bloom-negative requests but %0d left after 1 cycle", negative, lat_one));
   end
-  if (lat_two_three != hit) begin
-    fail($sformatf("%0d pointer-cache hits but %0d left after 2 or 3 cycles", hit, lat_two_three));
+  if (lat_two_three > hit || hit > lat_two_three + u_reqsb.lat_behind) begin
+    fail($sformatf("%0d pointer-cache hits but %0d left after 2 or 3 cycles (%0d slow behind a slow request of their row)",
+                   hit, lat_two_three, u_reqsb.lat_behind));
   end
   if (lat_home_slow > positive) begin
     fail($sformatf("%0d requests of rows never moved took more than 1 cycle, %0d Bloom positives",
