@@ -421,9 +421,10 @@ Results on the design
 These results come from Verilator, seed 1 (``top_uniform`` seeds 1 and 2,
 also in the second simulator), on the build without quarantine and PRAC
 (``rtl/rhm_base.f``). Failing tests are listed in ``dv/known_issues.list``.
-With the device data and the metadata port rules added, ``top_epoch_edge``,
-``top_wave`` and ``top_dr05`` were run again and pass in both simulators
-(8,000 to 14,500 reads each checked against the device data). The other
+With the device data and the metadata port rules added, ``top_uniform``
+(seeds 1 and 2), ``top_epoch_edge``, ``top_wave`` and ``top_dr05`` were run
+again and pass in both simulators (8,000 to 14,500 reads each checked
+against the device data in the last three). The other
 rows below are from the testbench before that change.
 
 The quarantine tests and the base tests on the quarantine build are listed
