@@ -57,7 +57,7 @@ module rhm_tb
   logic [APB_DATA_W-1:0] prdata;
   logic pslverr;
   logic irq;
-  logic prac_alert = 1'b0;
+  logic prac_alert;
 
   always #1 clk = ~clk;
 
@@ -177,6 +177,8 @@ module rhm_tb
     .pslverr_i(pslverr)
   );
 
+  assign prac_alert = u_device.alert_pin;
+
   // Outputs in reset, checked at every edge while rst_ni is low
   // Flops with an asynchronous reset are reset by the first edge in reset
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
@@ -224,6 +226,7 @@ module rhm_tb
 
   `include "rhm_tb_env.svh"
   `include "rhm_tb_tests.svh"
+  `include "rhm_tb_prac_tests.svh"
 
   initial begin
     cycle = 0;

@@ -67,6 +67,12 @@ module rhm_tb_device
   longint unsigned mitigated_at[longint unsigned];
 
   initial begin
+    rfm_seen[0] = 0;
+    rfm_seen[1] = 0;
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      in_self_refresh[r] = 1'b0;
+      rfm_ab_rank[r] = 0;
+    end
     for (int k = 0; k < 3; k++) begin
       allow_hist[k] = '0;
       stop_hist[k] = '0;
@@ -286,6 +292,225 @@ module rhm_tb_device
         if (!act_allow_i[b]) meas_bank_low[b]++;
       end
     end
+  end
+
+  // PRAC device: per-row activation counts and the alert, the rolling per-bank
+  // count (RAA) and the DDR5 back-off rules. A test sets the knobs below.
+  bit prac_alert_on = 1'b0;
+  int unsigned prac_alert_level = 0;
+  int unsigned prac_rfm_per_alert = 1;
+  int unsigned prac_window = 108;
+  bit raa_check = 1'b0;
+  int unsigned raaimt = 32;
+  int unsigned raammt = 96;
+  // Alert pin from the row counts (0), held high (1) or held low (2)
+  int unsigned alert_drive = 0;
+  longint unsigned alert_low_until = 0;
+  // Back-off rules pause while the block is in reset or disabled
+  bit prac_hold = 1'b1;
+
+  // Cycles from the alert edge to the last legal ACT beyond the window: two
+  // synchronizer flops, the registered act_stop_o and the scheduler's L_ALLOW
+  localparam int unsigned PRAC_ACT_LATENCY = 6;
+
+  // The alert pin changes at the falling clock edge, away from the sampling edge
+  bit alert_pin = 1'b0;
+
+  int unsigned prac_count[NUM_BANKS][int unsigned];
+  int unsigned raa[NUM_BANKS];
+  int unsigned raa_max = 0;
+  int unsigned prac_max = 0;
+  int unsigned rows_at_level = 0;
+  bit in_self_refresh[NUM_RANKS];
+
+  // One back-off per alert edge: the RFMab seen per rank since the edge, and
+  // the cycles each rank spent in self-refresh meanwhile
+  typedef struct {
+    longint unsigned rise;
+    int unsigned rfms[NUM_RANKS];
+    longint unsigned sr_cycles[NUM_RANKS];
+    bit late;
+  } backoff_t;
+
+  backoff_t backoffs[$];
+  longint unsigned alert_edges = 0;
+  longint unsigned backoffs_done = 0;
+  longint unsigned rfm_seen[2];
+  longint unsigned rfm_ab_rank[NUM_RANKS];
+  longint unsigned backoff_acts = 0;
+  longint unsigned raa_acts = 0;
+  longint unsigned backoff_late = 0;
+
+  function automatic void prac_clear_counts();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      prac_count[b].delete();
+      raa[b] = 0;
+    end
+    rows_at_level = 0;
+  endfunction
+
+  // Back-off window we check, from the alert edge to the last RFM it owes:
+  // the ACT window as programmed plus the synchronizer, one tRFC for a REF in
+  // progress, a row closing (tRAS and tRP, twice), and tRFMab per RFM, with
+  // 64 cycles for injection backpressure
+  function automatic longint unsigned backoff_limit();
+    return longint'(prac_window + PRAC_ACT_LATENCY + knobs.timing.rfc +
+                    2 * (knobs.timing.ras + knobs.timing.rp) +
+                    prac_rfm_per_alert * knobs.timing.rfm_ab + 64);
+  endfunction
+
+  function automatic bit backoff_complete(input backoff_t record);
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      if (record.rfms[r] < prac_rfm_per_alert) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The block restarts the back-off of a level it finds high once enabled
+  function automatic void prac_release();
+    prac_hold = 1'b0;
+    foreach (backoffs[i]) begin
+      backoffs[i].rise = cycle;
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        backoffs[i].rfms[r] = 0;
+        backoffs[i].sr_cycles[r] = 0;
+      end
+    end
+  endfunction
+
+  function automatic bit row_at_alert_level();
+    return prac_alert_level != 0 && rows_at_level != 0;
+  endfunction
+
+  // In-DRAM mitigation of an RFM: the highest row of each bank it covers
+  function automatic void rfm_mitigate(input int unsigned bank);
+    int best_row;
+    int unsigned best;
+    best_row = -1;
+    best = 0;
+    foreach (prac_count[bank][row]) begin
+      if (prac_count[bank][row] > best) begin
+        best = prac_count[bank][row];
+        best_row = int'(row);
+      end
+    end
+    if (best_row >= 0) begin
+      if (prac_alert_level != 0 && best >= prac_alert_level) rows_at_level--;
+      prac_count[bank].delete(best_row);
+    end
+  endfunction
+
+  function automatic void raa_credit(input int unsigned bank);
+    raa[bank] = (raa[bank] > raaimt) ? raa[bank] - raaimt : 0;
+  endfunction
+
+  always @(posedge clk_i) begin
+    int unsigned bank;
+    if (obs_valid_i && reset_seen) begin
+      bank = bank_index(obs_i.rank, obs_i.bg, obs_i.ba);
+      case (obs_i.cmd)
+        CMD_ACT: begin
+          if (raa_check && raa[bank] >= raammt) begin
+            raa_acts++;
+            fail_once("raammt", $sformatf("ACT (source %0d) to bank %0d at RAA %0d, RAAMMT %0d",
+                                          obs_i.src, bank, raa[bank], raammt));
+          end
+          raa[bank]++;
+          if (raa[bank] > raa_max) raa_max = raa[bank];
+          if (!prac_count[bank].exists(int'(obs_i.row))) prac_count[bank][int'(obs_i.row)] = 0;
+          prac_count[bank][int'(obs_i.row)]++;
+          if (prac_count[bank][int'(obs_i.row)] == prac_alert_level) rows_at_level++;
+          if (prac_count[bank][int'(obs_i.row)] > prac_max) begin
+            prac_max = prac_count[bank][int'(obs_i.row)];
+          end
+          if (!prac_hold) begin
+            foreach (backoffs[i]) begin
+              if (cycle > backoffs[i].rise + prac_window + PRAC_ACT_LATENCY &&
+                  backoffs[i].rfms[obs_i.rank] < prac_rfm_per_alert) begin
+                backoff_acts++;
+                fail_once("backoff_act", $sformatf(
+                          "ACT (source %0d) to bank %0d %0d cycles after the alert, before its RFMs",
+                          obs_i.src, bank, cycle - backoffs[i].rise));
+                break;
+              end
+            end
+          end
+        end
+        CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB: begin
+          for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+            if (rank_of_bank(b) == obs_i.rank &&
+                (obs_i.cmd == CMD_REFAB || obs_i.cmd == CMD_RFMAB || ba_of_bank(b) == obs_i.ba)) begin
+              raa_credit(b);
+              if (obs_i.cmd == CMD_RFMAB || obs_i.cmd == CMD_RFMSB) rfm_mitigate(b);
+            end
+          end
+          if (obs_i.cmd == CMD_RFMAB || obs_i.cmd == CMD_RFMSB) begin
+            rfm_seen[obs_i.cmd == CMD_RFMSB]++;
+          end
+          if (obs_i.cmd == CMD_RFMAB) begin
+            rfm_ab_rank[obs_i.rank]++;
+            foreach (backoffs[i]) begin
+              if (backoffs[i].rise < cycle) backoffs[i].rfms[obs_i.rank]++;
+            end
+          end
+        end
+        CMD_SRE: in_self_refresh[obs_i.rank] = 1'b1;
+        CMD_SRX: in_self_refresh[obs_i.rank] = 1'b0;
+        default: ;
+      endcase
+    end
+
+    // Completed back-offs, and the RFMs owed past the window
+    for (int i = backoffs.size() - 1; i >= 0; i--) begin
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        if (in_self_refresh[r]) backoffs[i].sr_cycles[r]++;
+      end
+      if (backoff_complete(backoffs[i])) begin
+        // The pin falls for a few cycles before the next alert
+        alert_low_until = cycle + 8;
+        backoffs_done++;
+        backoffs.delete(i);
+        continue;
+      end
+      if (!prac_hold && !backoffs[i].late) begin
+        for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+          if (backoffs[i].rfms[r] < prac_rfm_per_alert &&
+              cycle > backoffs[i].rise + backoff_limit() + backoffs[i].sr_cycles[r]) begin
+            backoffs[i].late = 1'b1;
+            backoff_late++;
+            fail_once("backoff_late", $sformatf(
+                      "rank %0d has %0d of %0d RFMab %0d cycles after the alert", r,
+                      backoffs[i].rfms[r], prac_rfm_per_alert, cycle - backoffs[i].rise));
+          end
+        end
+      end
+    end
+  end
+
+  // The device holds its alert until each back-off has its RFMs, and raises it
+  // again while a row is still at the alert level
+  always @(negedge clk_i) begin
+    bit level;
+    case (alert_drive)
+      1: level = 1'b1;
+      2: level = 1'b0;
+      default: begin
+        level = backoffs.size() != 0 ||
+            (prac_alert_on && row_at_alert_level() && cycle >= alert_low_until);
+      end
+    endcase
+    if (level && !alert_pin) begin
+      backoff_t record;
+      record.rise = cycle;
+      record.late = 1'b0;
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        record.rfms[r] = 0;
+        record.sr_cycles[r] = 0;
+      end
+      backoffs.push_back(record);
+      alert_edges++;
+    end
+    alert_pin = level;
   end
 
   // Epoch progress: the fewest REFs any bank has had since the boundary

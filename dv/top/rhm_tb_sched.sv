@@ -62,6 +62,12 @@ module rhm_tb_sched
 
   bit started = 1'b0;
 
+  // Open row of each bank, for the suspension of a metadata row burst
+  int unsigned open_row[NUM_BANKS];
+  int unsigned open_id[NUM_BANKS];
+  longint unsigned open_at[NUM_BANKS];
+  longint unsigned stat_suspends = 0;
+
   function automatic bit bank_idle(input int unsigned b, input longint unsigned now);
     return !open[b] && now >= idle_at[b];
   endfunction
@@ -172,6 +178,8 @@ module rhm_tb_sched
     open[b] = 1'b1;
     auto_pre[b] = 1'b0;
     open_src[b] = src;
+    open_row[b] = row;
+    open_at[b] = now;
     pre_at[b] = now + ((hold > knobs.timing.ras) ? hold : knobs.timing.ras);
     next_act[b] = now + knobs.timing.rc;
     last_act_rank[r] = now;
@@ -242,6 +250,8 @@ module rhm_tb_sched
     o = '0;
 
     if (started) begin
+      suspend_meta_bursts(now);
+
       // Accepted transfers of the cycle that ended
       if (req_valid_i && req_ready_o) begin
         if (!req_i.error) begin
@@ -367,6 +377,7 @@ module rhm_tb_sched
         end
         if (meta_index >= 0 &&
             (inj_bank < 0 || meta_act_q[meta_index].asked < inj_act_at[inj_bank][0])) begin
+          open_id[meta_act_q[meta_index].bank] = meta_act_q[meta_index].id;
           do_act(meta_act_q[meta_index].bank, meta_act_q[meta_index].row, SRC_META,
                  meta_act_q[meta_index].hold, now, o);
           meta_act_done[meta_act_q[meta_index].id] = now;
@@ -437,6 +448,30 @@ module rhm_tb_sched
       inj_ready_o <= !chance(knobs.inj_bp_percent);
     end
   end
+
+  // A metadata row burst whose bank act_stop stops is closed as soon as tRAS
+  // allows, and the rest of its hold waits for a new ACT of the same row. The
+  // lines not yet answered wait for that ACT too.
+  function automatic void suspend_meta_bursts(input longint unsigned now);
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      longint unsigned close_at;
+      close_at = open_at[b] + knobs.timing.ras;
+      if (close_at < now) close_at = now;
+      if (open[b] && !auto_pre[b] && open_src[b] == SRC_META && act_stop_i[b] &&
+          pre_at[b] > close_at) begin
+        meta_act_t resume;
+        resume.id = open_id[b];
+        resume.bank = b;
+        resume.row = open_row[b];
+        resume.hold = int'(pre_at[b] - close_at);
+        resume.asked = now;
+        meta_act_q.push_back(resume);
+        meta_act_done.delete(open_id[b]);
+        pre_at[b] = close_at;
+        stat_suspends++;
+      end
+    end
+  endfunction
 
   // Every rank idle and every queue empty
   function automatic bit quiet();

@@ -522,6 +522,18 @@ task automatic run_test();
     "top_dr09": test_dr09();
     "top_dr10": test_dr10();
     "top_dr11": test_dr11();
+    "top_prac_alert_1": test_prac_alert(1);
+    "top_prac_alert_2": test_prac_alert(2);
+    "top_prac_alert_4": test_prac_alert(4);
+    "top_prac_alert_again": test_prac_alert_again();
+    "top_prac_stuck": test_prac_stuck();
+    "top_prac_wave": test_prac_wave();
+    "top_prac_raammt": test_prac_raammt();
+    "top_prac_burst": test_prac_burst();
+    "top_prac_fixed": test_prac_fixed();
+    "top_prac_pro": test_prac_pro();
+    "top_prac_thresholds": test_prac_thresholds();
+    "top_prac_reset": test_prac_reset();
     default: $fatal(1, "unknown test %s", TEST);
   endcase
 endtask

@@ -48,6 +48,8 @@ module tb_rhm_regs;
   epoch_info_t epoch;
   thr_t thr;
   static_cfg_t cfg;
+  quar_cfg_t quar_cfg;
+  prac_cfg_t prac_cfg;
   logic cold_boot_exit;
   ram_inject_t ram_inject;
   err_vec_t err;
@@ -74,6 +76,8 @@ module tb_rhm_regs;
       .epoch_i         (epoch),
       .thr_o           (thr),
       .cfg_o           (cfg),
+      .quar_cfg_o      (quar_cfg),
+      .prac_cfg_o      (prac_cfg),
       .cold_boot_exit_o(cold_boot_exit),
       .ram_inject_o    (ram_inject),
       .err_i           (err),
@@ -124,6 +128,8 @@ module tb_rhm_regs;
   int unsigned pops;
   int unsigned drops;
   int unsigned cold_pulses;
+  logic last_slverr;
+  logic [31:0] last_rdata;
   bit boundary_request;
 
   function automatic bit chance(int unsigned percent);
@@ -168,6 +174,15 @@ module tb_rhm_regs;
     add_reg('h050, K_STATIC, 32'hFFFF, 4096, "META_TIMEOUT");
     add_reg('h054, K_STATIC, field_mask(ROW_W), TABLE_BASE_DEFAULT, "TABLE_BASE");
     add_reg('h058, K_STATIC, field_mask(ROW_W), QUAR_BASE_DEFAULT, "QUAR_BASE");
+    add_reg('h060, K_STATIC, 32'h3, 0, "QUAR_CTRL");
+    add_reg('h064, K_STATIC, '1, 32'h9E37_79B9, "QUAR_KEY");
+    add_reg('h070, K_STATIC, 32'h3F, 0, "PRAC_CTRL");
+    add_reg('h074, K_STATIC, 32'hFF, 108, "PRAC_WINDOW");
+    add_reg('h078, K_STATIC, 32'hFFFF, 4096, "PRAC_STUCK");
+    add_reg('h0C0, K_STATIC, field_mask(RAA_W), 32, "RAAIMT");
+    add_reg('h0C4, K_STATIC, field_mask(RAA_W), 96, "RAAMMT");
+    add_reg('h0C8, K_STATIC, field_mask(RAA_W), 24, "PRO_LEVEL");
+    add_reg('h0CC, K_STATIC, 32'hFFFF, 2340, "FIXED_INTERVAL");
     for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
       for (int unsigned word = 0; word < PERM_WORDS; word++) begin
         logic [31:0] mask;
@@ -290,6 +305,10 @@ module tb_rhm_regs;
       'h01C: error = merged > 255;
       'h020: error = merged != 1 && merged != 2;
       'h040, 'h048: error = error || merged == 0 || (merged & ~entry.mask) != 0;
+      'h070: error = error || ((merged >> 4) & 3) == 3;
+      'h078, 'h0CC: error = error || (merged & entry.mask) == 0;
+      'h0C0: error = error || (merged & entry.mask) == 0 || (merged & entry.mask) > value['h0C4];
+      'h0C4: error = error || (merged & entry.mask) < value['h0C0];
       default: ;
     endcase
     if (entry.addr >= 'h080 && entry.addr < 'h080 + 'h20 * NUM_RANKS &&
@@ -311,6 +330,10 @@ module tb_rhm_regs;
     bytes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
     index = find_reg(addr);
     entry = regs[index];
+
+    // Feature registers of a build without the feature keep their reset values
+    if (!HAS_QUAR && (addr == 'h060 || addr == 'h064)) return;
+    if (!HAS_PRAC && (addr inside {'h070, 'h074, 'h078, 'h0C0, 'h0C4, 'h0C8, 'h0CC})) return;
     case (entry.kind)
       K_RW, K_STATIC: begin
         value[addr] = ((value[addr] & ~bytes) | (wdata & bytes)) & entry.mask;
@@ -353,6 +376,30 @@ module tb_rhm_regs;
     return expected;
   endfunction
 
+  function automatic quar_cfg_t expected_quar_cfg();
+    quar_cfg_t expected;
+    expected.enable = value['h060][0];
+    expected.warm = value['h060][1];
+    expected.key_seed = value['h064];
+    return expected;
+  endfunction
+
+  function automatic prac_cfg_t expected_prac_cfg();
+    prac_cfg_t expected;
+    expected.alert_en = value['h070][0];
+    expected.raa_en = value['h070][1];
+    expected.pro_en = value['h070][2];
+    expected.fixed_en = value['h070][3];
+    expected.rfm_per_alert = rfm_per_alert_e'(value['h070][5:4]);
+    expected.alert_window = value['h074][7:0];
+    expected.alert_stuck = value['h078][15:0];
+    expected.raaimt = value['h0C0][RAA_W-1:0];
+    expected.raammt = value['h0C4][RAA_W-1:0];
+    expected.pro_level = value['h0C8][RAA_W-1:0];
+    expected.fixed_interval = value['h0CC][15:0];
+    return expected;
+  endfunction
+
   // Cycle model: compare this cycle's outputs, then advance the model
   always @(posedge clk) begin
     if (!rst_ni) begin
@@ -370,6 +417,8 @@ module tb_rhm_regs;
       // Outputs of this cycle
       if (thr != m_thr) fail($sformatf("thr_o %p, expected %p", thr, m_thr));
       if (cfg != expected_cfg()) fail("cfg_o differs from the registers");
+      if (HAS_QUAR && quar_cfg != expected_quar_cfg()) fail("quar_cfg_o differs from the registers");
+      if (HAS_PRAC && prac_cfg != expected_prac_cfg()) fail("prac_cfg_o differs from the registers");
       if (cold_boot_exit != m_cold_pulse) fail("cold_boot_exit_o");
       if (ram_inject != ram_inject_t'(m_inject)) begin
         fail($sformatf("ram_inject_o %b, expected %b", ram_inject, m_inject));
@@ -507,6 +556,8 @@ module tb_rhm_regs;
     #1;
     penable = 1'b1;
     do @(posedge clk); while (!pready);
+    last_slverr = pslverr;
+    last_rdata = prdata;
     #1;
     psel = 1'b0;
     penable = 1'b0;
@@ -553,6 +604,68 @@ module tb_rhm_regs;
       default: return $urandom_range(ROW_W + 1) * 32'h01010101;
     endcase
   endfunction
+
+  // A write whose PSLVERR the table fixes, and the value the register must then read
+  task automatic write_expect(int unsigned addr, logic [31:0] wdata, bit slverr,
+                              logic [31:0] readback);
+    write(addr, wdata);
+    if (last_slverr !== slverr) begin
+      fail($sformatf("write of %h to %h: PSLVERR %b, the table says %b", wdata, addr, last_slverr,
+                     slverr));
+    end
+    read(addr);
+    if (last_rdata !== readback) begin
+      fail($sformatf("%h reads %h after a write of %h, the table says %h", addr, last_rdata, wdata,
+                     readback));
+    end
+  endtask
+
+  // Static, invalid and enabled writes of the quarantine and PRAC registers
+  task automatic feature_registers();
+    bit q;
+    bit p;
+    q = HAS_QUAR;
+    p = HAS_PRAC;
+
+    // Valid writes while disabled
+    write_expect('h060, 32'h3, 0, q ? 32'h3 : 0);
+    write_expect('h064, 32'h0123_4567, 0, q ? 32'h0123_4567 : 32'h9E37_79B9);
+    write_expect('h070, 32'hFF2F, 0, p ? 32'h2F : 0);
+    write_expect('h074, 32'h1_0040, 0, p ? 32'h40 : 108);
+    write_expect('h078, 32'h0001_0200, 0, p ? 32'h200 : 4096);
+    write_expect('h0C4, 200, 0, p ? 200 : 96);
+    write_expect('h0C0, 200, !p, p ? 200 : 32);
+    write_expect('h0C8, 32'h7FF, 0, p ? 32'h3FF : 24);
+    write_expect('h0CC, 32'h3_0100, 0, p ? 32'h100 : 2340);
+
+    // Invalid values answer PSLVERR and change nothing
+    write_expect('h070, 32'h30, 1, p ? 32'h2F : 0);
+    write_expect('h078, 0, 1, p ? 32'h200 : 4096);
+    write_expect('h078, 32'h1_0000, 1, p ? 32'h200 : 4096);
+    write_expect('h0CC, 0, 1, p ? 32'h100 : 2340);
+    write_expect('h0C0, 0, 1, p ? 200 : 32);
+    write_expect('h0C0, 201, 1, p ? 200 : 32);
+    write_expect('h0C4, 199, p, p ? 200 : 96);
+    if (!p) begin
+      // Checked against the reset values in a build without PRAC
+      write_expect('h0C0, 97, 1, 32);
+      write_expect('h0C4, 31, 1, 96);
+    end
+
+    // Every write while enabled fails and changes nothing
+    write('h008, 1);
+    write_expect('h060, 0, 1, q ? 32'h3 : 0);
+    write_expect('h064, 0, 1, q ? 32'h0123_4567 : 32'h9E37_79B9);
+    write_expect('h070, 32'h1, 1, p ? 32'h2F : 0);
+    write_expect('h074, 108, 1, p ? 32'h40 : 108);
+    write_expect('h078, 4096, 1, p ? 32'h200 : 4096);
+    write_expect('h0C0, 32, 1, p ? 200 : 32);
+    write_expect('h0C4, 400, 1, p ? 200 : 96);
+    write_expect('h0C8, 24, 1, p ? 32'h3FF : 24);
+    write_expect('h0CC, 2340, 1, p ? 32'h100 : 2340);
+    write('h008, 0);
+    write_expect('h070, 32'h1, 0, p ? 32'h1 : 0);
+  endtask
 
   task automatic every_register_reset();
     foreach (regs[index]) read(regs[index].addr);
@@ -626,6 +739,13 @@ module tb_rhm_regs;
         foreach (regs[index]) begin
           if (regs[index].kind == K_STATIC) write(regs[index].addr, pick_value(regs[index]));
         end
+        every_register_reset();
+      end
+      "feature_registers": begin
+        every_register_reset();
+        feature_registers();
+        do_reset(2);
+        idle(2);
         every_register_reset();
       end
       "random": begin
