@@ -121,9 +121,10 @@ task automatic prac_summary();
   if (u_device.backoffs.size() != 0) begin
     fail($sformatf("%0d alert back-offs still without their RFMs", u_device.backoffs.size()));
   end
-  $display("%s: %0d alert edges, %0d back-offs answered, %0d RFMab and %0d RFMsb, RFMab per rank %0d/%0d",
-           TEST, u_device.alert_edges, u_device.backoffs_done, u_device.rfm_seen[0],
-           u_device.rfm_seen[1], u_device.rfm_ab_rank[0], u_device.rfm_ab_rank[NUM_RANKS-1]);
+  $display(
+      "%s: %0d alert edges, %0d back-offs answered, %0d RFMab and %0d RFMsb, RFMab per rank %0d/%0d",
+      TEST, u_device.alert_edges, u_device.backoffs_done, u_device.rfm_seen[0],
+      u_device.rfm_seen[1], u_device.rfm_ab_rank[0], u_device.rfm_ab_rank[NUM_RANKS-1]);
   $display("%s: highest PRAC count %0d, highest RAA %0d, %0d metadata bursts suspended", TEST,
            u_device.prac_max, u_device.raa_max, u_sched.stat_suspends);
   $display("%s: %0d ACTs in back-off, %0d ACTs at RAAMMT, %0d back-offs late", TEST,
@@ -156,8 +157,13 @@ task automatic test_prac_alert(input int unsigned rfms);
   if (u_device.alert_edges < 6) fail($sformatf("only %0d alerts raised", u_device.alert_edges));
   for (int unsigned r = 0; r < NUM_RANKS; r++) begin
     if (u_device.rfm_ab_rank[r] != rfms * u_device.alert_edges) begin
-      fail($sformatf("rank %0d received %0d RFMab for %0d alerts at %0d per alert", r,
-                     u_device.rfm_ab_rank[r], u_device.alert_edges, rfms));
+      fail($sformatf(
+           "rank %0d received %0d RFMab for %0d alerts at %0d per alert",
+           r,
+           u_device.rfm_ab_rank[r],
+           u_device.alert_edges,
+           rfms
+           ));
     end
   end
   read_stat(STAT_ALERT_INDEX, value);
@@ -166,8 +172,11 @@ task automatic test_prac_alert(input int unsigned rfms);
   end
   read_stat(STAT_RFM_ALERT_INDEX, value);
   if (value != rfms * NUM_RANKS * u_device.alert_edges) begin
-    fail($sformatf("STAT_RFM_ALERT reads %0d, %0d RFMab were issued", value,
-                   rfms * NUM_RANKS * u_device.alert_edges));
+    fail($sformatf(
+         "STAT_RFM_ALERT reads %0d, %0d RFMab were issued",
+         value,
+         rfms * NUM_RANKS * u_device.alert_edges
+         ));
   end
 endtask
 
@@ -199,7 +208,8 @@ task automatic test_prac_alert_again();
     wait_cycles(urange(1_500, 3_000));
   end
   prac_summary();
-  if (u_device.alert_edges != 16) fail($sformatf("%0d alert edges, 16 driven", u_device.alert_edges));
+  if (u_device.alert_edges != 16)
+    fail($sformatf("%0d alert edges, 16 driven", u_device.alert_edges));
 endtask
 
 // An alert held high: one back-off, then ERR_ALERT_STUCK once PRAC_STUCK
@@ -224,15 +234,20 @@ task automatic test_prac_stuck();
     wait_cycles(prac.stuck - 500);
     u_apb.read(REG_ERR_STATUS, status);
     if (status[ERR_ALERT_STUCK_BIT]) begin
-      fail($sformatf("ERR_ALERT_STUCK set %0d cycles after the alert, PRAC_STUCK %0d",
-                     cycle - rise, prac.stuck));
+      fail(
+          $sformatf(
+          "ERR_ALERT_STUCK set %0d cycles after the alert, PRAC_STUCK %0d", cycle - rise, prac.stuck
+          ));
     end
     if (stat_acts[SRC_DEMAND] == acts_before) fail("no demand ACT while the alert stayed high");
     while (cycle < rise + prac.stuck + 64) @(posedge clk);
     u_apb.read(REG_ERR_STATUS, status);
     if (!status[ERR_ALERT_STUCK_BIT]) begin
-      fail($sformatf("ERR_ALERT_STUCK clear %0d cycles after the alert, PRAC_STUCK %0d",
-                     cycle - rise, prac.stuck));
+      fail($sformatf(
+           "ERR_ALERT_STUCK clear %0d cycles after the alert, PRAC_STUCK %0d",
+           cycle - rise,
+           prac.stuck
+           ));
     end
     if (!irq) fail("no interrupt for a stuck alert");
     u_device.alert_drive = ALERT_LOW;
@@ -269,7 +284,8 @@ task automatic test_prac_wave();
   end
   wait_host_empty(300_000);
   prac_summary();
-  if (u_device.alert_edges < 8) fail($sformatf("only %0d alerts in the wave", u_device.alert_edges));
+  if (u_device.alert_edges < 8)
+    fail($sformatf("only %0d alerts in the wave", u_device.alert_edges));
 endtask
 
 // Cycles in which act_stop held a bank with an injected or metadata ACT waiting
@@ -342,7 +358,7 @@ task automatic test_prac_burst();
   for (int round = 0; round < 6; round++) begin
     longint unsigned end_cycle;
     bit open_burst;
-    end_cycle = cycle + 100_000;
+    end_cycle  = cycle + 100_000;
     open_burst = 1'b0;
     while (!open_burst && cycle < end_cycle) begin
       @(negedge clk);
@@ -383,7 +399,7 @@ task automatic test_prac_fixed();
   prac.fixed_interval = 700;
   start_prac_env(1'b1);
   wait_cycles(3_000);
-  span = 60_000;
+  span  = 60_000;
   limit = prac.fixed_interval + knobs.timing.rfc + 2 * (knobs.timing.ras + knobs.timing.rp) + 64;
   for (int unsigned r = 0; r < NUM_RANKS; r++) begin
     start_count[r] = u_device.rfm_ab_rank[r];
@@ -409,23 +425,32 @@ task automatic test_prac_fixed();
   for (int unsigned r = 0; r < NUM_RANKS; r++) begin
     longint unsigned got;
     longint unsigned want;
-    got = u_device.rfm_ab_rank[r] - start_count[r];
+    got  = u_device.rfm_ab_rank[r] - start_count[r];
     want = span / prac.fixed_interval;
     $display("%s: rank %0d: %0d RFMab in %0d cycles, longest gap %0d", TEST, r, got, span,
              longest[r]);
     if (got + 2 < want || got > want + 2) begin
-      fail($sformatf("rank %0d received %0d RFMab in %0d cycles at an interval of %0d", r, got,
-                     span, prac.fixed_interval));
+      fail($sformatf(
+           "rank %0d received %0d RFMab in %0d cycles at an interval of %0d",
+           r,
+           got,
+           span,
+           prac.fixed_interval
+           ));
     end
     if (longest[r] > limit) begin
-      fail($sformatf("rank %0d went %0d cycles without an RFMab, interval %0d", r, longest[r],
-                     prac.fixed_interval));
+      fail($sformatf(
+           "rank %0d went %0d cycles without an RFMab, interval %0d",
+           r,
+           longest[r],
+           prac.fixed_interval
+           ));
     end
   end
   read_stat(STAT_RFM_FIXED_INDEX, value);
   if (value + 2 * NUM_RANKS < u_device.rfm_seen[0] || value > u_device.rfm_seen[0] + 2 * NUM_RANKS) begin
-    fail($sformatf("STAT_RFM_FIXED reads %0d, %0d RFMab were observed", value,
-                   u_device.rfm_seen[0]));
+    fail($sformatf("STAT_RFM_FIXED reads %0d, %0d RFMab were observed", value, u_device.rfm_seen[0]
+         ));
   end
   knobs.traffic = TRAFFIC_NONE;
   prac_summary();
@@ -456,8 +481,11 @@ task automatic test_prac_pro();
   if (u_device.rfm_seen[0] + u_device.rfm_seen[1] == 0) fail("no proactive RFM was issued");
   read_stat(STAT_RFM_PRO_INDEX, value);
   if (value != u_device.rfm_seen[0] + u_device.rfm_seen[1]) begin
-    fail($sformatf("STAT_RFM_PRO reads %0d, %0d RFMs were observed", value,
-                   u_device.rfm_seen[0] + u_device.rfm_seen[1]));
+    fail($sformatf(
+         "STAT_RFM_PRO reads %0d, %0d RFMs were observed",
+         value,
+         u_device.rfm_seen[0] + u_device.rfm_seen[1]
+         ));
   end
 endtask
 
@@ -524,7 +552,7 @@ task automatic test_prac_reset();
     wait_act_stop(1_000, seen);
     if (!seen) fail("act_stop never rose after an alert");
     wait_cycles(urange(0, 30));
-    u_device.prac_hold = 1'b1;
+    u_device.prac_hold   = 1'b1;
     u_device.alert_drive = ALERT_LOW;
     fork
       begin

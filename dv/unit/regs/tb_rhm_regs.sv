@@ -417,8 +417,10 @@ module tb_rhm_regs;
       // Outputs of this cycle
       if (thr != m_thr) fail($sformatf("thr_o %p, expected %p", thr, m_thr));
       if (cfg != expected_cfg()) fail("cfg_o differs from the registers");
-      if (HAS_QUAR && quar_cfg != expected_quar_cfg()) fail("quar_cfg_o differs from the registers");
-      if (HAS_PRAC && prac_cfg != expected_prac_cfg()) fail("prac_cfg_o differs from the registers");
+      if (HAS_QUAR && quar_cfg != expected_quar_cfg())
+        fail("quar_cfg_o differs from the registers");
+      if (HAS_PRAC && prac_cfg != expected_prac_cfg())
+        fail("prac_cfg_o differs from the registers");
       if (cold_boot_exit != m_cold_pulse) fail("cold_boot_exit_o");
       if (ram_inject != ram_inject_t'(m_inject)) begin
         fail($sformatf("ram_inject_o %b, expected %b", ram_inject, m_inject));
@@ -557,7 +559,7 @@ module tb_rhm_regs;
     penable = 1'b1;
     do @(posedge clk); while (!pready);
     last_slverr = pslverr;
-    last_rdata = prdata;
+    last_rdata  = prdata;
     #1;
     psel = 1'b0;
     penable = 1'b0;
@@ -610,13 +612,14 @@ module tb_rhm_regs;
                               logic [31:0] readback);
     write(addr, wdata);
     if (last_slverr !== slverr) begin
-      fail($sformatf("write of %h to %h: PSLVERR %b, the table says %b", wdata, addr, last_slverr,
-                     slverr));
+      fail($sformatf(
+           "write of %h to %h: PSLVERR %b, the table says %b", wdata, addr, last_slverr, slverr));
     end
     read(addr);
     if (last_rdata !== readback) begin
-      fail($sformatf("%h reads %h after a write of %h, the table says %h", addr, last_rdata, wdata,
-                     readback));
+      fail($sformatf(
+           "%h reads %h after a write of %h, the table says %h", addr, last_rdata, wdata, readback
+           ));
     end
   endtask
 
