@@ -330,6 +330,7 @@ module rhm_tb_device
     int unsigned rfms[NUM_RANKS];
     longint unsigned sr_cycles[NUM_RANKS];
     bit late;
+    bit queued;
   } backoff_t;
 
   backoff_t backoffs[$];
@@ -370,6 +371,7 @@ module rhm_tb_device
   function automatic void prac_release();
     prac_hold = 1'b0;
     foreach (backoffs[i]) begin
+      backoffs[i].queued = i != 0;
       backoffs[i].rise = cycle;
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
         backoffs[i].rfms[r] = 0;
@@ -425,7 +427,7 @@ module rhm_tb_device
           end
           if (!prac_hold) begin
             foreach (backoffs[i]) begin
-              if (cycle > backoffs[i].rise + prac_window + PRAC_ACT_LATENCY &&
+              if (!backoffs[i].queued && cycle > backoffs[i].rise + prac_window + PRAC_ACT_LATENCY &&
                   backoffs[i].rfms[obs_i.rank] < prac_rfm_per_alert) begin
                 backoff_acts++;
                 fail_once("backoff_act", $sformatf(
@@ -450,7 +452,7 @@ module rhm_tb_device
           if (obs_i.cmd == CMD_RFMAB) begin
             rfm_ab_rank[obs_i.rank]++;
             foreach (backoffs[i]) begin
-              if (backoffs[i].rise < cycle) backoffs[i].rfms[obs_i.rank]++;
+              if (!backoffs[i].queued && backoffs[i].rise < cycle) backoffs[i].rfms[obs_i.rank]++;
             end
           end
         end
@@ -462,6 +464,7 @@ module rhm_tb_device
 
     // Completed back-offs, and the RFMs owed past the window
     for (int i = backoffs.size() - 1; i >= 0; i--) begin
+      if (backoffs[i].queued) continue;
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
         if (in_self_refresh[r]) backoffs[i].sr_cycles[r]++;
       end
@@ -485,6 +488,13 @@ module rhm_tb_device
         end
       end
     end
+
+    // An edge during a back-off starts its own once the running one is
+    // released, three cycles after its last RFMab
+    if (backoffs.size() != 0 && backoffs[0].queued) begin
+      backoffs[0].queued = 1'b0;
+      backoffs[0].rise = cycle + 3;
+    end
   end
 
   // The device holds its alert until each back-off has its RFMs, and raises it
@@ -503,6 +513,7 @@ module rhm_tb_device
       backoff_t record;
       record.rise = cycle;
       record.late = 1'b0;
+      record.queued = backoffs.size() != 0;
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
         record.rfms[r] = 0;
         record.sr_cycles[r] = 0;
