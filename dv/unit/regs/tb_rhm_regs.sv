@@ -128,6 +128,8 @@ module tb_rhm_regs;
   int unsigned pops;
   int unsigned drops;
   int unsigned cold_pulses;
+  logic last_slverr;
+  logic [31:0] last_rdata;
   bit boundary_request;
 
   function automatic bit chance(int unsigned percent);
@@ -328,6 +330,10 @@ module tb_rhm_regs;
     bytes = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
     index = find_reg(addr);
     entry = regs[index];
+
+    // Feature registers of a build without the feature keep their reset values
+    if (!HAS_QUAR && (addr == 'h060 || addr == 'h064)) return;
+    if (!HAS_PRAC && (addr inside {'h070, 'h074, 'h078, 'h0C0, 'h0C4, 'h0C8, 'h0CC})) return;
     case (entry.kind)
       K_RW, K_STATIC: begin
         value[addr] = ((value[addr] & ~bytes) | (wdata & bytes)) & entry.mask;
@@ -370,6 +376,30 @@ module tb_rhm_regs;
     return expected;
   endfunction
 
+  function automatic quar_cfg_t expected_quar_cfg();
+    quar_cfg_t expected;
+    expected.enable = value['h060][0];
+    expected.warm = value['h060][1];
+    expected.key_seed = value['h064];
+    return expected;
+  endfunction
+
+  function automatic prac_cfg_t expected_prac_cfg();
+    prac_cfg_t expected;
+    expected.alert_en = value['h070][0];
+    expected.raa_en = value['h070][1];
+    expected.pro_en = value['h070][2];
+    expected.fixed_en = value['h070][3];
+    expected.rfm_per_alert = rfm_per_alert_e'(value['h070][5:4]);
+    expected.alert_window = value['h074][7:0];
+    expected.alert_stuck = value['h078][15:0];
+    expected.raaimt = value['h0C0][RAA_W-1:0];
+    expected.raammt = value['h0C4][RAA_W-1:0];
+    expected.pro_level = value['h0C8][RAA_W-1:0];
+    expected.fixed_interval = value['h0CC][15:0];
+    return expected;
+  endfunction
+
   // Cycle model: compare this cycle's outputs, then advance the model
   always @(posedge clk) begin
     if (!rst_ni) begin
@@ -387,6 +417,10 @@ module tb_rhm_regs;
       // Outputs of this cycle
       if (thr != m_thr) fail($sformatf("thr_o %p, expected %p", thr, m_thr));
       if (cfg != expected_cfg()) fail("cfg_o differs from the registers");
+      if (HAS_QUAR && quar_cfg != expected_quar_cfg())
+        fail("quar_cfg_o differs from the registers");
+      if (HAS_PRAC && prac_cfg != expected_prac_cfg())
+        fail("prac_cfg_o differs from the registers");
       if (cold_boot_exit != m_cold_pulse) fail("cold_boot_exit_o");
       if (ram_inject != ram_inject_t'(m_inject)) begin
         fail($sformatf("ram_inject_o %b, expected %b", ram_inject, m_inject));
@@ -524,6 +558,8 @@ module tb_rhm_regs;
     #1;
     penable = 1'b1;
     do @(posedge clk); while (!pready);
+    last_slverr = pslverr;
+    last_rdata  = prdata;
     #1;
     psel = 1'b0;
     penable = 1'b0;
@@ -570,6 +606,69 @@ module tb_rhm_regs;
       default: return $urandom_range(ROW_W + 1) * 32'h01010101;
     endcase
   endfunction
+
+  // A write whose PSLVERR the table fixes, and the value the register must then read
+  task automatic write_expect(int unsigned addr, logic [31:0] wdata, bit slverr,
+                              logic [31:0] readback);
+    write(addr, wdata);
+    if (last_slverr !== slverr) begin
+      fail($sformatf(
+           "write of %h to %h: PSLVERR %b, the table says %b", wdata, addr, last_slverr, slverr));
+    end
+    read(addr);
+    if (last_rdata !== readback) begin
+      fail($sformatf(
+           "%h reads %h after a write of %h, the table says %h", addr, last_rdata, wdata, readback
+           ));
+    end
+  endtask
+
+  // Static, invalid and enabled writes of the quarantine and PRAC registers
+  task automatic feature_registers();
+    bit q;
+    bit p;
+    q = HAS_QUAR;
+    p = HAS_PRAC;
+
+    // Valid writes while disabled
+    write_expect('h060, 32'h3, 0, q ? 32'h3 : 0);
+    write_expect('h064, 32'h0123_4567, 0, q ? 32'h0123_4567 : 32'h9E37_79B9);
+    write_expect('h070, 32'hFF2F, 0, p ? 32'h2F : 0);
+    write_expect('h074, 32'h1_0040, 0, p ? 32'h40 : 108);
+    write_expect('h078, 32'h0001_0200, 0, p ? 32'h200 : 4096);
+    write_expect('h0C4, 200, 0, p ? 200 : 96);
+    write_expect('h0C0, 200, !p, p ? 200 : 32);
+    write_expect('h0C8, 32'h7FF, 0, p ? 32'h3FF : 24);
+    write_expect('h0CC, 32'h3_0100, 0, p ? 32'h100 : 2340);
+
+    // Invalid values answer PSLVERR and change nothing
+    write_expect('h070, 32'h30, 1, p ? 32'h2F : 0);
+    write_expect('h078, 0, 1, p ? 32'h200 : 4096);
+    write_expect('h078, 32'h1_0000, 1, p ? 32'h200 : 4096);
+    write_expect('h0CC, 0, 1, p ? 32'h100 : 2340);
+    write_expect('h0C0, 0, 1, p ? 200 : 32);
+    write_expect('h0C0, 201, 1, p ? 200 : 32);
+    write_expect('h0C4, 199, p, p ? 200 : 96);
+    if (!p) begin
+      // Checked against the reset values in a build without PRAC
+      write_expect('h0C0, 97, 1, 32);
+      write_expect('h0C4, 31, 1, 96);
+    end
+
+    // Every write while enabled fails and changes nothing
+    write('h008, 1);
+    write_expect('h060, 0, 1, q ? 32'h3 : 0);
+    write_expect('h064, 0, 1, q ? 32'h0123_4567 : 32'h9E37_79B9);
+    write_expect('h070, 32'h1, 1, p ? 32'h2F : 0);
+    write_expect('h074, 108, 1, p ? 32'h40 : 108);
+    write_expect('h078, 4096, 1, p ? 32'h200 : 4096);
+    write_expect('h0C0, 32, 1, p ? 200 : 32);
+    write_expect('h0C4, 400, 1, p ? 200 : 96);
+    write_expect('h0C8, 24, 1, p ? 32'h3FF : 24);
+    write_expect('h0CC, 2340, 1, p ? 32'h100 : 2340);
+    write('h008, 0);
+    write_expect('h070, 32'h1, 0, p ? 32'h1 : 0);
+  endtask
 
   task automatic every_register_reset();
     foreach (regs[index]) read(regs[index].addr);
@@ -643,6 +742,13 @@ module tb_rhm_regs;
         foreach (regs[index]) begin
           if (regs[index].kind == K_STATIC) write(regs[index].addr, pick_value(regs[index]));
         end
+        every_register_reset();
+      end
+      "feature_registers": begin
+        every_register_reset();
+        feature_registers();
+        do_reset(2);
+        idle(2);
         every_register_reset();
       end
       "random": begin
