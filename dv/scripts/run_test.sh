@@ -65,8 +65,26 @@ case $sims in
   *) run_verilator=0 run_other=1 ;;
 esac
 
+# Verilate into $1 and compile at -O2, except the files that hold the
+# testbench's initial process. Every test task is inlined into that one
+# coroutine, which takes most of an -O2 build and little of the run time, so
+# those files are compiled at -O0 first.
+build_model() {
+  local obj=$1 jobs=${VERILATOR_JOBS:-2} makefile initial
+  verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+    --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
+  makefile=V$top.mk
+  initial=$(grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp | xargs -r -n 1 basename |
+    sed 's/\.cpp$/.o/')
+  if [[ -n $initial ]]; then
+    # shellcheck disable=SC2086
+    make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O0 $initial || return 1
+  fi
+  make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2
+}
+
 # Verilator build, from random initial state with assertions on, shared by
-# every test with the same top, defines and sources
+# every test with the same top, file list, defines and sources
 cd "$src_root" || finish 5 "no source tree"
 if ((run_verilator)); then
   command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
@@ -74,7 +92,7 @@ if ((run_verilator)); then
     export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
   fi
   key=$({
-    echo "$top ${define_args[*]}"
+    echo "$top $flist ${define_args[*]}"
     find rtl dv syn/models -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \
       -o -name '*.h' -o -name '*.vlt' \) -print0 | sort -z | xargs -0 cat
   } | sha1sum | cut -c1-16)
@@ -83,9 +101,7 @@ if ((run_verilator)); then
   exec 9>"$model.lock"
   flock 9
   if [[ ! -x $model/sim ]]; then
-    if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-      -CFLAGS -O2 -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
-      -Mdir "$model/obj" -o sim >"$out/build.log" 2>&1; then
+    if ! build_model "$model/obj" >"$out/build.log" 2>&1; then
       flock -u 9
       finish 2 "build error, see $out/build.log"
     fi
