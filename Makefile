@@ -5,8 +5,9 @@ TESTS ?=
 JOBS ?= $(shell nproc)
 TOP ?= rhm_top
 
-# Shipped builds, each linted and elaborated on its own
-SHIPPED_BUILDS ?= rtl/rhm_base.f
+# Shipped builds, each linted and elaborated on its own: everything (the
+# default), without PRAC, without the quarantine, and without both
+SHIPPED_BUILDS ?= rtl/rhm.f rtl/rhm_noprac.f rtl/rhm_noquar.f rtl/rhm_base.f
 
 include tools/tools.mk
 
@@ -100,7 +101,7 @@ coverage:
 	@BUILD=$(BUILD) dv/scripts/coverage.sh
 
 # Full-size synthesis and timing at the slow corner, outside CI
-SYNTH_BUILD ?= rtl/rhm_base.f
+SYNTH_BUILD ?= rtl/rhm.f
 SYNTH_SDC ?= syn/rhm_top.sdc
 
 synth:

@@ -1,0 +1,1 @@
+-f rtl/rhm_sources.f
