@@ -95,10 +95,6 @@ task automatic start_prac_env(input bit cold_boot);
   u_host.enabled = 1'b1;
 endtask
 
-task automatic read_stat(input int unsigned index, output int unsigned value);
-  u_apb.read(reg_stat(index), value);
-endtask
-
 // Wait for act_stop to rise on any bank
 task automatic wait_act_stop(input int unsigned limit, output bit seen);
   longint unsigned end_cycle;
