@@ -1,0 +1,14 @@
+-f rtl/rhm.f
++define+RHM_TB_QUAR
++incdir+dv/top
+dv/model/rhm_model.c
+dv/top/rhm_model_dpi.sv
+dv/top/rhm_tb_pkg.sv
+dv/top/rhm_tb_regs_pkg.sv
+dv/top/rhm_tb_apb.sv
+dv/top/rhm_tb_host.sv
+dv/top/rhm_tb_reqsb.sv
+dv/top/rhm_tb_sched.sv
+dv/top/rhm_tb_meta.sv
+dv/top/rhm_tb_device.sv
+dv/top/rhm_tb.sv
