@@ -56,7 +56,7 @@ First review
      - Dispatch checks what a due location holds. An empty home row or slot
        gets victim refresh. A migration also refreshes the victims of the
        location it leaves.
-     - no test yet, because the quarantine is not built
+     - ``top_q_quar_hammer``, ``top_q_half_double``, ``quar_hammer``
    * - DR-05
      - A bank has four pinned due rows, and two rows at T_H - 1 miss in the
        RCC and both turn due. The sixth is dropped, returns one ACT later and
@@ -75,8 +75,8 @@ First review
      - The front end opens a row for a marked copy burst with an ACT of
        source metadata, which act_allow does not gate, and completes the
        earlier transfers to that row inside that activation.
-     - no test yet for the write hammering, because the quarantine is not
-       built (``model/migration.m`` checks the ordering part only)
+     - ``top_q_dr06``, ``quar_dr06``, and ``model/migration.m`` for the
+       ordering part
    * - DR-07
      - Held requests are released to slot S, a write lands in S, and the
        block is reset before RPT[S] is written. The warm start finds S empty,
@@ -128,7 +128,7 @@ First review
      - major
      - Allocations are counted per half and a full half refuses migrations.
        The bound is stated per epoch.
-     - no test yet, because the quarantine is not built
+     - ``top_q_dr12``, ``quar_full_half``
    * - DR-13
      - 20,000 migrations in each of two epochs need 34 ms of copying once the
        returns are counted, so a half is not drained in time and the
@@ -136,7 +136,7 @@ First review
      - major
      - Admission control from the REF count, with returns included in the
        bound (18,750 sustainable migrations per epoch).
-     - no test yet, because the quarantine is not built
+     - ``top_q_dr13``, ``quar_admission``
    * - DR-14
      - A pointer-cache fill or a filter write takes the port of a one-port RAM
        when a request needs it, so the request leaves after 2 or 4 cycles
@@ -146,8 +146,8 @@ First review
        maintenance read, a moved row kept in the compare until its filter
        bit and cache entry are written, and a filter being cleared reads as
        negative.
-     - ``model/migration.m`` for the compare and clear rules, no test yet for
-       the latency
+     - ``model/migration.m`` for the compare and clear rules, ``top_q_latency``
+       for the latency
 
 Second review
 -------------
@@ -184,15 +184,16 @@ Second review
      - ``model/migration.m`` (passes; fails with ``PLAN_POINTER_ORDER`` or
        ``PLAN_WARM_START``), ``migration_pointer_order``,
        ``migration_onward_reset``, ``migration_warm_rpt_mirror``,
-       ``migration_warm_fpt_mirror``, ``migration_warm_repair_reset``
+       ``migration_warm_fpt_mirror``, ``migration_warm_repair_reset``,
+       ``quar_reset_steps``, ``top_q_reset_warm``
    * - R2-3
      - The block's own activations continue at RAAMMT and during PRAC
        back-off.
      - major
      - The interface gains ``act_stop_o``, a per-bank stop of ACTs of every
        source, used at RAAMMT and in back-off, and a front end may suspend a
-       row burst for an RFM. Not built, because rhm_prac is not written.
-     - no test yet (the PRAC tests of the test plan must cover it)
+       row burst for an RFM, whose extra ACT the minimum slack counts.
+     - ``top_prac_raammt``, ``top_prac_burst``
    * - R2-4
      - The due-row overflow is sized without the victims left by refresh
        jobs that have finished.
@@ -211,7 +212,7 @@ Second review
      - Before a filter starts to read as negative, req_ready is dropped
        until the pointer-cache stages are empty.
      - ``model/migration.m`` (passes; fails with ``PLAN_BLOOM_CLEAR``),
-       ``migration_bloom_clear``
+       ``quar_hammer`` (the ``migration_bloom_clear`` trace), ``top_q_bloom_clear``
    * - R2-6
      - A metadata write that timed out lands late and overwrites newer
        counts.
