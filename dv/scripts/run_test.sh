@@ -68,19 +68,23 @@ esac
 # Verilate into $1 and compile at -O2, except the files that hold the
 # testbench's initial process. Every test task is inlined into that one
 # coroutine, which takes most of an -O2 build and little of the run time, so
-# those files are compiled at -O0 first.
+# those files are compiled at -O0 first. The precompiled header is left out,
+# because it holds the flags of one build and the two builds differ.
 build_model() {
-  local obj=$1 jobs=${VERILATOR_JOBS:-2} makefile initial
+  local obj=$1 jobs=${VERILATOR_JOBS:-2} makefile initial header
   verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
     --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
   makefile=V$top.mk
+  header=V${top}__pch.h
   initial=$(grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp | xargs -r -n 1 basename |
     sed 's/\.cpp$/.o/')
   if [[ -n $initial ]]; then
     # shellcheck disable=SC2086
-    make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O0 $initial || return 1
+    make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O0 VK_PCH_I_FAST="-include $header" \
+      $initial || return 1
   fi
-  make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2
+  make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2 \
+    VK_PCH_I_FAST="-include $header" VK_PCH_I_SLOW="-include $header"
 }
 
 # Verilator build, from random initial state with assertions on, shared by
