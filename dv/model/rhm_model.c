@@ -1260,8 +1260,14 @@ void rhm_model_fpt_write(int rank, int bg, int ba, int row, int mirror, int vali
   if (!ptr_ok() || row_id(rank, bg, ba, row, &id) < 0) return;
   mirror = mirror != 0;
   if (valid && (slot < 0 || (uint32_t)slot >= ptr.slots)) {
-    ptr_error("FPT of row %d/%d/%d/%d written with slot %d out of range", rank, bg, ba, row, slot);
-    return;
+    /* A cold start owes nothing to the old contents, which its open check
+     * finds empty, so a malformed entry before it only reads as empty */
+    if (!ptr.starting || ptr.warm) {
+      ptr_error("FPT of row %d/%d/%d/%d written with slot %d out of range", rank, bg, ba, row,
+                slot);
+      return;
+    }
+    valid = 0;
   }
   entry = valid ? (uint32_t)slot + 1 : 0;
   ptr.counter[RHM_MODEL_PTR_CNT_FPT_WRITES]++;
@@ -1293,8 +1299,11 @@ void rhm_model_rpt_write(int slot, int mirror, int valid, int home_rank, int hom
   mirror = mirror != 0;
   if (valid && row_id(home_rank, home_bg, home_ba, home_row, &id) < 0) return;
   if (valid && (uint32_t)home_row >= ptr.quar_base) {
-    ptr_error("RPT of slot %d names row %d inside the reserved region", slot, home_row);
-    return;
+    if (!ptr.starting || ptr.warm) {
+      ptr_error("RPT of slot %d names row %d inside the reserved region", slot, home_row);
+      return;
+    }
+    valid = 0;
   }
   old = ptr.rpt[mirror][slot];
   ptr.counter[RHM_MODEL_PTR_CNT_RPT_WRITES]++;
