@@ -415,6 +415,43 @@ Each test is a line of ``dv/top/tests.list`` and runs with
 its seeds, and on the second simulator where the line says so. A test that
 fails stays in the list.
 
+Tests with the same top, file list and defines share one Verilator model,
+and the plusargs of a line pick the sequence at run time. The top-level
+testbench inlines every test task into its initial process, which Verilator
+turns into one coroutine of several hundred thousand lines. That function
+alone took most of an -O2 build (over 25 minutes), so the runner compiles
+the files that hold it at -O0 and the rest at -O2. A top-level model then
+builds in about three minutes on an idle machine with eight jobs.
+
+Continuous integration
+----------------------
+
+``make ci`` (called by ``.ci/run``) runs, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the four shipped builds
+   * - ``make elab``
+     - the elaboration check on the four shipped builds; a read that can pass
+       the end of an array fails it
+   * - tests
+     - every line of every ``tests.list``: unit tests in Verilator, the
+       top-level tests of the build without both features in both simulators,
+       the quarantine, PRAC and full-build tests in Verilator only
+   * - ``make mutants``
+     - each row of ``dv/mutants/mutants.tsv`` on a copy of ``rtl/``, against
+       its test; the test's pass from the step before is the baseline, and
+       the mutant builds share its compiler cache
+   * - test summary
+     - the known failures of ``dv/known_issues.list`` and the closing line
+
+``make model``, ``make synth`` and ``make coverage`` run outside CI. There
+are no formal proofs and no layout flow yet.
+
 Results on the design
 ---------------------
 

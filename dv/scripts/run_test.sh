@@ -8,8 +8,8 @@
 # tools/README.rst names it), time-out in seconds per run, and a comment. An
 # entry of the defines column that starts with + (+test=queue) is a run-time
 # plusarg, not a define, so that tests differing only in those share one
-# Verilator model. A run passes when it exits 0 and prints "PASS <top>" or
-# "PASS <name>".
+# Verilator model. A run passes when it exits 0 and prints "PASS <top>",
+# "PASS <name>" or "PASS <sequence>" of +test=<sequence>.
 # BUILD is the build folder (default build). It holds the shared models under
 # BUILD/models, keyed by top, defines and the sources' contents, stripped to
 # the executable once built, and the compiler cache when ccache is installed.
@@ -53,9 +53,11 @@ read -r _ top flist defines seeds sims timeout_s _ <<<"$line"
 
 define_args=()
 plus_args=()
+sequence=$name
 if [[ $defines != - ]]; then
   for define in ${defines//,/ }; do
     if [[ $define == +* ]]; then plus_args+=("$define"); else define_args+=("+define+$define"); fi
+    [[ $define == +test=* ]] && sequence=${define#+test=}
   done
 fi
 
@@ -140,7 +142,7 @@ for seed in ${seeds//,/ }; do
       finish 5 "could not start $sim, see $log"
     elif ((status > 128)); then
       finish 4 "crashed with status $status, $sim seed $seed, see $log"
-    elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" "$log"; then
+    elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" -e "PASS $sequence" "$log"; then
       finish 1 "$sim seed $seed, see $log"
     fi
   done
