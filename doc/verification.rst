@@ -464,10 +464,23 @@ again and pass in both simulators (8,000 to 14,500 reads each checked
 against the device data in the last three). The other
 rows below are from the testbench before that change.
 
-The quarantine tests and the base tests on the quarantine build are listed
-in ``dv/known_issues.list`` until they have run on a build in which
-``rtl/rhm_noprac.f``, the top-level wiring of the quarantine and the new
-registers are all present.
+On the build with the quarantine (``rtl/rhm_noprac.f``), every quarantine
+test and every base test run again with migrations on fails. Rows take 10 to
+12 ACTs after becoming due at slack 10, host traffic stops being served in
+the move tests, and the victim-refresh ACTs that end a migration belong to no
+job of the hot-row log, so the model reports those rows as never mitigated.
+No oracle violation or device flip was seen in them. The latency checks of
+``top_q_latency`` hold (604 Bloom-negative requests at 1 cycle, 750
+pointer-cache hits at 2 to 3 cycles), but the test fails on 8 rows left due.
+Each failure is listed in ``dv/known_issues.list``.
+
+On the build with PRAC (``rtl/rhm_noquar.f``), ``top_prac_alert_1``,
+``top_prac_alert_2``, ``top_prac_alert_4``, ``top_prac_alert_again``,
+``top_prac_stuck``, ``top_prac_wave``, ``top_prac_fixed`` and
+``top_prac_pro`` pass, and ``top_prac_raammt``, ``top_prac_thresholds``,
+``top_prac_reset`` and ``top_prac_burst`` fail. On the default build
+(``rtl/rhm.f``), ``top_uniform_full`` and ``top_prac_alert_2_full`` pass and
+``top_q_migration_full`` fails as on the quarantine build.
 
 .. list-table::
    :header-rows: 1
