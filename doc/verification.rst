@@ -452,6 +452,13 @@ Continuous integration
 ``make model``, ``make synth`` and ``make coverage`` run outside CI. There
 are no formal proofs and no layout flow yet.
 
+``.ci/run`` on a clean clone took 56 minutes on a machine with 8 cores that
+other runs shared, against the aim of ten minutes: about 4 minutes of lint
+and elaboration, 48 of tests (four top-level models, 63 top-level tests, most
+of them up to 2 minutes each, and ``rcc_parity``'s 300-second time-out) and
+4 of mutants. That run built each model with two compile jobs; they now get
+four. It was not measured on 2 cores.
+
 Results on the design
 ---------------------
 
@@ -465,11 +472,14 @@ against the device data in the last three). The other
 rows below are from the testbench before that change.
 
 On the build with the quarantine (``rtl/rhm_noprac.f``), every quarantine
-test and every base test run again with migrations on fails. Rows take 10 to
+test fails, and of the base tests run again with migrations on only
+``top_uniform_quar``, ``top_refresh_modes_quar``, ``top_fgr_quar``,
+``top_dr03_quar`` and ``top_reset_cold_quar`` pass. Rows take 10 to
 12 ACTs after becoming due at slack 10, host traffic stops being served in
 the move tests, and the victim-refresh ACTs that end a migration belong to no
 job of the hot-row log, so the model reports those rows as never mitigated.
-No oracle violation or device flip was seen in them. The latency checks of
+No oracle violation or device flip was seen in any top-level test that
+reached its summary (44 of the 63). The latency checks of
 ``top_q_latency`` hold (604 Bloom-negative requests at 1 cycle, 750
 pointer-cache hits at 2 to 3 cycles), but the test fails on 8 rows left due.
 Each failure is listed in ``dv/known_issues.list``.
