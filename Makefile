@@ -3,12 +3,6 @@
 BUILD ?= build
 TESTS ?=
 JOBS ?= $(shell nproc)
-
-# Compile jobs of one test model. Tests that share a model wait for its build,
-# so one build may use several cores while they wait.
-VERILATOR_JOBS ?= 4
-export VERILATOR_JOBS
-
 TOP ?= rhm_top
 
 # Shipped builds, each linted and elaborated on its own: everything (the
