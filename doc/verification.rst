@@ -456,8 +456,7 @@ are no formal proofs and no layout flow yet.
 other runs shared, against the aim of ten minutes: about 4 minutes of lint
 and elaboration, 48 of tests (four top-level models, 63 top-level tests, most
 of them up to 2 minutes each, and ``rcc_parity``'s 300-second time-out) and
-4 of mutants. That run built each model with two compile jobs; they now get
-four. It was not measured on 2 cores.
+4 of mutants. It was not measured on 2 cores.
 
 Results on the design
 ---------------------
