@@ -11,8 +11,9 @@
 # Verilator model. A run passes when it exits 0 and prints "PASS <top>",
 # "PASS <name>" or "PASS <sequence>" of +test=<sequence>.
 # BUILD is the build folder (default build). It holds the shared models under
-# BUILD/models, keyed by top, defines and the sources' contents, stripped to
-# the executable once built, and the compiler cache when ccache is installed.
+# BUILD/models, keyed by top, file list, defines and the sources' contents,
+# stripped to the executable once built, and the compiler cache when ccache is
+# installed.
 # SRC_ROOT, if set, is the tree whose rtl/ and dv/ the test is built from (the
 # mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
