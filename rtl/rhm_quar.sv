@@ -335,6 +335,15 @@ module rhm_quar
   assign src_row = move_src_slot_q ? slot_location(move_src_q, cfg_i.quar_base) : move_row_q;
   assign dst_row = move_return_q ? move_row_q : slot_location(move_dst_q, cfg_i.quar_base);
 
+  // FPT lines of the row being moved
+  bank_t move_bank;
+  line_addr_t move_fpt_line;
+  line_addr_t move_fpt_mirror;
+
+  assign move_bank = bank_of(move_row_q.rank, move_row_q.bg, move_row_q.ba);
+  assign move_fpt_line = fpt_line(move_bank, move_row_q.row, 1'b0, cfg_i.table_base);
+  assign move_fpt_mirror = fpt_line(move_bank, move_row_q.row, 1'b1, cfg_i.table_base);
+
   // Lookup of the job's location
   entry_t lookup_entry;
   fpt_entry_t lookup_fpt;
@@ -465,22 +474,8 @@ module rhm_quar
           ptr_cmd.line_a = rpt_line(move_src_q, 1'b0, cfg_i.table_base);
           ptr_cmd.line_b = rpt_line(move_src_q, 1'b1, cfg_i.table_base);
         end else begin
-          ptr_cmd.line_a = fpt_line(
-            bank_t'({
-              move_row_q.rank, move_row_q.bg, move_row_q.ba
-            }),
-            move_row_q.row,
-            1'b0,
-            cfg_i.table_base
-          );
-          ptr_cmd.line_b = fpt_line(
-            bank_t'({
-              move_row_q.rank, move_row_q.bg, move_row_q.ba
-            }),
-            move_row_q.row,
-            1'b1,
-            cfg_i.table_base
-          );
+          ptr_cmd.line_a = move_fpt_line;
+          ptr_cmd.line_b = move_fpt_mirror;
         end
         if (ptr_ready) begin
           state_d = Q_LOOKUP_WAIT;
@@ -547,22 +542,8 @@ module rhm_quar
       Q_FPT: begin
         ptr_valid = 1'b1;
         ptr_cmd.op = PTR_WRITE;
-        ptr_cmd.line_a = fpt_line(
-          bank_t'({
-            move_row_q.rank, move_row_q.bg, move_row_q.ba
-          }),
-          move_row_q.row,
-          1'b0,
-          cfg_i.table_base
-        );
-        ptr_cmd.line_b = fpt_line(
-          bank_t'({
-            move_row_q.rank, move_row_q.bg, move_row_q.ba
-          }),
-          move_row_q.row,
-          1'b1,
-          cfg_i.table_base
-        );
+        ptr_cmd.line_a = move_fpt_line;
+        ptr_cmd.line_b = move_fpt_mirror;
         ptr_cmd.entry = move_row_q.row[PTR_PER_LINE_W-1:0];
         if (!move_return_q) begin
           ptr_cmd.value = entry_t'(fpt_entry_t'{valid: 1'b1, unused: '0, slot: move_dst_q});
