@@ -8,11 +8,12 @@
 # tools/README.rst names it), time-out in seconds per run, and a comment. An
 # entry of the defines column that starts with + (+test=queue) is a run-time
 # plusarg, not a define, so that tests differing only in those share one
-# Verilator model. A run passes when it exits 0 and prints "PASS <top>" or
-# "PASS <name>".
+# Verilator model. A run passes when it exits 0 and prints "PASS <top>",
+# "PASS <name>" or "PASS <sequence>" of +test=<sequence>.
 # BUILD is the build folder (default build). It holds the shared models under
-# BUILD/models, keyed by top, defines and the sources' contents, stripped to
-# the executable once built, and the compiler cache when ccache is installed.
+# BUILD/models, keyed by top, file list, defines and the sources' contents,
+# stripped to the executable once built, and the compiler cache when ccache is
+# installed.
 # SRC_ROOT, if set, is the tree whose rtl/ and dv/ the test is built from (the
 # mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
@@ -53,9 +54,11 @@ read -r _ top flist defines seeds sims timeout_s _ <<<"$line"
 
 define_args=()
 plus_args=()
+sequence=$name
 if [[ $defines != - ]]; then
   for define in ${defines//,/ }; do
     if [[ $define == +* ]]; then plus_args+=("$define"); else define_args+=("+define+$define"); fi
+    [[ $define == +test=* ]] && sequence=${define#+test=}
   done
 fi
 
@@ -65,8 +68,30 @@ case $sims in
   *) run_verilator=0 run_other=1 ;;
 esac
 
+# Verilate into $1 and compile at -O2, except the files that hold the
+# testbench's initial process. Every test task is inlined into that one
+# coroutine, which takes most of an -O2 build and little of the run time, so
+# those files are compiled at -O0 first. The precompiled header is left out,
+# because it holds the flags of one build and the two builds differ.
+build_model() {
+  local obj=$1 jobs=${VERILATOR_JOBS:-2} makefile initial header
+  verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+    --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
+  makefile=V$top.mk
+  header=V${top}__pch.h
+  initial=$(grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp | xargs -r -n 1 basename |
+    sed 's/\.cpp$/.o/')
+  if [[ -n $initial ]]; then
+    # shellcheck disable=SC2086
+    make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O0 VK_PCH_I_FAST="-include $header" \
+      $initial || return 1
+  fi
+  make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2 \
+    VK_PCH_I_FAST="-include $header" VK_PCH_I_SLOW="-include $header"
+}
+
 # Verilator build, from random initial state with assertions on, shared by
-# every test with the same top, defines and sources
+# every test with the same top, file list, defines and sources
 cd "$src_root" || finish 5 "no source tree"
 if ((run_verilator)); then
   command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
@@ -74,7 +99,7 @@ if ((run_verilator)); then
     export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
   fi
   key=$({
-    echo "$top ${define_args[*]}"
+    echo "$top $flist ${define_args[*]}"
     find rtl dv syn/models -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \
       -o -name '*.h' -o -name '*.vlt' \) -print0 | sort -z | xargs -0 cat
   } | sha1sum | cut -c1-16)
@@ -83,9 +108,7 @@ if ((run_verilator)); then
   exec 9>"$model.lock"
   flock 9
   if [[ ! -x $model/sim ]]; then
-    if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-      -CFLAGS -O2 -j "${VERILATOR_JOBS:-2}" --top-module "$top" -f "$flist" "${define_args[@]}" \
-      -Mdir "$model/obj" -o sim >"$out/build.log" 2>&1; then
+    if ! build_model "$model/obj" >"$out/build.log" 2>&1; then
       flock -u 9
       finish 2 "build error, see $out/build.log"
     fi
@@ -120,7 +143,7 @@ for seed in ${seeds//,/ }; do
       finish 5 "could not start $sim, see $log"
     elif ((status > 128)); then
       finish 4 "crashed with status $status, $sim seed $seed, see $log"
-    elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" "$log"; then
+    elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" -e "PASS $sequence" "$log"; then
       finish 1 "$sim seed $seed, see $log"
     fi
   done

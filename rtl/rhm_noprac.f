@@ -1,0 +1,2 @@
++define+RHM_NO_PRAC
+-f rtl/rhm_sources.f
