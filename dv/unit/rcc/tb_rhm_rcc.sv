@@ -492,15 +492,7 @@ module tb_rhm_rcc;
     tb_step step;
     tb_step last;
     int floor;
-    // A loss of the same value right after an identical one allows nothing
-    // new: every base and every merged operation is the same. Skipping it
-    // keeps a row's history from growing with each parity error of the
-    // cache while nothing happens to the row.
     last = row.steps[row.steps.size()-1];
-    if (values.size() == 1 && last.kind == H_LOSS && last.amount == values[0] &&
-        last.merge_mode == int'(mode) && last.true_count <= values[0]) begin
-      return;
-    end
     step = new();
     step.kind = H_LOSS;
     step.cycle = cycle;
@@ -518,7 +510,19 @@ module tb_rhm_rcc;
       if (values[v] < floor) floor = values[v];
     end
     step.true_count = (last_true(row) < floor) ? last_true(row) : floor;
-    step_apply(step, row.steps[row.steps.size()-1].vals);
+    step_apply(step, last.vals);
+    // A loss right after another one that allows no value the last step does
+    // not already allow adds nothing, so it is left out. This keeps a row's
+    // history from growing with each parity error of the cache while nothing
+    // happens to the row. An event may have narrowed the last loss to the
+    // count it reported, and then a new loss of t_h - 1 is kept.
+    if (last.kind == H_LOSS && last.merge_mode == int'(mode) &&
+        last.true_count == step.true_count) begin
+      bit adds;
+      adds = 1'b0;
+      foreach (step.vals[i]) if (!in_list(last.vals, step.vals[i])) adds = 1'b1;
+      if (!adds) return;
+    end
     row.steps.push_back(step);
   endfunction
 
