@@ -143,6 +143,17 @@ busy. The ``t_h`` of the previous epoch, which late reports carry, is 0 until
 the first boundary after reset, and no operation of an earlier epoch can
 reach S2 before it, because the GCT and the cache leave reset together.
 
+The GCT leaves reset in fail-safe mode, so the first ACT of every group
+reaches the cache as an ``RCC_INIT`` with t_h - 1 followed by its ``RCC_INC``.
+Each such initialization needs ``GROUP_LINES`` write slots, and S0 takes no GCT
+operation while its rank lacks them. The writes leave through ``rhm_meta``,
+which holds every request of ours behind one whose table row is due
+(``doc/meta.rst``). While that row waits for its mitigation the slots stay
+full and the cache takes no operation, and the ACTs it has not taken stay
+counted in the GCT FIFO and in ``unres_o``. In ``top_dr08`` this lasts from a
+few hundred cycles after a reset of the block alone until the next boundary,
+about 37,000 cycles.
+
 Operations
 ----------
 
@@ -363,8 +374,11 @@ it is taken, and every entry waiting on it takes t_h - 1 as its base. The owner
 entry then stays behind its fill until a write slot is free and places a
 repair: t_h - 1 in every byte of
 the line except the bytes of write-backs of that line already in the write
-slots. The response is never held for that slot, because write
-acknowledgements that free slots may be queued behind it. A failed read of an
+slots. The slot takes its mask from those write-backs in the cycle after the
+placement, which keeps the line compare off the slot registers. In that cycle
+the repair is not sent and serves no miss, so a miss of its line then waits
+for the repair and reads the line. The response is never held for that slot,
+because write acknowledgements that free slots may be queued behind it. A failed read of an
 old-epoch entry is only dropped. ``CRSP_CORRECTED`` is an ordinary response.
 
 A write acknowledgement with a failing status also pulses ``ERR_RCT_LINE``. A

@@ -105,6 +105,33 @@ module rhm_rcc_wbuf
   logic ack_repair;
   count_t ack_value;
 
+  // A repair leaves out the bytes of the one-byte write-backs of its line that
+  // are in the slots when it is placed. We finish its mask from those slots
+  // in the next cycle, because the line compare behind the placement leaves
+  // no time for it, and the repair is neither sent nor serves a miss before.
+  logic repair_new_q;
+  slot_idx_t repair_new_idx_q;
+  slot_vec_t repair_keep_q;
+  slot_vec_t unfinished;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_new_q <= 1'b0;
+    end else begin
+      repair_new_q <= repair_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    repair_new_idx_q <= repair_idx;
+    repair_keep_q <= repair_same & single_q;
+  end
+
+  always_comb begin
+    unfinished = '0;
+    unfinished[repair_new_idx_q] = repair_new_q;
+  end
+
   // Slot classes
   always_comb begin
     for (int i = 0; i < WB_SLOTS; i++) begin
@@ -112,8 +139,8 @@ module rhm_rcc_wbuf
       queued[i] = state_q[i] == WS_QUEUED;
       issued[i] = state_q[i] == WS_ISSUED;
       look_match_o[i] = busy[i] && (line_q[i] == look_line_i);
-      look_full[i] = look_match_o[i] && !single_q[i] && (ebit_q[i] == look_ebit_i) &&
-          mask_q[i][look_byte_i];
+      look_full[i] = look_match_o[i] && !single_q[i] && !unfinished[i] &&
+          (ebit_q[i] == look_ebit_i) && mask_q[i][look_byte_i];
       create_same[i] = busy[i] && (line_q[i] == create_line_i);
       repair_same[i] = busy[i] && (line_q[i] == repair_line_i);
     end
@@ -122,7 +149,7 @@ module rhm_rcc_wbuf
   // A write waits for an outstanding or older queued write to its line
   always_comb begin
     for (int i = 0; i < WB_SLOTS; i++) begin
-      blocked[i] = |(same_q[i] & busy & (issued | (queued & older_q[i])));
+      blocked[i] = unfinished[i] || |(same_q[i] & busy & (issued | (queued & older_q[i])));
     end
   end
   assign busy_o = busy;
@@ -139,19 +166,18 @@ module rhm_rcc_wbuf
     end
   end
 
-  // Free slots
-  always_comb begin
-    free_count_o = '0;
-    next_free_o  = '0;
-    for (int i = WB_SLOTS - 1; i >= 0; i--) begin
-      if (!busy[i]) begin
-        next_free_o = slot_idx_t'(i);
-      end
-    end
-    for (int i = 0; i < WB_SLOTS; i++) begin
-      free_count_o = free_count_o + WB_CNT_W'(!busy[i]);
-    end
-  end
+  // Free slots. We register the count and the first free slot, both taken
+  // from the next state, because working them out from the busy slots ahead
+  // of every slot write missed the clock.
+  logic [WB_CNT_W-1:0] free_count_q;
+  logic [WB_CNT_W-1:0] free_count_d;
+  logic [WB_CNT_W-1:0] free_count_now;
+  slot_idx_t next_free_q;
+  slot_idx_t next_free_d;
+  slot_idx_t next_free_now;
+
+  assign free_count_o = free_count_q;
+  assign next_free_o  = next_free_q;
 
   // S2 has the free slot first
   assign repair_ready_o = repair_valid_i && !create_valid_i && (free_count_o > repair_reserve_i);
@@ -163,7 +189,7 @@ module rhm_rcc_wbuf
     repair_other_bytes = '0;
     ack_other_bytes = '0;
     for (int i = 0; i < WB_SLOTS; i++) begin
-      if (repair_same[i] && single_q[i]) begin
+      if (repair_keep_q[i]) begin
         repair_other_bytes[byte_q[i]] = 1'b1;
       end
       if (busy[i] && same_q[ack_idx_i][i] && single_q[i] && slot_idx_t'(i) != ack_idx_i) begin
@@ -239,6 +265,11 @@ module rhm_rcc_wbuf
       end
     end
 
+    // Mask of the repair placed in the cycle before
+    if (repair_new_q) begin
+      mask_d[repair_new_idx_q] = ~repair_other_bytes;
+    end
+
     // New write from S2
     if (create_valid_i) begin
       state_d[next_free_o]  = WS_QUEUED;
@@ -265,7 +296,7 @@ module rhm_rcc_wbuf
       line_d[repair_idx]   = repair_line_i;
       byte_d[repair_idx]   = '0;
       value_d[repair_idx]  = bad_value_i;
-      mask_d[repair_idx]   = ~repair_other_bytes;
+      mask_d[repair_idx]   = '1;
       ebit_d[repair_idx]   = repair_ebit_i;
       // A repair is sent once, and the line is lost if it fails
       tried_d[repair_idx]  = 1'b1;
@@ -278,15 +309,38 @@ module rhm_rcc_wbuf
     end
   end
 
+  always_comb begin
+    free_count_d = '0;
+    free_count_now = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      free_count_d = free_count_d + WB_CNT_W'(state_d[i] == WS_FREE);
+      free_count_now = free_count_now + WB_CNT_W'(!busy[i]);
+    end
+    next_free_d = '0;
+    next_free_now = '0;
+    for (int i = WB_SLOTS - 1; i >= 0; i--) begin
+      if (state_d[i] == WS_FREE) begin
+        next_free_d = slot_idx_t'(i);
+      end
+      if (!busy[i]) begin
+        next_free_now = slot_idx_t'(i);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < WB_SLOTS; i++) begin
         state_q[i] <= WS_FREE;
       end
+      free_count_q <= WB_CNT_W'(WB_SLOTS);
+      next_free_q  <= '0;
     end else begin
       for (int i = 0; i < WB_SLOTS; i++) begin
         state_q[i] <= state_d[i];
       end
+      free_count_q <= free_count_d;
+      next_free_q  <= next_free_d;
     end
   end
 
@@ -316,6 +370,9 @@ module rhm_rcc_wbuf
   end
 
   `RHM_ASSERT(OneWritePerLine, one_per_line)
+  `RHM_ASSERT(FreeCountExact, free_count_q == free_count_now)
+  `RHM_ASSERT(NextFreeExact, next_free_q == next_free_now)
+  `RHM_ASSERT_IMPLY(NewRepairQueued, repair_new_q, queued[repair_new_idx_q])
   `RHM_ASSERT_IMPLY(CreateHasFree, create_valid_i, !busy[next_free_o])
   `RHM_ASSERT_IMPLY(AckIssued, ack_valid_i, issued[ack_idx_i])
   `RHM_ASSERT_IMPLY(TakeValid, issue_take_i, issue_valid_o)
