@@ -123,8 +123,12 @@ Pipeline and timing
 The pipeline has a fixed latency and never stalls. An ACT seen on ``obs_i``
 in cycle t is issued at once, reads its entry and seen word in cycle t+1, is
 counted in cycle t+2, and writes and queues its result in cycle t+3. It is
-counted with the ``epoch``, ``failsafe`` and thresholds (``thr_i``) of cycle
-t+2. ACTs to one rank are at least two cycles apart, so at least every other
+counted with the ``epoch`` and thresholds (``thr_i``) of cycle t+2, and in
+fail-safe mode when ``failsafe`` is high in cycle t or in cycle t+2. The level
+of cycle t travels with the ACT, so an ACT seen in fail-safe mode is counted
+in it even when a cold-boot exit ends the mode while the ACT is in the
+pipeline. The level of cycle t+2 still counts, so an ACT that meets a
+fail-safe entry in its counting cycle takes the careful case as well. ACTs to one rank are at least two cycles apart, so at least every other
 cycle of a rank is free, and a free cycle goes to a waiting decrement or to
 the scrub. The two take turns while both wait. An operation in its counting
 cycle sees the results of the two operations ahead of it through forwarding,
@@ -142,7 +146,7 @@ in issue order.
      - from t (combinationally in t)
    * - ``unres_o`` includes it
      - from t+1
-   * - counted, with the shared state of this cycle
+   * - counted, with the epoch and thresholds of this cycle
      - t+2
    * - RCC operation or count event queued, ``STAT_HOT_GROUP``, ``ERR_GCT_PARITY``
      - t+3, pulses in t+4
@@ -162,8 +166,8 @@ An entry is trusted when its seen bit is set, it has no parity error, and its
 epoch bit equals ``epoch[0]``. An entry that is not trusted reads as count 0,
 not hot, except in the careful case below. The careful case applies to an ACT
 when the entry is seen but has a parity error, when its seen word has a parity
-error, or when ``failsafe`` is high and the entry is not seen. Let n be the
-trusted count and ``near_due`` be t_h - 1.
+error, or when the ACT is counted in fail-safe mode (see above) and the entry
+is not seen. Let n be the trusted count and ``near_due`` be t_h - 1.
 
 .. list-table:: ACT to a group row
    :header-rows: 1

@@ -99,6 +99,7 @@ module rhm_gct_rank
     row_t row;
     count_t amount;
     epoch_t dec_epoch;
+    logic failsafe;
   } op_t;
 
   typedef enum logic [1:0] {
@@ -211,6 +212,7 @@ module rhm_gct_rank
       issue_op.src = act_src_i;
       issue_op.bank = act_bank_i;
       issue_op.row = act_row_i;
+      issue_op.failsafe = epoch_i.failsafe;
     end else if (take_dec) begin
       issue_op.op = OP_DEC;
       issue_op.is_table = dec_is_table;
@@ -382,8 +384,11 @@ module rhm_gct_rank
   count_t near_due;
   result_t result;
 
+  // An ACT seen in fail-safe mode is counted in it even if a cold-boot exit
+  // drops the level before the ACT reaches this stage. The level of this
+  // cycle still counts, so a fail-safe entry behind the ACT is not missed.
   assign cur_bit  = epoch_i.epoch[0];
-  assign failsafe = epoch_i.failsafe;
+  assign failsafe = update_op_q.failsafe || epoch_i.failsafe;
   assign near_due = (thr_i.t_h == '0) ? '0 : thr_i.t_h - 1'b1;
 
   // Forwarding: the write stage is newer than the last write

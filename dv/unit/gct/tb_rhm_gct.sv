@@ -1,9 +1,10 @@
 // rhm_gct against a transaction model of the tracker specification
 //
 // TB_TEST picks the traffic mix, +seed=N the random stream. The model counts
-// every ACT with the epoch, fail-safe level and thresholds of the cycle two
-// after it is seen, and predicts the RCC stream per rank, the count events
-// per row, unres_o, the credit counts and the report pulses.
+// every ACT with the epoch and thresholds of the cycle two after it is seen,
+// in fail-safe mode if the level was high in either of those two cycles, and
+// predicts the RCC stream per rank, the count events per row, unres_o, the
+// credit counts and the report pulses.
 
 `define TB_STRING(text) `"text`"
 `ifndef TB_TEST
@@ -105,6 +106,7 @@ module tb_rhm_gct;
     src_e src;
     bit inject;
     bit seen_err;
+    bit failsafe;
   } act_rec_t;
 
   // Entries keyed by "rank:kind:bank:index"
@@ -213,7 +215,7 @@ module tb_rhm_gct;
     key = entry_key(act.rank, act.bank, act.row);
     seen = m_seen.exists(key);
     bad = (seen && m_bad.exists(key)) || act.seen_err;
-    careful = bad || (epoch_info.failsafe && !seen);
+    careful = bad || ((act.failsafe || epoch_info.failsafe) && !seen);
     trusted = seen && !bad && m_entry.exists(key) && (m_entry[key].epoch == int'(epoch));
     if (seen && !bad && m_entry.exists(key) && !trusted) n_stale_hits++;
     count = trusted ? m_entry[key].count : 0;
@@ -656,6 +658,7 @@ module tb_rhm_gct;
       act_hist[0].src = obs.src;
       act_hist[0].inject = (inject_at == int'(cycles) + 3);
       act_hist[0].seen_err = (seen_err_at == int'(cycles) + 2);
+      act_hist[0].failsafe = epoch_info.failsafe;
       if (act_hist[0].valid) begin
         m_unres[global_bank(act_hist[0].rank, act_hist[0].bank)]++;
         if (obs.src == SRC_META) m_meta[act_hist[0].rank]++;
