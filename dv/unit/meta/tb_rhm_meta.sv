@@ -17,6 +17,7 @@ module tb_rhm_meta;
   localparam int unsigned DUE_WINDOW = 40;
   localparam int unsigned CREDIT_WINDOW = 64;
   localparam int unsigned MAX_CTAGS = 1 << META_CTAG_W;
+  localparam int unsigned WATCHDOG_CYCLES = 2000000;
 
   typedef enum int {
     REC_SENT,
@@ -649,6 +650,12 @@ module tb_rhm_meta;
     for (int unsigned index = 0; index < NUM_ERR; index++) if (err[index]) got_err[index]++;
     for (int unsigned index = 0; index < NUM_STAT; index++) if (stat[index]) got_stat[index]++;
   endtask
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: tb_rhm_meta %s did not finish in %0d cycles", test_name, WATCHDOG_CYCLES);
+  end
 
   // One synchronous step of every model
   always @(posedge clk) begin

@@ -21,6 +21,7 @@ module tb_rhm_vref;
 
   localparam int unsigned VICTIMS = 2 * BLAST_MAX;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned HANG_CYCLES = 2 * WATCHDOG_CYCLES;
 
   logic clk = 1'b0;
   logic rst_ni;
@@ -185,6 +186,12 @@ module tb_rhm_vref;
       fifo_leave[rank].delete();
     end
   endtask
+
+  // A hang outside the main loop, which has its own time-out, ends here
+  initial begin
+    repeat (HANG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: tb_rhm_vref %s did not finish in %0d cycles", test_name, HANG_CYCLES);
+  end
 
   // Stimulus, checks and the scheduler, one step per clock
   int unsigned sent;
