@@ -154,8 +154,10 @@ in issue order.
      - t+4
    * - a cold ACT leaves ``unres_o`` and the credit counts
      - from t+4
-   * - a queued ACT leaves them
-     - from the cycle after its last handshake
+   * - a table-row ACT leaves them
+     - from the cycle after its count event is taken
+   * - a hot-group ACT leaves them
+     - from the second cycle after its last RCC operation is taken
 
 While ``cfg.enable`` is 0, ACTs are ignored.
 
@@ -303,7 +305,10 @@ so neither FIFO can overflow. An overflow would drop the operation and raise
 ``SRC_INJECT`` from the cycle they are on ``obs_i`` until they are resolved.
 ``unres_o[bank]`` counts ACTs from the cycle after they are seen until they
 are resolved: a cold ACT after counting, a table ACT when its count event is
-taken, a hot-group ACT when its last RCC operation is taken.
+taken, a hot-group ACT one cycle after its last RCC operation is taken. The
+RCC handshake comes late in the cycle from the cache's fill choice, so we
+register it before it reaches the tallies. That holds a credit or an
+unresolved count one cycle longer, which is on the safe side of both.
 
 Ports and reports
 ~~~~~~~~~~~~~~~~~
