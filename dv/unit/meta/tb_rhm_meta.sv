@@ -17,7 +17,7 @@ module tb_rhm_meta;
   localparam int unsigned DUE_WINDOW = 40;
   localparam int unsigned CREDIT_WINDOW = 64;
   localparam int unsigned MAX_CTAGS = 1 << META_CTAG_W;
-  localparam int unsigned WATCHDOG_CYCLES = 2000000;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
 
   typedef enum int {
     REC_SENT,
@@ -651,12 +651,6 @@ module tb_rhm_meta;
     for (int unsigned index = 0; index < NUM_STAT; index++) if (stat[index]) got_stat[index]++;
   endtask
 
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk);
-    $fatal(1, "watchdog: tb_rhm_meta %s did not finish in %0d cycles", test_name, WATCHDOG_CYCLES);
-  end
-
   // One synchronous step of every model
   always @(posedge clk) begin
     cycle++;
@@ -1108,8 +1102,8 @@ module tb_rhm_meta;
 
   // Watchdog
   initial begin
-    #(10 * 400000);
-    $fatal(1, "watchdog");
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: tb_rhm_meta %s did not finish in %0d cycles", test_name, WATCHDOG_CYCLES);
   end
 
 endmodule
