@@ -157,8 +157,7 @@ a due row, because the copy engine must read a due home row to migrate it.
 The hold is safe only if the job of a held table row can always finish while
 the cache waits here, since the cache stops taking operations from the tracker
 once its misses back up behind the held request. Left alone, the following
-cycle of waits forms (it was seen in ``top_meta_errors`` after poisoned RCT
-reads):
+cycle of waits can form:
 
 1. The cache's head request is to table row X, whose job is in flight, so it
    waits here and holds back every later request of the cache.
