@@ -154,10 +154,8 @@ in issue order.
      - t+4
    * - a cold ACT leaves ``unres_o`` and the credit counts
      - from t+4
-   * - a table-row ACT leaves them
-     - from the cycle after its count event is taken
-   * - a hot-group ACT leaves them
-     - from the second cycle after its last RCC operation is taken
+   * - a queued ACT leaves them
+     - from the cycle after its last handshake
 
 While ``cfg.enable`` is 0, ACTs are ignored.
 
@@ -319,10 +317,7 @@ dispatches the job of a table row only once its decrement register is free
 ``SRC_INJECT`` from the cycle they are on ``obs_i`` until they are resolved.
 ``unres_o[bank]`` counts ACTs from the cycle after they are seen until they
 are resolved: a cold ACT after counting, a table ACT when its count event is
-taken, a hot-group ACT one cycle after its last RCC operation is taken. The
-RCC handshake comes late in the cycle from the cache's fill choice, so we
-register it before it reaches the tallies. That holds a credit or an
-unresolved count one cycle longer, which is on the safe side of both.
+taken, a hot-group ACT when its last RCC operation is taken.
 
 Ports and reports
 ~~~~~~~~~~~~~~~~~

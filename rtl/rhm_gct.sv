@@ -185,26 +185,6 @@ module rhm_gct
     );
   end
 
-  // The RCC handshake comes late in the cycle from the cache's fill choice,
-  // so an ACT that it resolves leaves the tallies one cycle later. That only
-  // holds a credit or an unresolved count for one more cycle.
-  logic   [NUM_RANKS-1:0] rcc_left_q;
-  rbank_t [NUM_RANKS-1:0] rcc_left_bank_q;
-  src_e   [NUM_RANKS-1:0] rcc_left_src_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rcc_left_q <= '0;
-    end else begin
-      rcc_left_q <= rcc_done;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rcc_left_bank_q <= rcc_bank;
-    rcc_left_src_q  <= rcc_src;
-  end
-
   // Unresolved ACTs per bank
   unres_t [NUM_BANKS-1:0] unres_q;
 
@@ -221,7 +201,7 @@ module rhm_gct
         done = {
           cold_done[rank] && (cold_bank[rank] == local_bank),
           table_done[rank] && (table_bank[rank] == local_bank),
-          rcc_left_q[rank] && (rcc_left_bank_q[rank] == local_bank)
+          rcc_done[rank] && (rcc_bank[rank] == local_bank)
         };
         unres_q[bank] <= unres_q[bank] +
             unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank)) -
@@ -255,8 +235,8 @@ module rhm_gct
             cold_src[rank],
             table_done[rank],
             table_src[rank],
-            rcc_left_q[rank],
-            rcc_left_src_q[rank],
+            rcc_done[rank],
+            rcc_src[rank],
             SRC_META
         );
         inj_q[rank] <= inj_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_INJECT)) -
@@ -265,8 +245,8 @@ module rhm_gct
             cold_src[rank],
             table_done[rank],
             table_src[rank],
-            rcc_left_q[rank],
-            rcc_left_src_q[rank],
+            rcc_done[rank],
+            rcc_src[rank],
             SRC_INJECT
         );
       end

@@ -128,11 +128,6 @@ module tb_rhm_gct;
   int unsigned loss_due[$];
   int unsigned loss_flush[$];
   int unsigned stat_hot_due[$];
-  // An ACT taken by the RCC leaves the tallies one cycle after the handshake
-  int unsigned rcc_left_cycle[$];
-  int unsigned rcc_left_rank[$];
-  int unsigned rcc_left_bank[$];
-  src_e rcc_left_src[$];
 
   int unsigned exp_parity;
   int unsigned exp_hot_groups;
@@ -200,10 +195,6 @@ module tb_rhm_gct;
     loss_flush.delete();
     dec_delay.delete();
     dec_delay_cycle.delete();
-    rcc_left_cycle.delete();
-    rcc_left_rank.delete();
-    rcc_left_bank.delete();
-    rcc_left_src.delete();
   endfunction
 
   // One ACT, counted with the state of the current cycle
@@ -546,16 +537,6 @@ module tb_rhm_gct;
       if (!rst_prev && act_hist[0].valid == 1'b0 && obs_valid && obs.cmd == CMD_ACT) begin
         n_first_cycle_acts++;
       end
-      while (rcc_left_cycle.size() > 0 && rcc_left_cycle[0] <= cycles) begin
-        int unsigned rank;
-        src_e src;
-        void'(rcc_left_cycle.pop_front());
-        rank = rcc_left_rank.pop_front();
-        m_unres[rcc_left_bank.pop_front()]--;
-        src = rcc_left_src.pop_front();
-        if (src == SRC_META) m_meta[rank]--;
-        if (src == SRC_INJECT) m_inj[rank]--;
-      end
 
       // Outputs of this cycle
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -572,10 +553,9 @@ module tb_rhm_gct;
             if (expected.op == RCC_INIT)
               check("rcc init value", rcc_op[r].init_value, expected.init_value);
             if (expected.resolves) begin
-              rcc_left_cycle.push_back(cycles + 1);
-              rcc_left_rank.push_back(r);
-              rcc_left_bank.push_back(global_bank(r, expected.bank));
-              rcc_left_src.push_back(expected.src);
+              m_unres[global_bank(r, expected.bank)]--;
+              if (expected.src == SRC_META) m_meta[r]--;
+              if (expected.src == SRC_INJECT) m_inj[r]--;
             end
           end
         end
