@@ -123,8 +123,12 @@ Pipeline and timing
 The pipeline has a fixed latency and never stalls. An ACT seen on ``obs_i``
 in cycle t is issued at once, reads its entry and seen word in cycle t+1, is
 counted in cycle t+2, and writes and queues its result in cycle t+3. It is
-counted with the ``epoch``, ``failsafe`` and thresholds (``thr_i``) of cycle
-t+2. ACTs to one rank are at least two cycles apart, so at least every other
+counted with the ``epoch`` and thresholds (``thr_i``) of cycle t+2, and in
+fail-safe mode when ``failsafe`` is high in cycle t or in cycle t+2. The level
+of cycle t travels with the ACT, so an ACT seen in fail-safe mode is counted
+in it even when a cold-boot exit ends the mode while the ACT is in the
+pipeline. The level of cycle t+2 still counts, so an ACT that meets a
+fail-safe entry in its counting cycle takes the careful case as well. ACTs to one rank are at least two cycles apart, so at least every other
 cycle of a rank is free, and a free cycle goes to a waiting decrement or to
 the scrub. The two take turns while both wait. An operation in its counting
 cycle sees the results of the two operations ahead of it through forwarding,
@@ -142,7 +146,7 @@ in issue order.
      - from t (combinationally in t)
    * - ``unres_o`` includes it
      - from t+1
-   * - counted, with the shared state of this cycle
+   * - counted, with the epoch and thresholds of this cycle
      - t+2
    * - RCC operation or count event queued, ``STAT_HOT_GROUP``, ``ERR_GCT_PARITY``
      - t+3, pulses in t+4
@@ -162,8 +166,8 @@ An entry is trusted when its seen bit is set, it has no parity error, and its
 epoch bit equals ``epoch[0]``. An entry that is not trusted reads as count 0,
 not hot, except in the careful case below. The careful case applies to an ACT
 when the entry is seen but has a parity error, when its seen word has a parity
-error, or when ``failsafe`` is high and the entry is not seen. Let n be the
-trusted count and ``near_due`` be t_h - 1.
+error, or when the ACT is counted in fail-safe mode (see above) and the entry
+is not seen. Let n be the trusted count and ``near_due`` be t_h - 1.
 
 .. list-table:: ACT to a group row
    :header-rows: 1
@@ -199,8 +203,8 @@ becomes max(n - amount, 0), and if that changes it, a count event is queued.
 Otherwise the decrement is dropped without an event. A decrement is accepted
 into a one-entry buffer (``dec_ready_o`` is low while it is full) and enters
 the pipeline in a later free cycle. A decrement is ordered after every ACT
-seen up to the cycle of its handshake. It is only issued while the event
-queues have room for it without reaching the watermark.
+seen up to the cycle of its handshake. It is only issued while the table
+queue has room for it without reaching the watermark (see below).
 
 Epoch bit and scrub
 ~~~~~~~~~~~~~~~~~~~
@@ -276,7 +280,8 @@ epoch 0, ``failsafe`` high and both levels of every rank low.
 Event queues and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each rank has two FIFOs of ``EVT_FIFO_DEPTH`` entries: the RCC queue for
+Each rank has two FIFOs of ``EVT_FIFO_DEPTH + INJ_RESERVE`` entries (40 with
+the defaults): the RCC queue for
 hot-group ACTs and the table queue for count events. A careful group ACT
 takes one RCC queue entry and is sent as ``RCC_INIT`` then ``RCC_INC``.
 Table-row ACTs go through their own queue, so a stalled ``rcc_ready_i`` never
@@ -290,10 +295,23 @@ most 18 in cycle h-2, which includes ACTs seen up to cycle h-3. The scheduler
 can still send demand ACTs seen in cycles h-2 to h+4 (our report, the
 act_allow register, L_ALLOW and the input register), which is at most four
 ACTs to one rank. The credits keep at most ``META_CREDITS`` metadata ACTs and
-``INJ_CREDITS`` injected ACTs in our custody, and decrements are refused from
-two below the watermark. The worst case is 18 + 4 + 4 + 4 = 30 of 32 entries,
-so neither FIFO can overflow. An overflow would drop the operation and raise
-``ERR_EVT_OVERFLOW`` and ``LOSS_GCT``, and it is asserted never to happen.
+``INJ_CREDITS`` injected ACTs in our custody. The worst case is 18 + 4 + 4 +
+4 = 30 of ``EVT_FIFO_DEPTH`` (32) entries. On top of that, the victim refresh
+may hold ``INJ_RESERVE`` (8) more injected ACTs on reserve credits while the
+row-count cache waits on a due table row, and the FIFOs have exactly that many
+extra entries for them, so neither FIFO can overflow. ``rhm_top`` passes the
+same ``INJ_RESERVE`` to ``rhm_gct`` and ``rhm_vref``. An overflow would drop
+the operation and raise ``ERR_EVT_OVERFLOW`` and ``LOSS_GCT``, and it is
+asserted never to happen.
+
+A decrement adds at most one entry, and only to the table queue, so it is
+judged by that queue alone: it is refused while the table queue and the
+operations in the pipeline, as registered in the cycle before, are at or
+above two below the watermark. That keeps the table queue within the same 30
+entries. The RCC queue therefore never holds decrements back. This matters
+when the row-count cache waits on a due table row, because the queue
+dispatches the job of a table row only once its decrement register is free
+(see the metadata port's section on due table rows).
 
 ``fifo_meta_o`` and ``fifo_inj_o`` count the ACTs of source ``SRC_META`` and
 ``SRC_INJECT`` from the cycle they are on ``obs_i`` until they are resolved.
