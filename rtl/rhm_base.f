@@ -22,7 +22,11 @@ rtl/rhm_rcc_issue.sv
 rtl/rhm_rcc_rank.sv
 rtl/rhm_rcc.sv
 rtl/rhm_meta.sv
-rtl/rhm_mitq_bank.sv
+rtl/rhm_mitq_pkg.sv
+rtl/rhm_mitq_update.sv
+rtl/rhm_mitq_slots.sv
+rtl/rhm_mitq_summary.sv
+rtl/rhm_mitq_throttle.sv
 rtl/rhm_mitq.sv
 rtl/rhm_vref.sv
 rtl/rhm_regs.sv

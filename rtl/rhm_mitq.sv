@@ -1,9 +1,10 @@
 // Mitigation queue, dispatch and ACT throttle
 //
-// Count events from the tracker enter one per cycle, are reduced when they
-// were counted before a decrement still in flight, and update their bank's
-// queue (rhm_mitq_bank). Each bank offers its highest slot every cycle, and a
-// registered two-level round-robin tree dispatches due rows first and then
+// Count events enter one per cycle, are reduced when they were counted before
+// a decrement still in flight, and update their bank's slots in one shared
+// pipeline (rhm_mitq_slots, rhm_mitq_update), which also recomputes that
+// bank's registered summary (rhm_mitq_summary). A registered two-level
+// round-robin tree over the summaries dispatches due rows first and then
 // proactive ones after a REF, one job in flight per bank. Each dispatch sends
 // the job, a decrement to the tracker and a log entry.
 `include "rhm_assert.svh"
@@ -11,6 +12,7 @@
 module rhm_mitq
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
+  import rhm_mitq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -71,52 +73,16 @@ module rhm_mitq
     output stat_vec_t stat_o
 );
 
-  // Throttle and capacity constants (derived in the mitigation specification)
-  localparam int unsigned WINDOW_ACTS = 3;
-  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? 1 : 0;
-  localparam int unsigned SEED_MAX = WINDOW_ACTS + 1;
-  localparam int unsigned CHAIN_ROWS = 2 * BLAST_MAX + 1;
-  localparam int unsigned CAPACITY = SEED_MAX * CHAIN_ROWS + JOBS_PER_BANK;
-  localparam int unsigned OVERFLOW_ENTRIES = CAPACITY - QUEUE_ENTRIES;
-  localparam int unsigned SEED_LIMIT = SEED_MAX - WINDOW_ACTS + 1;
-  localparam int unsigned INDEX_W = $clog2(CAPACITY);
-  localparam int unsigned ACC_W = 8;
-  localparam int unsigned LIMIT_W = 11;
   localparam int unsigned GROUP_BANKS = NUM_BANKS < 8 ? NUM_BANKS : 8;
   localparam int unsigned GROUPS = NUM_BANKS / GROUP_BANKS;
   localparam int unsigned MEMBER_W = clog2_min1(GROUP_BANKS);
   localparam int unsigned GROUP_SEL_W = clog2_min1(GROUPS);
   localparam int unsigned SRC_W = clog2_min1(NUM_CNT_SRC);
-  localparam int unsigned JOBS_W = $clog2(JOBS_PER_BANK + 1);
-
   localparam int unsigned BANK_INDEX_W = clog2_min1(NUM_BANKS);
 
-  typedef logic [INDEX_W-1:0] index_t;
   typedef logic [BANK_INDEX_W-1:0] bank_index_t;
-  typedef logic [ACC_W-1:0] acc_t;
-  typedef logic [JOBS_W-1:0] jobs_t;
   typedef logic [GROUP_SEL_W-1:0] group_t;
   typedef logic [SRC_W-1:0] src_t;
-
-  typedef struct packed {
-    logic   due;
-    bank_t  bank;
-    index_t slot;
-    row_t   row;
-    count_t count;
-    epoch_t epoch;
-    logic   table_row;
-  } candidate_t;
-
-  typedef struct packed {
-    bank_t  bank;
-    row_t   row;
-    count_t count;
-    epoch_t epoch;
-    logic   table_row;
-    count_t threshold;
-    acc_t   floor;
-  } stage_evt_t;
 
   typedef struct packed {
     logic   valid;
@@ -128,25 +94,18 @@ module rhm_mitq
     logic   table_row;
   } job_entry_t;
 
-  // Thresholds
+  // Thresholds. The proactive limit and the throttle limit are registered off
+  // the input, so they follow a boundary one cycle late: proactive dispatch
+  // waits out that cycle and every bank holds in it.
   count_t threshold_prev_q;
-  count_t n_pro;
-  logic signed [LIMIT_W-1:0] limit;
-  logic signed [LIMIT_W-1:0] limit_q;
-  logic [3:0] blast_acts;
-
-  // The proactive limit is registered off the input, so it is one cycle late
-  // after a boundary; proactive dispatch waits out that cycle.
   count_t n_pro_q;
+  limit_t limit;
+  limit_t limit_q;
   logic boundary_q;
   epoch_t epoch_q;
+  logic [3:0] blast_acts;
 
-  assign n_pro = n_pro_q;
   assign blast_acts = thr_i.blast2 ? 4'd4 : 4'd2;
-
-  // The limit is registered off the input. A new value shows on thr_i in the
-  // cycle after a boundary, so every bank holds in that cycle, in which the
-  // banks still compare against the old one.
   assign limit = $signed(
       {3'b000, thr_i.slack}
   ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
@@ -193,12 +152,8 @@ module rhm_mitq
   src_t src_pointer_q;
   logic stage0_valid_q;
   stage_evt_t stage0_q;
-  logic stage1_valid_q;
-  stage_evt_t stage1_q;
-  logic [NUM_BANKS-1:0] stage1_bank_q;
   logic stage0_free;
   logic stage1_free;
-  logic stage1_stall;
   stage_evt_t intake;
   cnt_evt_t picked;
 
@@ -221,8 +176,7 @@ module rhm_mitq
   // Threshold of every source, ahead of the arbiter. The epoch is compared
   // with the registered one, which differs from the input only in a boundary
   // cycle: then an event of the epoch just ended still takes the threshold on
-  // thr_i, which changes in the next cycle. The start value is formed in the
-  // first register, to keep the subtract off the input path.
+  // thr_i, which changes in the next cycle.
   count_t [NUM_CNT_SRC-1:0] src_threshold;
   epoch_t epoch_next;
 
@@ -255,13 +209,11 @@ module rhm_mitq
     end
   end
 
-  // Reduction against jobs in flight, between the two stages
+  // Reduction against jobs in flight. Every job's difference is formed beside
+  // its compare, and at most one job matches, so the result is an OR.
   job_entry_t [JOB_SLOTS-1:0] job_q;
   stage_evt_t reduced;
   logic reduced_drop;
-
-  // Every job's difference is formed beside its compare, and at most one job
-  // matches, so the result is an OR of the hits
   logic [JOB_SLOTS-1:0] job_hit;
   logic [JOB_SLOTS-1:0][COUNT_W:0] job_left;
 
@@ -284,17 +236,60 @@ module rhm_mitq
     end
   end
 
-  assign stage1_free = !stage1_valid_q || !stage1_stall;
+  // Update pipeline. The operation register holds one bank: the event from
+  // the first register, or the removal of the slot dispatched two cycles
+  // earlier when no event of that bank has removed it. The RAM word of the
+  // next operation's bank is read one cycle ahead.
+  logic op_valid_q;
+  logic op_event_q;
+  stage_evt_t op_q;
+  logic [NUM_BANKS-1:0] op_hot_q;
+  logic remove_valid_q;
+  logic remove_issued_q;
+  removal_t remove_q;
+  logic op_remove;
+  logic op_stall;
+  logic op_commit;
+  logic op_hold;
+  logic insert_removal;
+  logic read_any;
+  bank_t read_bank;
+  slot_entry_t [CAPACITY-1:0] bank_slot;
+  slot_entry_t [CAPACITY-1:0] bank_slot_next;
+  logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
+  logic query_slot_hit;
+
+  assign op_remove = remove_valid_q && remove_q.bank == op_q.bank;
+  assign op_commit = op_valid_q && !op_stall;
+  assign op_hold = op_valid_q && op_stall;
+  assign insert_removal = !op_hold && remove_valid_q && !remove_issued_q &&
+      !(op_commit && op_remove);
+  assign stage1_free = !op_hold && !insert_removal;
   assign stage0_free = !stage0_valid_q || stage1_free;
+
+  always_comb begin
+    read_any  = 1'b0;
+    read_bank = stage0_q.bank;
+    if (op_hold) begin
+      read_any  = 1'b1;
+      read_bank = op_q.bank;
+    end else if (insert_removal) begin
+      read_any  = 1'b1;
+      read_bank = remove_q.bank;
+    end else if (stage0_valid_q && !reduced_drop) begin
+      read_any = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_pointer_q  <= '0;
       stage0_valid_q <= 1'b0;
-      stage1_valid_q <= 1'b0;
       stage0_q       <= '0;
-      stage1_q       <= '0;
-      stage1_bank_q  <= '0;
+      op_valid_q     <= 1'b0;
+      op_event_q     <= 1'b0;
+      op_q           <= '0;
+      op_hot_q       <= '0;
     end else begin
       if (|grant) begin
         src_pointer_q <= src_t'((32'(intake_src) + 1) % NUM_CNT_SRC);
@@ -303,31 +298,90 @@ module rhm_mitq
         stage0_valid_q <= |grant;
         stage0_q       <= intake;
       end
-      if (stage1_free) begin
-        stage1_valid_q <= stage0_valid_q && !reduced_drop;
-        stage1_q       <= reduced;
+      if (!op_hold) begin
+        op_valid_q <= read_any;
+        op_event_q <= !insert_removal;
+        op_q       <= reduced;
+        if (insert_removal) begin
+          op_q.bank <= remove_q.bank;
+        end
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          stage1_bank_q[bank] <= stage0_q.bank == bank_t'(bank);
+          op_hot_q[bank] <= read_bank == bank_t'(bank);
         end
       end
     end
   end
 
-  // Per-bank throttle inputs. The bank of the second stage is kept decoded in
-  // its own register, because the compare against every bank number was the
-  // start of the throttle's longest path.
+  rhm_mitq_slots u_slots (
+      .clk_i,
+      .rst_ni,
+      .read_i      (read_any),
+      .read_bank_i (read_bank),
+      .op_valid_i  (op_valid_q),
+      .op_bank_i   (op_q.bank),
+      .op_hot_i    (op_valid_q ? op_hot_q : '0),
+      .slot_o      (bank_slot),
+      .write_i     (op_commit),
+      .slot_i      (bank_slot_next),
+      .boundary_i  (boundary_q),
+      .slot_due_o  (slot_due),
+      .query_bank_i(bank_of(due_query_i.rank, due_query_i.bg, due_query_i.ba)),
+      .query_row_i (due_query_i.row),
+      .query_hit_o (query_slot_hit)
+  );
+
+  rhm_mitq_update u_update (
+      .clk_i,
+      .rst_ni,
+      .slot_i         (bank_slot),
+      .slot_o         (bank_slot_next),
+      .evt_valid_i    (op_valid_q && op_event_q),
+      .evt_row_i      (op_q.row),
+      .evt_count_i    (op_q.count),
+      .evt_epoch_i    (op_q.epoch),
+      .evt_table_i    (op_q.table_row),
+      .evt_threshold_i(op_q.threshold),
+      .evt_floor_i    (op_q.floor),
+      .evt_stall_o    (op_stall),
+      .remove_valid_i (op_valid_q && op_remove),
+      .remove_i       (remove_q),
+      .boundary_i     (boundary_q),
+      .epoch_i        (epoch_q)
+  );
+
+  summary_t [NUM_BANKS-1:0] summary;
+  logic [NUM_BANKS-1:0] summary_busy;
+
+  rhm_mitq_summary u_summary (
+      .clk_i,
+      .rst_ni,
+      .write_i   (op_commit),
+      .bank_i    (op_q.bank),
+      .hot_i     (op_hot_q),
+      .slot_i    (bank_slot_next),
+      .boundary_i(boundary_q),
+      .summary_o (summary),
+      .busy_o    (summary_busy)
+  );
+
+  // A bank's summary is stale while the bank is being updated or recomputed
+  logic [NUM_BANKS-1:0] stale;
+
+  assign stale = (op_valid_q ? op_hot_q : '0) | summary_busy;
+
+  // Throttle of every bank
   logic [NUM_BANKS-1:0] stage1_at;
-  logic [NUM_BANKS-1:0] obs_act;
-  logic [NUM_BANKS-1:0] obs_seed;
-  logic [NUM_BANKS-1:0] refresh_hit;
   logic [NUM_BANKS-1:0] pipe_busy;
-  acc_t [NUM_BANKS-1:0] stage0_bank_floor;
-  acc_t [NUM_BANKS-1:0] stage1_bank_floor;
+  logic [NUM_BANKS-1:0] start_bank_q;
+  logic dispatch_q;
+  jobs_t [NUM_BANKS-1:0] jobs_q;
+  logic [NUM_BANKS-1:0] pending;
+  logic [NUM_BANKS-1:0] allow;
+  logic [NUM_BANKS-1:0] refresh_hit;
   bank_t obs_bank;
 
   assign obs_bank  = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
-
-  assign stage1_at = stage1_valid_q ? stage1_bank_q : '0;
+  assign stage1_at = (op_valid_q && op_event_q) ? op_hot_q : '0;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -335,95 +389,43 @@ module rhm_mitq
       for (int src = 0; src < NUM_CNT_SRC; src++) begin
         pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
       end
-
-      stage0_bank_floor[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ?
-          stage0_floor : '0;
-      stage1_bank_floor[bank] = stage1_at[bank] ? stage1_q.floor : '0;
     end
   end
 
-  // Removal of the slot dispatched in the previous cycle. Its bank is kept
-  // decoded in a register of its own, loaded from the pick whether or not it
-  // is dispatched so that the late dispatch decision drives one register only.
-  logic remove_valid_q;
-  logic [NUM_BANKS-1:0] remove_bank_q;
-  candidate_t remove_q;
-
-  // Banks
-  logic [NUM_BANKS-1:0] bank_stall;
-  logic [NUM_BANKS-1:0] offer_valid;
-  candidate_t [NUM_BANKS-1:0] offer;
-  row_t [NUM_BANKS-1:0][CAPACITY-1:0] slot_row;
-  logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
-  jobs_t [NUM_BANKS-1:0] jobs_q;
-  logic [NUM_BANKS-1:0] job_start;
-  logic [NUM_BANKS-1:0] pending;
-  logic [NUM_BANKS-1:0] allow;
-
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam bank_addr_t ADDR = bank_addr_t'(bank);
-    logic [UNRES_W:0] unres;
+    logic obs_act;
 
-    assign obs_act[bank] = obs_valid_i && obs_i.cmd == CMD_ACT && obs_bank == bank_t'(bank);
-    assign obs_seed[bank] = obs_act[bank] && obs_i.src != SRC_INJECT;
+    assign obs_act = obs_valid_i && obs_i.cmd == CMD_ACT && obs_bank == bank_t'(bank);
     assign refresh_hit[bank] = obs_valid_i && obs_i.rank == ADDR.rank &&
         (obs_i.cmd == CMD_REFAB || (obs_i.cmd == CMD_REFSB && obs_i.ba == ADDR.ba));
-    assign unres = {1'b0, unres_gct_i[bank]} + {1'b0, unres_rcc_i[bank]};
-    assign offer[bank].bank = bank_t'(bank);
 
-    rhm_mitq_bank #(
-        .CAPACITY(CAPACITY),
-        .INDEX_W (INDEX_W),
-        .ACC_W   (ACC_W),
-        .LIMIT_W (LIMIT_W)
-    ) u_bank (
+    rhm_mitq_throttle u_throttle (
         .clk_i,
         .rst_ni,
-        .evt_valid_i    (stage1_at[bank]),
-        .evt_row_i      (stage1_q.row),
-        .evt_count_i    (stage1_q.count),
-        .evt_epoch_i    (stage1_q.epoch),
-        .evt_table_i    (stage1_q.table_row),
-        .evt_threshold_i(stage1_q.threshold),
-        .evt_floor_i    (stage1_q.floor),
-        .evt_stall_o    (bank_stall[bank]),
-        .remove_valid_i (remove_valid_q && remove_bank_q[bank]),
-        .remove_slot_i  (remove_q.slot),
-        .remove_row_i   (remove_q.row),
-        .remove_count_i (remove_q.count),
-        .remove_epoch_i (remove_q.epoch),
-        .boundary_i     (boundary_q),
-        .epoch_i        (epoch_q),
-        .offer_valid_o  (offer_valid[bank]),
-        .offer_due_o    (offer[bank].due),
-        .offer_slot_o   (offer[bank].slot),
-        .offer_row_o    (offer[bank].row),
-        .offer_count_o  (offer[bank].count),
-        .offer_epoch_o  (offer[bank].epoch),
-        .offer_table_o  (offer[bank].table_row),
-        .slot_row_o     (slot_row[bank]),
-        .slot_due_o     (slot_due[bank]),
-        .obs_act_i      (obs_act[bank]),
-        .obs_seed_i     (obs_seed[bank]),
-        .unres_i        (unres),
-        .stage0_floor_i (stage0_bank_floor[bank]),
-        .stage1_floor_i (stage1_bank_floor[bank]),
-        .pipe_busy_i    (pipe_busy[bank]),
-        .jobs_busy_i    (jobs_q[bank] != '0),
-        .job_start_i    (job_start[bank]),
-        .limit_i        (limit_q),
-        .seed_limit_i   (4'(SEED_LIMIT)),
-        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || boundary_q),
-        .failsafe_i     (epoch_i.failsafe),
-        .act_allow_o    (allow[bank]),
-        .pending_o      (pending[bank])
+        .obs_act_i     (obs_act),
+        .obs_seed_i    (obs_act && obs_i.src != SRC_INJECT),
+        .unres_i       ({1'b0, unres_gct_i[bank]} + {1'b0, unres_rcc_i[bank]}),
+        .evt_valid_i   (stage1_at[bank]),
+        .evt_floor_i   (op_q.floor),
+        .stage0_floor_i((stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0),
+        .stage1_floor_i(stage1_at[bank] ? op_q.floor : '0),
+        .pipe_busy_i   (pipe_busy[bank]),
+        .due_slot_i    (slot_due[bank] != '0),
+        .jobs_busy_i   (jobs_q[bank] != '0),
+        .start_i       (dispatch_q && start_bank_q[bank]),
+        .limit_i       (limit_q),
+        .seed_limit_i  (4'(SEED_LIMIT)),
+        .hold_i        (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || boundary_q),
+        .failsafe_i    (epoch_i.failsafe),
+        .act_allow_o   (allow[bank]),
+        .pending_o     (pending[bank])
     );
   end
 
-  assign stage1_stall = |bank_stall;
-  assign act_allow_o  = allow;
+  assign act_allow_o = allow;
 
-  // Eligibility: a due slot, or the top slot after a REF
+  // Eligibility: a due summary, or the top slot after a REF
   logic [NUM_BANKS-1:0] pro_request_q;
   logic [NUM_BANKS-1:0][2:0] pro_age_q;
   logic [NUM_BANKS-1:0] eligible_due;
@@ -432,19 +434,20 @@ module rhm_mitq
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_free[bank] = jobs_q[bank] < jobs_t'(JOBS_PER_BANK);
-      eligible_due[bank] = offer_valid[bank] && offer[bank].due && bank_free[bank];
-      eligible_pro[bank] = offer_valid[bank] && !offer[bank].due && pro_request_q[bank] &&
-          offer[bank].count >= n_pro && bank_free[bank] && !boundary_q;
+      bank_free[bank] = jobs_q[bank] < jobs_t'(JOBS_PER_BANK) && !stale[bank];
+      eligible_due[bank] = summary[bank].valid && summary[bank].due && bank_free[bank];
+      eligible_pro[bank] = summary[bank].valid && !summary[bank].due && pro_request_q[bank] &&
+          summary[bank].count >= n_pro_q && bank_free[bank] && !boundary_q;
     end
   end
 
-  // First tree level: one candidate per group of banks
+  // First tree level: one candidate per group of banks, round robin over the
+  // due banks if there are any
   logic [GROUPS-1:0] group_valid_q;
-  candidate_t [GROUPS-1:0] group_q;
+  summary_t [GROUPS-1:0] group_q;
+  logic [GROUPS-1:0][MEMBER_W-1:0] group_member_q;
   logic [GROUPS-1:0][MEMBER_W-1:0] group_pointer_q;
 
-  // One round robin per group, over the due banks if there are any
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     logic [GROUP_BANKS-1:0] due_banks;
     logic [GROUP_BANKS-1:0] pro_banks;
@@ -471,23 +474,43 @@ module rhm_mitq
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        group_valid_q[group] <= 1'b0;
-        group_q[group]       <= '0;
+        group_valid_q[group]  <= 1'b0;
+        group_q[group]        <= '0;
+        group_member_q[group] <= '0;
       end else begin
-        group_valid_q[group] <= member_any;
-        group_q[group]       <= offer[group*GROUP_BANKS+32'(member_index)];
+        group_valid_q[group]  <= member_any;
+        group_q[group]        <= summary[group*GROUP_BANKS+32'(member_index)];
+        group_member_q[group] <= member_index;
       end
     end
   end
 
-  // Second tree level and the dispatch checks
+  // Second tree level. Each group's candidate is checked against its bank's
+  // current summary before the round robin, so that the checks run in parallel.
+  logic [GROUPS-1:0] group_live;
+  logic [GROUPS-1:0] group_due;
+  bank_t [GROUPS-1:0] group_bank;
+  summary_t [GROUPS-1:0] group_summary;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_live
+    bank_index_t member;
+
+    assign member = bank_index_t'(group * GROUP_BANKS) + bank_index_t'(group_member_q[group]);
+    assign group_bank[group] = bank_t'(member);
+    assign group_summary[group] = summary[member];
+    assign group_live[group] = group_valid_q[group] && summary[member].valid &&
+        summary[member].slot == group_q[group].slot && summary[member].row == group_q[group].row &&
+        summary[member].due == group_q[group].due && bank_free[member] &&
+        (group_q[group].due || pro_request_q[member]);
+    assign group_due[group] = group_live[group] && group_q[group].due;
+  end
+
   group_t global_pointer_q;
   logic pick_any;
   logic pick_is_due;
   group_t pick_group;
-  candidate_t pick;
-  candidate_t current_offer;
-  logic pick_still_offered;
+  bank_t pick_bank;
+  summary_t pick;
   logic id_free_any;
   job_id_t id_free;
   logic vref_free;
@@ -504,25 +527,6 @@ module rhm_mitq
   dec_t dec_rcc_q;
   logic dec_gct_valid_q;
   dec_t dec_gct_q;
-
-  // Each group's candidate is checked against its bank's current offer before
-  // the round robin, so that the checks run in parallel
-  logic [GROUPS-1:0] group_live;
-  logic [GROUPS-1:0] group_due;
-  candidate_t [GROUPS-1:0] group_offer;
-
-  for (genvar group = 0; group < GROUPS; group++) begin : g_live
-    bank_index_t member;
-
-    assign member = bank_index_t'(group * GROUP_BANKS) +
-        bank_index_t'(32'(group_q[group].bank) % GROUP_BANKS);
-    assign group_offer[group] = offer[member];
-    assign group_live[group] = group_valid_q[group] && offer_valid[member] &&
-        offer[member].slot == group_q[group].slot && offer[member].row == group_q[group].row &&
-        offer[member].due == group_q[group].due && bank_free[member] &&
-        (group_q[group].due || pro_request_q[member]);
-    assign group_due[group] = group_live[group] && group_q[group].due;
-  end
 
   always_comb begin
     pick_any    = 1'b0;
@@ -545,9 +549,8 @@ module rhm_mitq
         pick_is_due = 1'b1;
       end
     end
-    pick = group_q[pick_group];
-    current_offer = group_offer[pick_group];
-    pick_still_offered = pick_any;
+    pick = group_summary[pick_group];
+    pick_bank = group_bank[pick_group];
 
     id_free_any = 1'b0;
     id_free = '0;
@@ -560,16 +563,14 @@ module rhm_mitq
 
     vref_free = !vref_valid_q || vref_job_ready_i;
     quar_free = !quar_valid_q || quar_job_ready_i;
-    dec_free = current_offer.table_row ? (!dec_gct_valid_q || dec_gct_ready_i) :
-                                         (!dec_rcc_valid_q || dec_rcc_ready_i);
-    to_quar = quar_job_ready_i && quar_job_take_i && pick.due && !current_offer.table_row &&
+    dec_free = pick.table_row ? (!dec_gct_valid_q || dec_gct_ready_i) :
+                                (!dec_rcc_valid_q || dec_rcc_ready_i);
+    to_quar = quar_job_ready_i && quar_job_take_i && pick.due && !pick.table_row &&
         !epoch_i.failsafe;
 
-    dispatch = pick_any && pick_still_offered && id_free_any && dec_free &&
+    // One removal is pending at a time
+    dispatch = pick_any && !remove_valid_q && id_free_any && dec_free &&
         (to_quar ? quar_free : vref_free);
-
-    job_start = '0;
-    job_start[bank_index_t'(pick.bank)] = dispatch;
   end
 
   // Dispatch registers
@@ -577,13 +578,13 @@ module rhm_mitq
 
   always_comb begin
     job.id = id_free;
-    job.bank = pick.bank;
-    job.row = current_offer.row;
-    job.count = current_offer.count;
-    job.epoch = current_offer.epoch;
+    job.bank = pick_bank;
+    job.row = pick.row;
+    job.count = pick.count;
+    job.epoch = pick.epoch;
     job.kind = to_quar ? MIT_QUAR : MIT_VREF;
     job.proactive = !pick.due;
-    job.table_row = current_offer.table_row;
+    job.table_row = pick.table_row;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -599,8 +600,10 @@ module rhm_mitq
       dec_gct_valid_q  <= 1'b0;
       dec_gct_q        <= '0;
       remove_valid_q   <= 1'b0;
-      remove_bank_q    <= '0;
+      remove_issued_q  <= 1'b0;
       remove_q         <= '0;
+      dispatch_q       <= 1'b0;
+      start_bank_q     <= '0;
     end else begin
       if (vref_job_ready_i) begin
         vref_valid_q <= 1'b0;
@@ -614,14 +617,23 @@ module rhm_mitq
       if (dec_gct_ready_i) begin
         dec_gct_valid_q <= 1'b0;
       end
-      remove_valid_q <= dispatch;
+      if (insert_removal) begin
+        remove_issued_q <= 1'b1;
+      end
+      if (op_commit && op_remove) begin
+        remove_valid_q <= 1'b0;
+      end
+
+      // The dispatched bank reaches the per-bank state one cycle later, from
+      // a decoded register, to keep the round robin off those paths
+      dispatch_q <= dispatch;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        remove_bank_q[bank] <= pick.bank == bank_t'(bank);
+        start_bank_q[bank] <= pick_bank == bank_t'(bank);
       end
 
       if (dispatch) begin
         global_pointer_q <= group_t'((32'(pick_group) + 1) % GROUPS);
-        group_pointer_q[pick_group] <= MEMBER_W'((32'(pick.bank) % GROUP_BANKS + 1) % GROUP_BANKS);
+        group_pointer_q[pick_group] <= MEMBER_W'((32'(pick_bank) % GROUP_BANKS + 1) % GROUP_BANKS);
         if (to_quar) begin
           quar_valid_q <= 1'b1;
           quar_q       <= job;
@@ -636,14 +648,14 @@ module rhm_mitq
           dec_rcc_valid_q <= 1'b1;
           dec_rcc_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
         end
-        remove_q <= '{
-            due: pick.due,
+        remove_valid_q  <= 1'b1;
+        remove_issued_q <= 1'b0;
+        remove_q        <= '{
             bank: job.bank,
             slot: pick.slot,
             row: job.row,
             count: job.count,
-            epoch: job.epoch,
-            table_row: job.table_row
+            epoch: job.epoch
         };
       end
     end
@@ -659,7 +671,9 @@ module rhm_mitq
   assign dec_gct_o = dec_gct_q;
 
   // Jobs in flight and retirement. Retirements are registered on arrival and
-  // applied one cycle later, which keeps a job pending for that cycle.
+  // applied one cycle later, which keeps a job pending for that cycle. A
+  // dispatch counts against its bank from the next cycle, in which no other
+  // dispatch can be made.
   job_entry_t [JOB_SLOTS-1:0] job_d;
   jobs_t [NUM_BANKS-1:0] jobs_d;
   logic vref_done_valid_q;
@@ -668,8 +682,6 @@ module rhm_mitq
   logic quar_done_valid_q;
   job_id_t quar_done_id_q;
   bank_t quar_done_bank_q;
-  logic [NUM_BANKS-1:0] vref_retire;
-  logic [NUM_BANKS-1:0] quar_retire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -690,17 +702,12 @@ module rhm_mitq
   end
 
   always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      vref_retire[bank] = vref_done_valid_q && vref_done_bank_q == bank_t'(bank);
-      quar_retire[bank] = quar_done_valid_q && quar_done_bank_q == bank_t'(bank);
-    end
-  end
-
-  always_comb begin
     job_d = job_q;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      jobs_d[bank] = jobs_q[bank] - jobs_t'(vref_retire[bank]) - jobs_t'(quar_retire[bank]) +
-          jobs_t'(job_start[bank]);
+      jobs_d[bank] = jobs_q[bank] -
+          jobs_t'(vref_done_valid_q && vref_done_bank_q == bank_t'(bank)) -
+          jobs_t'(quar_done_valid_q && quar_done_bank_q == bank_t'(bank)) +
+          jobs_t'(dispatch_q && start_bank_q[bank]);
     end
 
     if (vref_done_valid_q) begin
@@ -734,7 +741,7 @@ module rhm_mitq
   end
 
   // Proactive requests: set by a REF, cleared by a dispatch or when the top
-  // slot is below N_PRO once the offer reflects the state after the REF
+  // slot is below the limit once the summary reflects the state after the REF
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pro_request_q <= '0;
@@ -744,14 +751,14 @@ module rhm_mitq
         if (refresh_hit[bank]) begin
           pro_request_q[bank] <= 1'b1;
           pro_age_q[bank]     <= '0;
-        end else if (job_start[bank]) begin
+        end else if (dispatch_q && start_bank_q[bank]) begin
           pro_request_q[bank] <= 1'b0;
         end else if (pro_request_q[bank]) begin
           if (pro_age_q[bank] != 3'd7) begin
             pro_age_q[bank] <= pro_age_q[bank] + 3'd1;
           end
           if (pro_age_q[bank] >= 3'd4 && bank_free[bank] && !eligible_pro[bank] && !boundary_q &&
-              !(offer_valid[bank] && offer[bank].due)) begin
+              !remove_valid_q && !(summary[bank].valid && summary[bank].due)) begin
             pro_request_q[bank] <= 1'b0;
           end
         end
@@ -759,26 +766,22 @@ module rhm_mitq
     end
   end
 
-  // Due query: queue and overflow of the bank, jobs in flight, events in the pipe
+  // Due query: slots of the bank, jobs in flight, due events in the two registers
   logic due_hit_d, due_hit_q;
   bank_t query_bank;
 
   assign query_bank = bank_of(due_query_i.rank, due_query_i.bg, due_query_i.ba);
 
   always_comb begin
-    due_hit_d = 1'b0;
-    for (int slot = 0; slot < CAPACITY; slot++) begin
-      due_hit_d = due_hit_d ||
-          (slot_due[bank_index_t'(query_bank)][slot] && slot_row[bank_index_t'(query_bank)][slot] == due_query_i.row);
-    end
+    due_hit_d = query_slot_hit;
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       due_hit_d = due_hit_d || (job_q[slot].valid && job_q[slot].bank == query_bank &&
           job_q[slot].row == due_query_i.row);
     end
     due_hit_d = due_hit_d || (stage0_valid_q && stage0_floor != '0 &&
         stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
-    due_hit_d = due_hit_d || (stage1_valid_q && stage1_q.floor != '0 &&
-        stage1_q.bank == query_bank && stage1_q.row == due_query_i.row);
+    due_hit_d = due_hit_d || (stage1_at != '0 && op_q.floor != '0 &&
+        op_q.bank == query_bank && op_q.row == due_query_i.row);
     due_hit_d = due_hit_d && due_query_valid_i;
   end
 
@@ -826,7 +829,7 @@ module rhm_mitq
 
   // Fields carried for the checks, or read only in part
   logic unused_fields;
-  assign unused_fields = ^{obs_i, epoch_i, thr_i, remove_q, pick, current_offer, pending};
+  assign unused_fields = ^{obs_i, epoch_i, thr_i, pick, pending, pro_age_q};
 
   // Invariants
   `RHM_ASSERT_HANDSHAKE(vref_job_hs, vref_job_valid_o, vref_job_ready_i, vref_job_o)
@@ -842,30 +845,27 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(dispatch_bank_free, dispatch,
                     jobs_q[bank_index_t'(job.bank)] < jobs_t'(JOBS_PER_BANK))
   `RHM_ASSERT_IMPLY(dispatch_due_first, dispatch && job.proactive, !pick_is_due)
+  `RHM_ASSERT_IMPLY(start_bank_decoded, dispatch_q, $onehot(start_bank_q))
+  `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
+  `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
 
-  // The banks compare epochs with the registered number and free every slot
-  // that is not due at a boundary, which needs the new epoch to be absent
+  // The update compares epochs with the registered number and frees every
+  // slot that is not due at a boundary, which needs the new epoch to be absent
   `RHM_ASSERT_IMPLY(epoch_steps_by_one, epoch_i.boundary && out_of_reset_q,
                     epoch_i.epoch == epoch_next)
   `RHM_ASSERT_IMPLY(epoch_stable, !epoch_i.boundary && out_of_reset_q, epoch_i.epoch == epoch_q)
   `RHM_ASSERT_IMPLY(stage0_no_new_epoch, epoch_i.boundary && stage0_valid_q,
                     stage0_q.epoch != epoch_i.epoch)
-  `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_valid_q,
-                    stage1_q.epoch != epoch_i.epoch)
-  `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_valid_q, stage1_q.epoch != epoch_q)
-  `RHM_ASSERT_IMPLY(stage1_bank_decoded, stage1_valid_q,
-                    stage1_bank_q == NUM_BANKS'(1) << stage1_q.bank)
-  `RHM_ASSERT_IMPLY(remove_bank_decoded, remove_valid_q,
-                    remove_bank_q == NUM_BANKS'(1) << remove_q.bank)
-  `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
+  `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_at != '0,
+                    op_q.epoch != epoch_i.epoch)
+  `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_at != '0, op_q.epoch != epoch_q)
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check
     `RHM_ASSERT_HANDSHAKE(cnt_hs, cnt_valid_i[src], cnt_ready_o[src], cnt_i[src])
   end
 
-
-  // Job ids stay unique: no two slots describe the same dispatched row
+  // No two jobs describe the same dispatched row
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_unique
     for (genvar other = slot + 1; other < JOB_SLOTS; other++) begin : g_pair
       `RHM_ASSERT(distinct_jobs,

@@ -1,6 +1,13 @@
 +incdir+rtl/include
 rtl/pkg/rhm_cfg_pkg.sv
 rtl/pkg/rhm_pkg.sv
-rtl/rhm_mitq_bank.sv
+rtl/prim/rhm_ram_pkg.sv
+rtl/prim/rhm_ram_macro_read.sv
+rtl/prim/rhm_ram_1r1w.sv
+rtl/rhm_mitq_pkg.sv
+rtl/rhm_mitq_update.sv
+rtl/rhm_mitq_slots.sv
+rtl/rhm_mitq_summary.sv
+rtl/rhm_mitq_throttle.sv
 rtl/rhm_mitq.sv
 dv/unit/mitq/tb_rhm_mitq.sv

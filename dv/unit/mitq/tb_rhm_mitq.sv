@@ -912,7 +912,7 @@ module tb_rhm_mitq;
                               due_rows_left())) begin
       step();
       match_pending_decs();
-      if (dut.g_bank[0].u_bank.pending_o) sample_due_rows();
+      if (dut.pending[0]) sample_due_rows();
     end
     if (due_rows_left() || any_job()) fail("chain did not finish");
     $display("chain: %0d mitigations, at most %0d due rows in the bank", dispatched, max_due_rows);
@@ -923,8 +923,8 @@ module tb_rhm_mitq;
 
   function automatic void sample_due_rows();
     int rows = 0;
-    for (int slot = 0; slot < $bits(dut.g_bank[0].u_bank.slot_due_o); slot++) begin
-      rows += dut.g_bank[0].u_bank.slot_due_o[slot];
+    for (int slot = 0; slot < $bits(dut.slot_due[0]); slot++) begin
+      rows += dut.slot_due[0][slot];
     end
     if (rows > max_due_rows) max_due_rows = rows;
   endfunction

@@ -1,0 +1,82 @@
+// Sizes and records of the mitigation queue
+package rhm_mitq_pkg;
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+
+  // Throttle window and capacity, derived in the mitigation specification
+  localparam int unsigned WINDOW_ACTS = 3;
+  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? 1 : 0;
+  localparam int unsigned SEED_MAX = WINDOW_ACTS + 1;
+  localparam int unsigned SEED_LIMIT = SEED_MAX - WINDOW_ACTS + 1;
+  localparam int unsigned CHAIN_ROWS = 2 * BLAST_MAX + 1;
+  localparam int unsigned CAPACITY = SEED_MAX * CHAIN_ROWS + JOBS_PER_BANK;
+  localparam int unsigned OVERFLOW_ENTRIES = CAPACITY - QUEUE_ENTRIES;
+
+  // Field widths
+  localparam int unsigned INDEX_W = $clog2(CAPACITY);
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned ACC_W = 8;
+  localparam int unsigned LIMIT_W = 11;
+  localparam int unsigned JOBS_W = $clog2(JOBS_PER_BANK + 1);
+  localparam int unsigned KEY_W = 1 + COUNT_W + AGE_W;
+
+  typedef logic [INDEX_W-1:0] slot_index_t;
+  typedef logic [AGE_W-1:0] age_t;
+  typedef logic [ACC_W-1:0] acc_t;
+  typedef logic [JOBS_W-1:0] jobs_t;
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic signed [LIMIT_W-1:0] limit_t;
+
+  // One slot of a bank
+  typedef struct packed {
+    logic   valid;
+    logic   due;
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+    age_t   age;
+  } slot_entry_t;
+
+  // Overflow slot as stored in RAM. Its valid bit and table flag are kept in
+  // flops, and an overflow slot is always due.
+  typedef struct packed {
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+    age_t   age;
+  } overflow_entry_t;
+
+  // Registered summary of a bank: its highest slot
+  typedef struct packed {
+    logic        valid;
+    logic        due;
+    slot_index_t slot;
+    row_t        row;
+    count_t      count;
+    epoch_t      epoch;
+    logic        table_row;
+  } summary_t;
+
+  // Count event in the intake registers
+  typedef struct packed {
+    bank_t  bank;
+    row_t   row;
+    count_t count;
+    epoch_t epoch;
+    logic   table_row;
+    count_t threshold;
+    acc_t   floor;
+  } stage_evt_t;
+
+  // Dispatched slot, removed by the update pipeline
+  typedef struct packed {
+    bank_t       bank;
+    slot_index_t slot;
+    row_t        row;
+    count_t      count;
+    epoch_t      epoch;
+  } removal_t;
+
+endpackage

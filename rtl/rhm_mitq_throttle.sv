@@ -1,0 +1,151 @@
+// ACT throttle of one bank
+//
+// We count the ACTs of the bank since its oldest pending mitigation and the
+// possible seeds since it was last idle, and hold demand (act_allow low in the
+// next cycle) when either bound of the mitigation specification is reached.
+`include "rhm_assert.svh"
+
+module rhm_mitq_throttle
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_mitq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Observed ACTs of the bank
+    input logic obs_act_i,
+    input logic obs_seed_i,
+
+    // Unresolved ACTs and the due events of the bank in the two registers
+    input logic   [UNRES_W:0] unres_i,
+    input logic               evt_valid_i,
+    input acc_t               evt_floor_i,
+    input acc_t               stage0_floor_i,
+    input acc_t               stage1_floor_i,
+    input logic               pipe_busy_i,
+
+    // Due slots and jobs of the bank, and a dispatch of the previous cycle
+    input logic due_slot_i,
+    input logic jobs_busy_i,
+    input logic start_i,
+
+    // Limits and holds
+    input  limit_t     limit_i,
+    input  logic [3:0] seed_limit_i,
+    input  logic       hold_i,
+    input  logic       failsafe_i,
+    output logic       act_allow_o,
+    output logic       pending_o
+);
+
+  localparam acc_t ACC_MAX = '1;
+
+  acc_t since_d, since_q;
+  logic pending_d, pending_q;
+  logic [3:0] seeds_d, seeds_q;
+  logic act_q;
+  logic allow_d, allow_q;
+
+  // A dispatch reaches the bank one cycle late. It starts the count from 1
+  // plus an ACT seen in the dispatch cycle, which the count may have missed.
+  acc_t start_value;
+  acc_t start_next;
+
+  assign start_value = acc_t'(1) + acc_t'(act_q);
+  assign start_next  = start_value + acc_t'(1);
+
+  // Both increments are formed beside the compare that picks between them
+  acc_t since_base;
+  acc_t since_base_next;
+  acc_t floor_next;
+  logic take_floor;
+  logic take_start;
+  acc_t base;
+  acc_t base_next;
+  acc_t base_job;
+  acc_t base_job_next;
+  acc_t since_other;
+  acc_t since_job;
+  logic pending_other;
+
+  always_comb begin
+    pending_other = jobs_busy_i || due_slot_i || (evt_valid_i && evt_floor_i != '0);
+
+    since_base = pending_q ? since_q : '0;
+    since_base_next = !pending_q ? acc_t'(1) : (since_q != ACC_MAX) ? since_q + acc_t'(1) : since_q;
+    floor_next = (evt_floor_i != ACC_MAX) ? evt_floor_i + acc_t'(1) : evt_floor_i;
+    take_floor = evt_valid_i && evt_floor_i > since_base;
+    base = take_floor ? evt_floor_i : since_base;
+    base_next = take_floor ? floor_next : since_base_next;
+    take_start = start_value > base;
+    base_job = take_start ? start_value : base;
+    base_job_next = take_start ? start_next : base_next;
+
+    since_other = '0;
+    if (pending_other) begin
+      since_other = obs_act_i ? base_next : base;
+    end
+    since_job = obs_act_i ? base_job_next : base_job;
+
+    since_d   = start_i ? since_job : since_other;
+    pending_d = start_i || pending_other;
+  end
+
+  // max(since, floor, start) + U against the limit, as one sum for each term
+  logic [ACC_W+1:0] exposure;
+  logic [ACC_W+1:0] exposure_stage0;
+  logic [ACC_W+1:0] exposure_stage1;
+  logic [ACC_W+1:0] exposure_start;
+  logic hold_bound;
+  logic hold_seed;
+  logic idle;
+
+  always_comb begin
+    exposure = (ACC_W + 2)'(pending_q ? since_q : '0) + (ACC_W + 2)'(unres_i);
+    exposure_stage0 = (ACC_W + 2)'(stage0_floor_i) + (ACC_W + 2)'(unres_i);
+    exposure_stage1 = (ACC_W + 2)'(stage1_floor_i) + (ACC_W + 2)'(unres_i);
+    exposure_start = (ACC_W + 2)'(start_i ? start_value : '0) + (ACC_W + 2)'(unres_i);
+    hold_bound = $signed({1'b0, exposure}) >= limit_i ||
+        $signed({1'b0, exposure_stage0}) >= limit_i ||
+        $signed({1'b0, exposure_stage1}) >= limit_i ||
+        $signed({1'b0, exposure_start}) >= limit_i;
+
+    idle = !pending_q && unres_i == '0 && !pipe_busy_i;
+    if (idle) begin
+      seeds_d = {3'b000, obs_seed_i};
+    end else if (obs_seed_i && seeds_q != 4'hf) begin
+      seeds_d = seeds_q + 4'd1;
+    end else begin
+      seeds_d = seeds_q;
+    end
+    hold_seed = seeds_q >= seed_limit_i;
+
+    allow_d = !(hold_bound || hold_seed || hold_i || (failsafe_i && !idle));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q   <= '0;
+      pending_q <= 1'b0;
+      seeds_q   <= '0;
+      act_q     <= 1'b0;
+      allow_q   <= 1'b0;
+    end else begin
+      since_q   <= since_d;
+      pending_q <= pending_d;
+      seeds_q   <= seeds_d;
+      act_q     <= obs_act_i;
+      allow_q   <= allow_d;
+    end
+  end
+
+  assign act_allow_o = allow_q;
+  assign pending_o   = pending_q;
+
+  // Invariants
+  `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
+  `RHM_ASSERT_IMPLY(throttle_follows_bound, $past(hold_bound || hold_seed) && $past(rst_ni),
+                    !act_allow_o)
+
+endmodule

@@ -1,0 +1,303 @@
+// Update of one bank's slots by a count event and a dispatched removal
+//
+// The update pipeline reads the addressed bank into this block and writes the
+// result back in the same cycle. The first QUEUE_ENTRIES slots form the QPRAC
+// queue: an event updates its row's own slot or replaces the lowest unpinned
+// slot when it is higher. A due slot is pinned, and a due row that finds the
+// queue pinned takes one of the overflow slots behind it.
+`include "rhm_assert.svh"
+
+module rhm_mitq_update
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_mitq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slots of the bank as read
+    input  slot_entry_t [CAPACITY-1:0] slot_i,
+    output slot_entry_t [CAPACITY-1:0] slot_o,
+
+    // Count event
+    input  logic   evt_valid_i,
+    input  row_t   evt_row_i,
+    input  count_t evt_count_i,
+    input  epoch_t evt_epoch_i,
+    input  logic   evt_table_i,
+    input  count_t evt_threshold_i,
+    input  acc_t   evt_floor_i,
+    output logic   evt_stall_o,
+
+    // Dispatched slot of this bank
+    input logic     remove_valid_i,
+    input removal_t remove_i,
+
+    // Epoch number and boundary pulse, both one cycle late
+    input logic   boundary_i,
+    input epoch_t epoch_i
+);
+
+  // Removal of the dispatched slot, only while it still holds the row
+  slot_entry_t [CAPACITY-1:0] kept;
+  logic [CAPACITY-1:0] remove_at;
+
+  always_comb begin
+    kept = slot_i;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      remove_at[slot] = remove_valid_i && remove_i.slot == slot_index_t'(slot) &&
+          slot_i[slot].valid && slot_i[slot].row == remove_i.row;
+      if (remove_at[slot]) begin
+        kept[slot].valid = 1'b0;
+      end
+    end
+  end
+
+  // An event of the dispatched row that was counted before the decrement is
+  // reduced by the dispatched count, which is what the tracker will hold.
+  logic   same_as_removed;
+  logic   stale_drop;
+  count_t count;
+  logic   due;
+
+  always_comb begin
+    same_as_removed = remove_valid_i && remove_i.row == evt_row_i && remove_i.epoch == evt_epoch_i;
+    count = evt_count_i;
+    stale_drop = 1'b0;
+    if (same_as_removed) begin
+      if (evt_count_i >= remove_i.count) begin
+        count = evt_count_i - remove_i.count;
+      end else begin
+        stale_drop = 1'b1;
+      end
+    end
+    due = count >= evt_threshold_i && count != '0;
+  end
+
+  // Match, free and lowest slots
+  logic [CAPACITY-1:0] match;
+  logic match_any;
+  slot_index_t match_slot;
+  logic queue_free_any;
+  slot_index_t queue_free_slot;
+  logic overflow_free_any;
+  slot_index_t overflow_free_slot;
+  logic lowest_any;
+  slot_index_t lowest_slot;
+  count_t lowest_count;
+  logic [QUEUE_ENTRIES-1:0] unpinned;
+  logic [QUEUE_ENTRIES-1:0] lowest;
+
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      match[slot] = kept[slot].valid && kept[slot].row == evt_row_i;
+    end
+    match_any  = |match;
+    match_slot = '0;
+    for (int slot = CAPACITY - 1; slot >= 0; slot--) begin
+      if (match[slot]) begin
+        match_slot = slot_index_t'(slot);
+      end
+    end
+
+    queue_free_any  = 1'b0;
+    queue_free_slot = '0;
+    for (int slot = QUEUE_ENTRIES - 1; slot >= 0; slot--) begin
+      if (!kept[slot].valid) begin
+        queue_free_any  = 1'b1;
+        queue_free_slot = slot_index_t'(slot);
+      end
+    end
+    overflow_free_any  = 1'b0;
+    overflow_free_slot = '0;
+    for (int slot = CAPACITY - 1; slot >= QUEUE_ENTRIES; slot--) begin
+      if (!kept[slot].valid) begin
+        overflow_free_any  = 1'b1;
+        overflow_free_slot = slot_index_t'(slot);
+      end
+    end
+
+    // Lowest unpinned queue slot, from all pairwise compares
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      unpinned[slot] = kept[slot].valid && !kept[slot].due;
+    end
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      lowest[slot] = unpinned[slot];
+      for (int other = 0; other < QUEUE_ENTRIES; other++) begin
+        if (other != slot && unpinned[other]) begin
+          if (other < slot) begin
+            lowest[slot] = lowest[slot] && kept[slot].count < kept[other].count;
+          end else begin
+            lowest[slot] = lowest[slot] && kept[slot].count <= kept[other].count;
+          end
+        end
+      end
+    end
+    lowest_any   = |lowest;
+    lowest_slot  = '0;
+    lowest_count = '0;
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      if (lowest[slot]) begin
+        lowest_slot  = slot_index_t'(slot);
+        lowest_count = kept[slot].count;
+      end
+    end
+  end
+
+  // Fields of the matching slot, from the one-hot match
+  logic match_same_epoch;
+  logic match_current;
+  logic match_due;
+  logic match_overflow;
+
+  always_comb begin
+    match_same_epoch = 1'b0;
+    match_current    = 1'b0;
+    match_due        = 1'b0;
+    match_overflow   = 1'b0;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      match_same_epoch = match_same_epoch || (match[slot] && slot_i[slot].epoch == evt_epoch_i);
+      match_current    = match_current || (match[slot] && slot_i[slot].epoch == epoch_i);
+      match_due        = match_due || (match[slot] && slot_i[slot].due);
+      if (slot >= QUEUE_ENTRIES) begin
+        match_overflow = match_overflow || match[slot];
+      end
+    end
+    match_current = match_current && !boundary_i;
+  end
+
+  // A due event stalls while every slot of the bank is pinned. This is judged
+  // on the slots before the removal and the event before its reduction, which
+  // only stalls more often. The sizing makes it never happen.
+  logic bank_full;
+
+  always_comb begin
+    bank_full = 1'b1;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      bank_full = bank_full && slot_i[slot].valid && slot_i[slot].due;
+    end
+  end
+
+  assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && bank_full;
+
+  // Event placement
+  logic current;
+  logic write;
+  slot_index_t write_slot;
+  logic clear_match;
+
+  always_comb begin
+    current     = evt_epoch_i == epoch_i && !boundary_i;
+    write       = 1'b0;
+    write_slot  = match_slot;
+    clear_match = 1'b0;
+
+    if (!evt_valid_i || stale_drop || evt_stall_o) begin
+      write = 1'b0;
+    end else if (match_any) begin
+      if (match_same_epoch) begin
+        if (count == '0 || (!due && (!current || match_overflow))) begin
+          clear_match = 1'b1;
+        end else begin
+          write = 1'b1;
+        end
+      end else if (match_current) begin
+        // An event older than its slot is late and carries nothing new
+        write = 1'b0;
+      end else if (!match_due || due) begin
+        write = 1'b1;
+      end
+    end else if (count == '0 || (!due && !current)) begin
+      write = 1'b0;
+    end else if (due) begin
+      if (queue_free_any) begin
+        write      = 1'b1;
+        write_slot = queue_free_slot;
+      end else if (lowest_any) begin
+        write      = 1'b1;
+        write_slot = lowest_slot;
+      end else if (overflow_free_any) begin
+        write      = 1'b1;
+        write_slot = overflow_free_slot;
+      end
+    end else if (queue_free_any) begin
+      write      = 1'b1;
+      write_slot = queue_free_slot;
+    end else if (lowest_any && count > lowest_count) begin
+      write      = 1'b1;
+      write_slot = lowest_slot;
+    end
+  end
+
+  // Next slot state. Counts of an earlier epoch were reset by the tracker, so
+  // at a boundary every slot that is not due is freed, the written one too.
+  logic due_arrival;
+  logic write_kept;
+  localparam age_t AGE_MAX = '1;
+
+  always_comb begin
+    slot_o      = kept;
+    due_arrival = write && due && !match_due;
+    write_kept  = !(boundary_i && !due);
+
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      if (boundary_i && !kept[slot].due) begin
+        slot_o[slot].valid = 1'b0;
+      end
+      if (clear_match && match_slot == slot_index_t'(slot)) begin
+        slot_o[slot].valid = 1'b0;
+      end
+
+      // Ages count due arrivals only, so they grow slowly and saturate
+      if (due_arrival && kept[slot].age != AGE_MAX) begin
+        slot_o[slot].age = kept[slot].age + age_t'(1);
+      end
+
+      if (write && write_slot == slot_index_t'(slot)) begin
+        slot_o[slot].valid     = write_kept;
+        slot_o[slot].due       = due;
+        slot_o[slot].row       = evt_row_i;
+        slot_o[slot].count     = count;
+        slot_o[slot].epoch     = evt_epoch_i;
+        slot_o[slot].table_row = evt_table_i;
+        if (!match_any || due_arrival) begin
+          slot_o[slot].age = age_t'(due_arrival);
+        end
+      end
+    end
+  end
+
+  // The bank is the caller's
+  logic unused_bank;
+  assign unused_bank = ^remove_i.bank;
+
+  // Invariants
+  logic [CAPACITY-1:0] duplicate;
+
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      duplicate[slot] = 1'b0;
+      for (int other = slot + 1; other < CAPACITY; other++) begin
+        duplicate[slot] = duplicate[slot] ||
+            (slot_i[slot].valid && slot_i[other].valid && slot_i[slot].row == slot_i[other].row);
+      end
+    end
+  end
+
+  `RHM_ASSERT(no_duplicate_row, duplicate == '0)
+  `RHM_ASSERT(overflow_never_full, !evt_stall_o)
+  `RHM_ASSERT_ONEHOT0(one_match, match)
+  `RHM_ASSERT_ONEHOT0(one_removal, remove_at)
+
+  // A due slot leaves only by dispatch or by an event of its own row
+  for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_due_check
+    `RHM_ASSERT_IMPLY(due_slot_kept, slot_i[slot].valid && slot_i[slot].due,
+                      (slot_o[slot].valid && slot_o[slot].row == slot_i[slot].row) ||
+                      remove_at[slot] || (evt_valid_i && match[slot]))
+  end
+
+  for (genvar slot = QUEUE_ENTRIES; slot < CAPACITY; slot++) begin : g_overflow_check
+    `RHM_ASSERT_IMPLY(overflow_holds_due, slot_o[slot].valid, slot_o[slot].due)
+  end
+
+endmodule
