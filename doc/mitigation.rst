@@ -12,7 +12,9 @@ Queue
 -----
 
 Each bank has ``QUEUE_ENTRIES`` (5) queue slots and ``OVERFLOW_ENTRIES`` (16)
-overflow slots, all in flops. A slot holds a row, its count, the epoch of that
+overflow slots. The valid, due and table flags of every slot are flops, and
+the other fields of a bank's 21 slots are one word of a 1R1W RAM per rank
+(``rhm_mitq_slots``). A slot holds a row, its count, the epoch of that
 count, the table-row flag, a due flag and an age. A slot is due when
 its count was at or above the threshold of its epoch when it was written, and
 a due slot is pinned: it leaves only by dispatch or by a later count of the
@@ -22,9 +24,16 @@ row appears in at most one slot of its bank.
 Count events arrive on ``NUM_CNT_SRC`` valid/ready inputs, which are served
 round robin, one event per cycle. An event passes two registers. In the first
 it gets the ``t_h`` of its epoch (the active one for the current epoch,
-otherwise the one in force before the last boundary). In the second it is reduced against the jobs
-in flight (see below), and then it updates its bank in the same cycle. The
-rules, applied in order, are:
+otherwise the one in force before the last boundary). It is then reduced
+against the jobs in flight (see below) and enters the second register, the
+update stage, which holds one bank. All banks share this one update stage
+(``rhm_mitq_update``). The RAM word of the bank is read in the cycle before,
+while the event is in the first register, and the flags are read in the
+update cycle itself. The update applies the event and writes the flags back
+in the same cycle. The new word goes to a write register and reaches the RAM
+in the next cycle. A word still in the write register, or written in the
+cycle of the read, is forwarded, so back-to-back events of one bank see each
+other. The rules, applied in order, are:
 
 .. list-table::
    :header-rows: 1
@@ -67,50 +76,58 @@ dropped by the tracker.
 Dispatch
 --------
 
-Every cycle each bank registers an offer: its highest slot by the key (due,
+Each bank has a registered summary of its highest slot by the key (due,
 count, age), where age is the number of due arrivals in the bank since the
 slot became due. So due rows go first, the highest count first, and among
-equal counts the oldest. The choice takes three registers. Each part of 4
-slots registers its best slot and key, each group of 4 parts registers the
-best of those, and the best group then selects the offer, whose fields are
-read from the slot in that cycle. Within a part or a group we compare every
-pair of entries at once and take the entry that beats all the others, which
-leaves one compare and one select in front of each register. The offer
-therefore shows the order of three cycles earlier and the contents of one
-cycle earlier, and a slot freed in between leaves the bank without an offer for
-a cycle. In a fail-safe chain this serves the inner victims
-first, because ``rhm_vref`` refreshes them first and their count events arrive
-first.
+equal counts the oldest. The summary holds the due flag, slot, row, count,
+epoch and table flag (``rhm_mitq_summary``). Only the bank that the update
+stage has just written is recomputed, from the write register: the best slot
+of each part of 4 is registered, and the best part is written to the summary.
+Within a part we compare every pair of entries at once and take the entry
+that beats all the others, which leaves one compare and one select in front
+of each register. From the update stage until the cycle after its summary is
+written a bank is stale, and it is not eligible. At a boundary every summary,
+and every slot in the write register and the part register, that is not due
+is dropped. In a fail-safe chain this serves the inner victims first, because
+``rhm_vref`` refreshes them first and their count events arrive first.
 
-A bank is eligible for due dispatch when its offer is due and it has fewer than
-``JOBS_PER_BANK`` (1) jobs in flight. A REF seen on ``obs_i`` (REFab for every
+A bank is eligible for due dispatch when its summary is due and not stale and
+the bank has fewer than ``JOBS_PER_BANK`` (1) jobs in flight. A REF seen on
+``obs_i`` (REFab for every
 bank of its rank, REFsb for bank ``ba`` of every bank group of its rank) sets
 a proactive request for each bank it covers. A bank with a proactive request
-and no due offer is eligible for proactive dispatch when its top slot's count
-is at least ``max(n_pro, slack)``. The lower limit ``slack`` keeps the reduction
+and no due summary is eligible for proactive dispatch when its top slot's
+count is at least ``max(n_pro, slack)``. The lower limit ``slack`` keeps the reduction
 rule below exact. This limit is registered, so no proactive dispatch is made
 in the cycle after a boundary, in which it may still be the old one. The request is cleared by the next dispatch from the bank, or
-when the bank is free and its offer, which reflects the state after the REF, is
-not eligible.
+when the bank is free and its summary, which reflects the state after the REF,
+is not eligible.
 
 The choice is a registered tree. The first level picks one eligible bank in
 each group of 8 banks, due before proactive, round robin from the bank after
 the group's last dispatch, and registers it. The second level first checks
-every group's candidate against its bank, which must still be free and whose
-current offer must still name the same slot and row. It then picks among the
+every group's candidate against its bank, which must still be free and not
+stale. Because a summary counts as stale in the cycle after it is written, a
+candidate that passes still matches its bank's summary, and the check selects
+single bits only. It then picks among the
 candidates that pass, any due candidate before any proactive one, round robin
 from the group after the last dispatch. The pick is dispatched when a job id
-is free (``JOB_SLOTS``, lowest free id), the job register is free and the
-decrement register of its class is free.
+is free (``JOB_SLOTS``, lowest free id), the job register is free, the
+decrement register of its class is free and no removal is pending.
 
 A dispatch, in one clock edge:
 
 * loads the job (``MIT_VREF``, ``proactive`` set for a proactive dispatch, the
-  offer's row, count and epoch) into the job register,
+  summary's row, count and epoch) into the job register,
 * loads a decrement of ``amount = count`` with the same epoch into the
   ``dec_gct`` register for a table row, else into ``dec_rcc``,
-* records the job in the job table under its id and counts it against its bank,
-* frees the slot in the next cycle (only if it still holds the same row),
+* records the job in the job table under its id, and counts it against its
+  bank from the next cycle, through a register decoded by bank,
+* loads the removal of the slot, which is applied (only if the slot still
+  holds the same row) by the first update of that bank: the event in the
+  update stage in the next cycle if it is of that bank, otherwise a removal
+  that takes the update stage in the cycle after, while the first register
+  waits,
 * pulses ``log_valid_o`` in the next cycle (``LOG_MIT_PRO`` or
   ``LOG_MIT_VREF``) and ``STAT_MIT_PRO`` or ``STAT_MIT_VREF``.
 
@@ -131,7 +148,8 @@ count of a job in flight of the same bank, row and epoch: an event count
 ``c >= j`` becomes ``c - j``, which is what the tracker holds once it has
 applied the decrement, and an event ``c < j`` is dropped. The comparison is
 made against the job table when the event leaves the first register, and the
-bank repeats it against the dispatch of that same cycle.
+update stage repeats it against the pending removal, which covers an event
+that left the first register in the cycle of the dispatch.
 
 The rule is exact if no event produced after the decrement reaches ``j``. For a
 due job that needs ``t_h`` further ACTs of the row while its job is in flight,
@@ -148,16 +166,26 @@ Throttle
 * ``since``: while the bank has a due slot, a due event arriving or a job in
   flight, the ACTs of any source seen on ``obs_i`` for the bank, starting from
   ``count - threshold + 1`` of each due event that reaches the bank (the
-  largest one wins), and from 1 for a proactive dispatch; 0 when nothing is
-  pending. The start value is taken before the event is reduced, and a due
+  largest one wins), and from 1 for a dispatch; 0 when nothing is
+  pending. A dispatch reaches the bank one cycle late, through a register
+  decoded by bank, so the start value then is 1 plus an ACT of the bank seen
+  in the dispatch cycle, and that value (``start``) also enters the decision
+  of that cycle. The start value is taken before the event is reduced, and a due
   slot keeps the bank pending until the cycle after it leaves, so ``since``
   can only be higher than the exact count,
 * ``floor``: the same start value for due events of the bank still in the two
   event registers,
-* ``U = unres_gct_i[b] + unres_rcc_i[b]``,
+* ``U``: ``unres_gct_i[b] + unres_rcc_i[b]`` of the previous cycle, which is
+  registered, plus 1 when an ACT of the bank was seen in the previous cycle.
+  The tracker's count only rises by the ACTs seen, so this is at least the
+  current sum, and the late input stays off the decision path,
 * ``seeds``: ACTs of any source other than ``SRC_INJECT`` seen for the bank
-  since it was last idle (no due slot, no job, ``U = 0``, no event of the bank
-  in the registers or at the inputs).
+  that can still start a chain. Each such ACT adds one. In a cycle in which
+  the bank is quiet (not pending, and no due event of the bank in the two
+  registers) the count is first cut to ``min(seeds, U)``, because with no due
+  row, job or due event left, a seed can only start a chain while one of the
+  bank's ACTs is unresolved, and each unresolved ACT makes at most one row
+  due. The decision uses the count after the cut.
 
 act_allow falls in the next cycle when any of these holds:
 
@@ -166,7 +194,7 @@ act_allow falls in the next cycle when any of these holds:
 
    * - Condition
      - Reason
-   * - ``max(since, floor) + U >= slack + 1 - 3 - 2 * blast - migration``
+   * - ``max(since, floor, start) + U >= slack + 1 - 3 - 2 * blast - migration``
      - the slack bound (below); ``blast`` is 2 or 1, ``migration`` is 1 when
        the quarantine is built
    * - ``seeds >= 2``
@@ -195,8 +223,11 @@ Let row X reach ``t_h`` with ACT ``a0``. We count X's ACTs after ``a0``.
    ``count - t_h`` and every later ACT are in ``since`` (which starts one
    higher) or in ``U``. The event registers are covered by ``floor``, and the
    tracker reports an ACT in ``unres`` from the cycle after it is seen, the
-   same cycle in which ``since`` counts it. So at any decision, X's ACTs after
-   ``a0`` seen before that cycle number at most ``max(since, floor) + U - 1``.
+   same cycle in which ``since`` counts it. ``U`` as registered is never
+   below the tracker's count of the cycle. A proactive dispatch counts from
+   the cycle after it, through ``start``, which holds the value ``since``
+   will take. So at any decision, X's ACTs after ``a0`` seen before that
+   cycle number at most ``max(since, floor, start) + U - 1``.
 2. A decision that keeps act_allow high therefore leaves at most
    ``L - 2`` ACTs of X behind it, where ``L`` is the right-hand side of the
    first condition.
@@ -260,9 +291,12 @@ victims are refreshed inner first and the queue serves equal counts oldest
 first, each dispatch in a chain adds at most one new due row on its outer side,
 and a chain holds at most ``2 * blast + 1`` due rows with its job in flight.
 
-The seed condition bounds the seeds: while act_allow is high, ``seeds <= 1``,
-and at most 3 more ACTs (step 3 above) can follow, so a bank never has more
-than 4 seeds between two idle points. The capacity is therefore
+The seed condition bounds the seeds that can still start a chain: while
+act_allow is high, ``seeds <= 1``, and at most 3 more ACTs (step 3 above) can
+follow, so a bank never has more than 4 live chains. A chain is live while it
+has a due row, a job, a due event in the registers, or an unresolved ACT, and
+the cut at quiet cycles only drops seeds that have no unresolved ACT left,
+which have either ended their chain or never started one. The capacity is therefore
 
 ``CAPACITY = 4 * (2 * BLAST_MAX + 1) + JOBS_PER_BANK = 21``, and
 ``OVERFLOW_ENTRIES = CAPACITY - QUEUE_ENTRIES = 16``.
@@ -283,8 +317,11 @@ Due query
 ---------
 
 ``due_hit_o`` answers ``due_query_i`` of the previous cycle (it is 0 when
-``due_query_valid_i`` was 0). It is 1 when the row has a due slot in its bank,
-a job in the job table, or a due event in one of the two event registers.
+``due_query_valid_i`` was 0). It is 1 when the queried bank has a due slot
+with the table flag, when the row has a job in the job table, or when the row
+has a due event in one of the two event registers. No slot is compared, so a
+due table row holds the metadata requests to every table row of its bank
+until it is dispatched, which delays them but never lets one through.
 
 Ports
 -----
@@ -315,7 +352,8 @@ Ports
      - one pulse per dispatch; ``STAT_THROTTLE`` in each cycle after one with
        any act_allow low
    * - ``err_o``, ``loss_o``
-     - always 0: the unit has no RAM, and no state loss is detected
+     - always 0: the slot RAM is read only under the valid flops and its
+       parity is not checked, and no state loss is detected
 
 Victim refresh
 --------------
@@ -366,12 +404,15 @@ Limitations
   table row between its ACT ``a0`` and the cycle in which the due query
   covers it, and the seed bound assumes no metadata ACT makes a new seed
   after the seed hold.
-* Each bank has its own update logic for 21 slots, so the per-bank compare
-  and offer tree are replicated 64 times in the full size.
+* The due query answers per bank for the slots, so a due table row holds
+  metadata requests to the other table rows of its bank too.
+* A dispatch waits while the removal of the previous one is pending, so at
+  most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
   go in slot order.
 * The throttle is conservative: ``since`` restarts only when the bank has
-  nothing pending, and any second seed between idle points holds the bank.
+  nothing pending, and while a bank has a due row or a job in flight every
+  seed counts until the bank is quiet again.
 
 Verification
 ------------
@@ -409,6 +450,10 @@ cycle, and that each retirement is covered by seen refresh ACTs.
    * - ``mitq_bound*``
      - the slack bound per row under hammering, holds, boundaries, slow jobs,
        slack 8 and blast radius 1; due-query answers
+   * - ``mitq_bound_edge``
+     - one row hammered at the full rate at slack 8 while its four neighbors,
+       due ahead of it, each refresh it once; the row must see at least
+       ``2 * blast + 1`` ACTs after ``t_h`` and never more than ``slack - 1``
    * - ``mitq_reset``
      - reset in mid-traffic, a due event offered as reset ends
    * - ``vref_*``

@@ -27,6 +27,7 @@ rtl/rhm_mitq_update.sv
 rtl/rhm_mitq_slots.sv
 rtl/rhm_mitq_summary.sv
 rtl/rhm_mitq_throttle.sv
+rtl/rhm_mitq_dispatch.sv
 rtl/rhm_mitq.sv
 rtl/rhm_vref.sv
 rtl/rhm_regs.sv

@@ -73,15 +73,10 @@ module rhm_mitq
     output stat_vec_t stat_o
 );
 
-  localparam int unsigned GROUP_BANKS = NUM_BANKS < 8 ? NUM_BANKS : 8;
-  localparam int unsigned GROUPS = NUM_BANKS / GROUP_BANKS;
-  localparam int unsigned MEMBER_W = clog2_min1(GROUP_BANKS);
-  localparam int unsigned GROUP_SEL_W = clog2_min1(GROUPS);
   localparam int unsigned SRC_W = clog2_min1(NUM_CNT_SRC);
   localparam int unsigned BANK_INDEX_W = clog2_min1(NUM_BANKS);
 
   typedef logic [BANK_INDEX_W-1:0] bank_index_t;
-  typedef logic [GROUP_SEL_W-1:0] group_t;
   typedef logic [SRC_W-1:0] src_t;
 
   typedef struct packed {
@@ -244,8 +239,8 @@ module rhm_mitq
   logic op_event_q;
   stage_evt_t op_q;
   logic [NUM_BANKS-1:0] op_hot_q;
-  logic remove_valid_q;
-  logic remove_issued_q;
+  logic remove_valid;
+  logic remove_issued;
   removal_t remove_q;
   logic op_remove;
   logic op_stall;
@@ -257,13 +252,11 @@ module rhm_mitq
   slot_entry_t [CAPACITY-1:0] bank_slot;
   slot_entry_t [CAPACITY-1:0] bank_slot_next;
   logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
-  logic query_slot_hit;
 
-  assign op_remove = remove_valid_q && remove_q.bank == op_q.bank;
+  assign op_remove = remove_valid && remove_q.bank == op_q.bank;
   assign op_commit = op_valid_q && !op_stall;
   assign op_hold = op_valid_q && op_stall;
-  assign insert_removal = !op_hold && remove_valid_q && !remove_issued_q &&
-      !(op_commit && op_remove);
+  assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
   assign stage1_free = !op_hold && !insert_removal;
   assign stage0_free = !stage0_valid_q || stage1_free;
 
@@ -312,22 +305,30 @@ module rhm_mitq
     end
   end
 
+  logic written;
+  bank_t written_bank;
+  logic [NUM_BANKS-1:0] written_hot;
+  slot_entry_t [CAPACITY-1:0] written_slot;
+  logic [NUM_BANKS-1:0] due_table;
+
   rhm_mitq_slots u_slots (
       .clk_i,
       .rst_ni,
-      .read_i      (read_any),
-      .read_bank_i (read_bank),
-      .op_valid_i  (op_valid_q),
-      .op_bank_i   (op_q.bank),
-      .op_hot_i    (op_valid_q ? op_hot_q : '0),
-      .slot_o      (bank_slot),
-      .write_i     (op_commit),
-      .slot_i      (bank_slot_next),
-      .boundary_i  (boundary_q),
-      .slot_due_o  (slot_due),
-      .query_bank_i(bank_of(due_query_i.rank, due_query_i.bg, due_query_i.ba)),
-      .query_row_i (due_query_i.row),
-      .query_hit_o (query_slot_hit)
+      .read_i        (read_any),
+      .read_bank_i   (read_bank),
+      .op_valid_i    (op_valid_q),
+      .op_bank_i     (op_q.bank),
+      .op_hot_i      (op_valid_q ? op_hot_q : '0),
+      .slot_o        (bank_slot),
+      .write_i       (op_commit),
+      .slot_i        (bank_slot_next),
+      .boundary_i    (boundary_q),
+      .written_o     (written),
+      .written_bank_o(written_bank),
+      .written_hot_o (written_hot),
+      .written_slot_o(written_slot),
+      .slot_due_o    (slot_due),
+      .due_table_o   (due_table)
   );
 
   rhm_mitq_update u_update (
@@ -355,10 +356,10 @@ module rhm_mitq
   rhm_mitq_summary u_summary (
       .clk_i,
       .rst_ni,
-      .write_i   (op_commit),
-      .bank_i    (op_q.bank),
-      .hot_i     (op_hot_q),
-      .slot_i    (bank_slot_next),
+      .write_i   (written),
+      .bank_i    (written_bank),
+      .hot_i     (written_hot),
+      .slot_i    (written_slot),
       .boundary_i(boundary_q),
       .summary_o (summary),
       .busy_o    (summary_busy)
@@ -372,8 +373,8 @@ module rhm_mitq
   // Throttle of every bank
   logic [NUM_BANKS-1:0] stage1_at;
   logic [NUM_BANKS-1:0] pipe_busy;
-  logic [NUM_BANKS-1:0] start_bank_q;
-  logic dispatch_q;
+  logic [NUM_BANKS-1:0] start_bank;
+  logic start;
   jobs_t [NUM_BANKS-1:0] jobs_q;
   logic [NUM_BANKS-1:0] pending;
   logic [NUM_BANKS-1:0] allow;
@@ -405,7 +406,8 @@ module rhm_mitq
         .rst_ni,
         .obs_act_i     (obs_act),
         .obs_seed_i    (obs_act && obs_i.src != SRC_INJECT),
-        .unres_i       ({1'b0, unres_gct_i[bank]} + {1'b0, unres_rcc_i[bank]}),
+        .unres_gct_i   (unres_gct_i[bank]),
+        .unres_rcc_i   (unres_rcc_i[bank]),
         .evt_valid_i   (stage1_at[bank]),
         .evt_floor_i   (op_q.floor),
         .stage0_floor_i((stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0),
@@ -413,7 +415,7 @@ module rhm_mitq
         .pipe_busy_i   (pipe_busy[bank]),
         .due_slot_i    (slot_due[bank] != '0),
         .jobs_busy_i   (jobs_q[bank] != '0),
-        .start_i       (dispatch_q && start_bank_q[bank]),
+        .start_i       (start && start_bank[bank]),
         .limit_i       (limit_q),
         .seed_limit_i  (4'(SEED_LIMIT)),
         .hold_i        (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || boundary_q),
@@ -425,133 +427,14 @@ module rhm_mitq
 
   assign act_allow_o = allow;
 
-  // Eligibility: a due summary, or the top slot after a REF
-  logic [NUM_BANKS-1:0] pro_request_q;
-  logic [NUM_BANKS-1:0][2:0] pro_age_q;
-  logic [NUM_BANKS-1:0] eligible_due;
-  logic [NUM_BANKS-1:0] eligible_pro;
-  logic [NUM_BANKS-1:0] bank_free;
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_free[bank] = jobs_q[bank] < jobs_t'(JOBS_PER_BANK) && !stale[bank];
-      eligible_due[bank] = summary[bank].valid && summary[bank].due && bank_free[bank];
-      eligible_pro[bank] = summary[bank].valid && !summary[bank].due && pro_request_q[bank] &&
-          summary[bank].count >= n_pro_q && bank_free[bank] && !boundary_q;
-    end
-  end
-
-  // First tree level: one candidate per group of banks, round robin over the
-  // due banks if there are any
-  logic [GROUPS-1:0] group_valid_q;
-  summary_t [GROUPS-1:0] group_q;
-  logic [GROUPS-1:0][MEMBER_W-1:0] group_member_q;
-  logic [GROUPS-1:0][MEMBER_W-1:0] group_pointer_q;
-
-  for (genvar group = 0; group < GROUPS; group++) begin : g_group
-    logic [GROUP_BANKS-1:0] due_banks;
-    logic [GROUP_BANKS-1:0] pro_banks;
-    logic [GROUP_BANKS-1:0] candidates;
-    logic member_any;
-    logic [MEMBER_W-1:0] member_index;
-
-    assign due_banks  = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
-    assign pro_banks  = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
-    assign candidates = (due_banks != '0) ? due_banks : pro_banks;
-
-    always_comb begin
-      member_any   = 1'b0;
-      member_index = '0;
-      for (int step = GROUP_BANKS - 1; step >= 0; step--) begin
-        logic [MEMBER_W-1:0] member;
-        member = MEMBER_W'((32'(group_pointer_q[group]) + step) % GROUP_BANKS);
-        if (candidates[member]) begin
-          member_any   = 1'b1;
-          member_index = member;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_valid_q[group]  <= 1'b0;
-        group_q[group]        <= '0;
-        group_member_q[group] <= '0;
-      end else begin
-        group_valid_q[group]  <= member_any;
-        group_q[group]        <= summary[group*GROUP_BANKS+32'(member_index)];
-        group_member_q[group] <= member_index;
-      end
-    end
-  end
-
-  // Second tree level. Each group's candidate is checked against its bank's
-  // current summary before the round robin, so that the checks run in parallel.
-  logic [GROUPS-1:0] group_live;
-  logic [GROUPS-1:0] group_due;
-  bank_t [GROUPS-1:0] group_bank;
-  summary_t [GROUPS-1:0] group_summary;
-
-  for (genvar group = 0; group < GROUPS; group++) begin : g_live
-    bank_index_t member;
-
-    assign member = bank_index_t'(group * GROUP_BANKS) + bank_index_t'(group_member_q[group]);
-    assign group_bank[group] = bank_t'(member);
-    assign group_summary[group] = summary[member];
-    assign group_live[group] = group_valid_q[group] && summary[member].valid &&
-        summary[member].slot == group_q[group].slot && summary[member].row == group_q[group].row &&
-        summary[member].due == group_q[group].due && bank_free[member] &&
-        (group_q[group].due || pro_request_q[member]);
-    assign group_due[group] = group_live[group] && group_q[group].due;
-  end
-
-  group_t global_pointer_q;
-  logic pick_any;
-  logic pick_is_due;
-  group_t pick_group;
-  bank_t pick_bank;
-  summary_t pick;
+  // Dispatch
+  logic dispatch;
+  logic to_quar;
+  mit_job_t job;
   logic id_free_any;
   job_id_t id_free;
-  logic vref_free;
-  logic quar_free;
-  logic dec_free;
-  logic to_quar;
-  logic dispatch;
-
-  logic vref_valid_q;
-  mit_job_t vref_q;
-  logic quar_valid_q;
-  mit_job_t quar_q;
-  logic dec_rcc_valid_q;
-  dec_t dec_rcc_q;
-  logic dec_gct_valid_q;
-  dec_t dec_gct_q;
 
   always_comb begin
-    pick_any    = 1'b0;
-    pick_is_due = 1'b0;
-    pick_group  = '0;
-    for (int step = GROUPS - 1; step >= 0; step--) begin
-      group_t member;
-      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_live[member]) begin
-        pick_any   = 1'b1;
-        pick_group = member;
-      end
-    end
-    // A due candidate anywhere wins over a proactive one
-    for (int step = GROUPS - 1; step >= 0; step--) begin
-      group_t member;
-      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_due[member]) begin
-        pick_group  = member;
-        pick_is_due = 1'b1;
-      end
-    end
-    pick = group_summary[pick_group];
-    pick_bank = group_bank[pick_group];
-
     id_free_any = 1'b0;
     id_free = '0;
     for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
@@ -560,116 +443,44 @@ module rhm_mitq
         id_free = job_id_t'(slot);
       end
     end
-
-    vref_free = !vref_valid_q || vref_job_ready_i;
-    quar_free = !quar_valid_q || quar_job_ready_i;
-    dec_free = pick.table_row ? (!dec_gct_valid_q || dec_gct_ready_i) :
-                                (!dec_rcc_valid_q || dec_rcc_ready_i);
-    to_quar = quar_job_ready_i && quar_job_take_i && pick.due && !pick.table_row &&
-        !epoch_i.failsafe;
-
-    // One removal is pending at a time
-    dispatch = pick_any && !remove_valid_q && id_free_any && dec_free &&
-        (to_quar ? quar_free : vref_free);
   end
 
-  // Dispatch registers
-  mit_job_t job;
-
-  always_comb begin
-    job.id = id_free;
-    job.bank = pick_bank;
-    job.row = pick.row;
-    job.count = pick.count;
-    job.epoch = pick.epoch;
-    job.kind = to_quar ? MIT_QUAR : MIT_VREF;
-    job.proactive = !pick.due;
-    job.table_row = pick.table_row;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_pointer_q <= '0;
-      group_pointer_q  <= '0;
-      vref_valid_q     <= 1'b0;
-      vref_q           <= '0;
-      quar_valid_q     <= 1'b0;
-      quar_q           <= '0;
-      dec_rcc_valid_q  <= 1'b0;
-      dec_rcc_q        <= '0;
-      dec_gct_valid_q  <= 1'b0;
-      dec_gct_q        <= '0;
-      remove_valid_q   <= 1'b0;
-      remove_issued_q  <= 1'b0;
-      remove_q         <= '0;
-      dispatch_q       <= 1'b0;
-      start_bank_q     <= '0;
-    end else begin
-      if (vref_job_ready_i) begin
-        vref_valid_q <= 1'b0;
-      end
-      if (quar_job_ready_i) begin
-        quar_valid_q <= 1'b0;
-      end
-      if (dec_rcc_ready_i) begin
-        dec_rcc_valid_q <= 1'b0;
-      end
-      if (dec_gct_ready_i) begin
-        dec_gct_valid_q <= 1'b0;
-      end
-      if (insert_removal) begin
-        remove_issued_q <= 1'b1;
-      end
-      if (op_commit && op_remove) begin
-        remove_valid_q <= 1'b0;
-      end
-
-      // The dispatched bank reaches the per-bank state one cycle later, from
-      // a decoded register, to keep the round robin off those paths
-      dispatch_q <= dispatch;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        start_bank_q[bank] <= pick_bank == bank_t'(bank);
-      end
-
-      if (dispatch) begin
-        global_pointer_q <= group_t'((32'(pick_group) + 1) % GROUPS);
-        group_pointer_q[pick_group] <= MEMBER_W'((32'(pick_bank) % GROUP_BANKS + 1) % GROUP_BANKS);
-        if (to_quar) begin
-          quar_valid_q <= 1'b1;
-          quar_q       <= job;
-        end else begin
-          vref_valid_q <= 1'b1;
-          vref_q       <= job;
-        end
-        if (job.table_row) begin
-          dec_gct_valid_q <= 1'b1;
-          dec_gct_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
-        end else begin
-          dec_rcc_valid_q <= 1'b1;
-          dec_rcc_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
-        end
-        remove_valid_q  <= 1'b1;
-        remove_issued_q <= 1'b0;
-        remove_q        <= '{
-            bank: job.bank,
-            slot: pick.slot,
-            row: job.row,
-            count: job.count,
-            epoch: job.epoch
-        };
-      end
-    end
-  end
-
-  assign vref_job_valid_o = vref_valid_q;
-  assign vref_job_o = vref_q;
-  assign quar_job_valid_o = quar_valid_q;
-  assign quar_job_o = quar_q;
-  assign dec_rcc_valid_o = dec_rcc_valid_q;
-  assign dec_rcc_o = dec_rcc_q;
-  assign dec_gct_valid_o = dec_gct_valid_q;
-  assign dec_gct_o = dec_gct_q;
-
+  rhm_mitq_dispatch u_dispatch (
+      .clk_i,
+      .rst_ni,
+      .summary_i      (summary),
+      .stale_i        (stale),
+      .jobs_i         (jobs_q),
+      .refresh_hit_i  (refresh_hit),
+      .n_pro_i        (n_pro_q),
+      .boundary_i     (boundary_q),
+      .failsafe_i     (epoch_i.failsafe),
+      .id_free_any_i  (id_free_any),
+      .id_free_i      (id_free),
+      .dec_rcc_valid_o,
+      .dec_rcc_ready_i,
+      .dec_rcc_o,
+      .dec_gct_valid_o,
+      .dec_gct_ready_i,
+      .dec_gct_o,
+      .vref_job_valid_o,
+      .vref_job_ready_i,
+      .vref_job_o,
+      .quar_job_valid_o,
+      .quar_job_ready_i,
+      .quar_job_take_i,
+      .quar_job_o,
+      .dispatch_o     (dispatch),
+      .to_quar_o      (to_quar),
+      .job_o          (job),
+      .remove_valid_o (remove_valid),
+      .remove_o       (remove_q),
+      .remove_issued_i(insert_removal),
+      .remove_issued_o(remove_issued),
+      .remove_done_i  (op_commit && op_remove),
+      .start_o        (start),
+      .start_bank_o   (start_bank)
+  );
   // Jobs in flight and retirement. Retirements are registered on arrival and
   // applied one cycle later, which keeps a job pending for that cycle. A
   // dispatch counts against its bank from the next cycle, in which no other
@@ -707,7 +518,7 @@ module rhm_mitq
       jobs_d[bank] = jobs_q[bank] -
           jobs_t'(vref_done_valid_q && vref_done_bank_q == bank_t'(bank)) -
           jobs_t'(quar_done_valid_q && quar_done_bank_q == bank_t'(bank)) +
-          jobs_t'(dispatch_q && start_bank_q[bank]);
+          jobs_t'(start && start_bank[bank]);
     end
 
     if (vref_done_valid_q) begin
@@ -740,40 +551,16 @@ module rhm_mitq
     end
   end
 
-  // Proactive requests: set by a REF, cleared by a dispatch or when the top
-  // slot is below the limit once the summary reflects the state after the REF
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pro_request_q <= '0;
-      pro_age_q     <= '0;
-    end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (refresh_hit[bank]) begin
-          pro_request_q[bank] <= 1'b1;
-          pro_age_q[bank]     <= '0;
-        end else if (dispatch_q && start_bank_q[bank]) begin
-          pro_request_q[bank] <= 1'b0;
-        end else if (pro_request_q[bank]) begin
-          if (pro_age_q[bank] != 3'd7) begin
-            pro_age_q[bank] <= pro_age_q[bank] + 3'd1;
-          end
-          if (pro_age_q[bank] >= 3'd4 && bank_free[bank] && !eligible_pro[bank] && !boundary_q &&
-              !remove_valid_q && !(summary[bank].valid && summary[bank].due)) begin
-            pro_request_q[bank] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Due query: slots of the bank, jobs in flight, due events in the two registers
+  // Due query: due table rows of the bank, jobs in flight, due events in the
+  // two registers. The slots of the bank are not compared, so any due table
+  // row of the bank answers for all of them.
   logic due_hit_d, due_hit_q;
   bank_t query_bank;
 
   assign query_bank = bank_of(due_query_i.rank, due_query_i.bg, due_query_i.ba);
 
   always_comb begin
-    due_hit_d = query_slot_hit;
+    due_hit_d = due_table[query_bank];
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       due_hit_d = due_hit_d || (job_q[slot].valid && job_q[slot].bank == query_bank &&
           job_q[slot].row == due_query_i.row);
@@ -829,23 +616,14 @@ module rhm_mitq
 
   // Fields carried for the checks, or read only in part
   logic unused_fields;
-  assign unused_fields = ^{obs_i, epoch_i, thr_i, pick, pending, pro_age_q};
+  assign unused_fields = ^{obs_i, epoch_i, thr_i, pending, job};
 
   // Invariants
-  `RHM_ASSERT_HANDSHAKE(vref_job_hs, vref_job_valid_o, vref_job_ready_i, vref_job_o)
-  `RHM_ASSERT_HANDSHAKE(quar_job_hs, quar_job_valid_o, quar_job_ready_i, quar_job_o)
-  `RHM_ASSERT_HANDSHAKE(dec_rcc_hs, dec_rcc_valid_o, dec_rcc_ready_i, dec_rcc_o)
-  `RHM_ASSERT_HANDSHAKE(dec_gct_hs, dec_gct_valid_o, dec_gct_ready_i, dec_gct_o)
   `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
-  `RHM_ASSERT_KNOWN(vref_valid_known, vref_job_valid_o)
   `RHM_ASSERT_KNOWN(cnt_ready_known, cnt_ready_o)
   `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, job_q[vref_done_id_i].valid)
   `RHM_ASSERT_IMPLY(quar_done_known_id, quar_done_valid_i, job_q[quar_done_id_i].valid)
   `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, !job_q[id_free].valid)
-  `RHM_ASSERT_IMPLY(dispatch_bank_free, dispatch,
-                    jobs_q[bank_index_t'(job.bank)] < jobs_t'(JOBS_PER_BANK))
-  `RHM_ASSERT_IMPLY(dispatch_due_first, dispatch && job.proactive, !pick_is_due)
-  `RHM_ASSERT_IMPLY(start_bank_decoded, dispatch_q, $onehot(start_bank_q))
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
   `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)

@@ -38,15 +38,13 @@ package rhm_mitq_pkg;
     age_t   age;
   } slot_entry_t;
 
-  // Overflow slot as stored in RAM. Its valid bit and table flag are kept in
-  // flops, and an overflow slot is always due.
+  // Fields of a slot kept in RAM, the flags are flops
   typedef struct packed {
     row_t   row;
     count_t count;
     epoch_t epoch;
-    logic   table_row;
     age_t   age;
-  } overflow_entry_t;
+  } slot_fields_t;
 
   // Registered summary of a bank: its highest slot
   typedef struct packed {

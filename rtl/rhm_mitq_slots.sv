@@ -1,11 +1,12 @@
 // Slot storage of every bank of the mitigation queue
 //
-// The queue slots of each bank, and the valid bit and table flag of each
-// overflow slot, are flops. The overflow rows, counts, epochs and ages are
-// one word per bank in a 1R1W RAM per rank. The update pipeline reads the
-// RAM word of its next bank one cycle ahead, and a word written in the cycle
-// of that read is forwarded. The queue flops and the valid bits are read in
-// the update cycle itself, so a removal or boundary needs no forwarding.
+// The valid, due and table flags of every slot are flops. The rows, counts,
+// epochs and ages of a bank's slots are one word of a 1R1W RAM per rank. The
+// update stage reads the word of its bank one cycle ahead and hands its
+// result to a write register, which writes the RAM in the next cycle. A word
+// still in the write register, or written in the cycle of the read, is
+// forwarded. The flags are read in the update cycle itself, so a removal or a
+// boundary needs no forwarding.
 `include "rhm_assert.svh"
 
 module rhm_mitq_slots
@@ -21,85 +22,108 @@ module rhm_mitq_slots
     input bank_t read_bank_i,
 
     // Update of one bank, read and written back in one cycle
-    input  logic                         op_valid_i,
-    input  bank_t                        op_bank_i,
-    input  logic        [ NUM_BANKS-1:0] op_hot_i,
-    output slot_entry_t [  CAPACITY-1:0] slot_o,
-    input  logic                         write_i,
-    input  slot_entry_t [  CAPACITY-1:0] slot_i,
+    input  logic                        op_valid_i,
+    input  bank_t                       op_bank_i,
+    input  logic        [NUM_BANKS-1:0] op_hot_i,
+    output slot_entry_t [ CAPACITY-1:0] slot_o,
+    input  logic                        write_i,
+    input  slot_entry_t [ CAPACITY-1:0] slot_i,
 
     // Boundary, one cycle late: every queue slot that is not due is freed
     input logic boundary_i,
 
-    // Due slots of every bank
-    output logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due_o,
+    // Slots as written, one cycle after the update
+    output logic                        written_o,
+    output bank_t                       written_bank_o,
+    output logic        [NUM_BANKS-1:0] written_hot_o,
+    output slot_entry_t [ CAPACITY-1:0] written_slot_o,
 
-    // Due table-row query
-    input  bank_t query_bank_i,
-    input  row_t  query_row_i,
-    output logic  query_hit_o
+    // Due slots and due table rows of every bank
+    output logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due_o,
+    output logic [NUM_BANKS-1:0]               due_table_o
 );
 
-  localparam int unsigned WORD_W = OVERFLOW_ENTRIES * $bits(overflow_entry_t);
+  localparam int unsigned FIELDS_W = $bits(slot_fields_t);
+  localparam int unsigned WORD_W = CAPACITY * FIELDS_W;
   localparam int unsigned RBANK_ADDR_W = clog2_min1(BANKS_PER_RANK);
 
   typedef logic [RANK_W-1:0] rank_index_t;
   typedef logic [RBANK_ADDR_W-1:0] rbank_index_t;
+  typedef logic [WORD_W-1:0] word_t;
 
   function automatic rank_index_t rank_of(input bank_t bank);
     return rank_index_t'(bank >> RBANK_W);
   endfunction
 
-  // Queue slots and overflow flags
-  slot_entry_t [NUM_BANKS-1:0][QUEUE_ENTRIES-1:0] queue_q;
-  logic [NUM_BANKS-1:0][OVERFLOW_ENTRIES-1:0] overflow_valid_q;
-  logic [NUM_BANKS-1:0][OVERFLOW_ENTRIES-1:0] overflow_table_q;
+  // Flags
+  logic [NUM_BANKS-1:0][CAPACITY-1:0] valid_q;
+  logic [NUM_BANKS-1:0][CAPACITY-1:0] due_q;
+  logic [NUM_BANKS-1:0][CAPACITY-1:0] table_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        queue_q[bank] <= '0;
-      end
-      overflow_valid_q <= '0;
-      overflow_table_q <= '0;
+      valid_q <= '0;
+      due_q   <= '0;
+      table_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (write_i && op_hot_i[bank]) begin
-          for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-            queue_q[bank][slot] <= slot_i[slot];
-          end
-          for (int slot = 0; slot < OVERFLOW_ENTRIES; slot++) begin
-            overflow_valid_q[bank][slot] <= slot_i[QUEUE_ENTRIES+slot].valid;
-            overflow_table_q[bank][slot] <= slot_i[QUEUE_ENTRIES+slot].table_row;
+          for (int slot = 0; slot < CAPACITY; slot++) begin
+            valid_q[bank][slot] <= slot_i[slot].valid;
+            due_q[bank][slot]   <= slot_i[slot].due;
+            table_q[bank][slot] <= slot_i[slot].table_row;
           end
         end else if (boundary_i) begin
-          for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-            if (!queue_q[bank][slot].due) begin
-              queue_q[bank][slot].valid <= 1'b0;
-            end
-          end
+          valid_q[bank] <= valid_q[bank] & due_q[bank];
         end
       end
     end
   end
 
-  // Overflow words, one RAM per rank
-  logic [NUM_RANKS-1:0][WORD_W-1:0] read_word;
-  logic [WORD_W-1:0] write_word;
-  logic forward_q;
-  logic [WORD_W-1:0] forward_word_q;
+  // Write register, one cycle behind the update
+  word_t write_word;
+  logic write_valid_q;
+  bank_t write_bank_q;
+  logic [NUM_BANKS-1:0] write_hot_q;
+  word_t write_word_q;
+  slot_entry_t [CAPACITY-1:0] written_q;
 
   always_comb begin
-    for (int slot = 0; slot < OVERFLOW_ENTRIES; slot++) begin
-      write_word[slot*$bits(overflow_entry_t)+:$bits(overflow_entry_t)] = overflow_entry_t'{
-          row: slot_i[QUEUE_ENTRIES+slot].row,
-          count: slot_i[QUEUE_ENTRIES+slot].count,
-          epoch: slot_i[QUEUE_ENTRIES+slot].epoch,
-          table_row: slot_i[QUEUE_ENTRIES+slot].table_row,
-          age: slot_i[QUEUE_ENTRIES+slot].age
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      write_word[slot*FIELDS_W+:FIELDS_W] = slot_fields_t'{
+          row: slot_i[slot].row,
+          count: slot_i[slot].count,
+          epoch: slot_i[slot].epoch,
+          age: slot_i[slot].age
       };
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_bank_q  <= '0;
+      write_hot_q   <= '0;
+      write_word_q  <= '0;
+      written_q     <= '0;
+    end else begin
+      write_valid_q <= write_i;
+      if (write_i) begin
+        write_bank_q <= op_bank_i;
+        write_hot_q  <= op_hot_i;
+        write_word_q <= write_word;
+        written_q    <= slot_i;
+      end
+    end
+  end
+
+  assign written_o = write_valid_q;
+  assign written_bank_o = write_bank_q;
+  assign written_hot_o = write_hot_q;
+  assign written_slot_o = written_q;
+
+  // One RAM per rank
+  word_t [NUM_RANKS-1:0] read_word;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
     logic read_error;
@@ -107,16 +131,16 @@ module rhm_mitq_slots
     rhm_ram_1r1w #(
         .WIDTH(WORD_W),
         .DEPTH(BANKS_PER_RANK)
-    ) u_overflow (
+    ) u_fields (
         .clk_i,
         .rst_ni,
         .re_i        (read_i && rank_of(read_bank_i) == rank_index_t'(rank)),
         .raddr_i     (rbank_index_t'(read_bank_i[RBANK_W-1:0])),
         .rdata_o     (read_word[rank]),
         .rerr_o      (read_error),
-        .we_i        (write_i && rank_of(op_bank_i) == rank_index_t'(rank)),
-        .waddr_i     (rbank_index_t'(op_bank_i[RBANK_W-1:0])),
-        .wdata_i     (write_word),
+        .we_i        (write_valid_q && rank_of(write_bank_q) == rank_index_t'(rank)),
+        .waddr_i     (rbank_index_t'(write_bank_q[RBANK_W-1:0])),
+        .wdata_i     (write_word_q),
         .err_inject_i(1'b0)
     );
 
@@ -126,73 +150,62 @@ module rhm_mitq_slots
     assign unused_error = read_error;
   end
 
+  // Forwarding. The update of the previous cycle is still in the write
+  // register, and the one before was written in the cycle of the read.
+  logic  forward_new_q;
+  logic  forward_old_q;
+  word_t forward_old_word_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forward_q      <= 1'b0;
-      forward_word_q <= '0;
+      forward_new_q      <= 1'b0;
+      forward_old_q      <= 1'b0;
+      forward_old_word_q <= '0;
     end else begin
-      forward_q <= read_i && write_i && read_bank_i == op_bank_i;
-      if (write_i) begin
-        forward_word_q <= write_word;
+      forward_new_q <= read_i && write_i && read_bank_i == op_bank_i;
+      forward_old_q <= read_i && write_valid_q && read_bank_i == write_bank_q;
+      if (write_valid_q) begin
+        forward_old_word_q <= write_word_q;
       end
     end
   end
 
-  // Read of the update's bank
-  logic [WORD_W-1:0] op_word;
-
-  assign op_word = forward_q ? forward_word_q : read_word[rank_of(op_bank_i)];
+  word_t op_word;
 
   always_comb begin
-    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-      slot_o[slot] = '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        slot_o[slot] = slot_o[slot] | (op_hot_i[bank] ? queue_q[bank][slot] : '0);
-      end
-    end
-    for (int slot = 0; slot < OVERFLOW_ENTRIES; slot++) begin
-      overflow_entry_t stored;
-      stored = op_word[slot*$bits(overflow_entry_t)+:$bits(overflow_entry_t)];
-      slot_o[QUEUE_ENTRIES+slot].valid = 1'b0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        slot_o[QUEUE_ENTRIES+slot].valid = slot_o[QUEUE_ENTRIES+slot].valid ||
-            (op_hot_i[bank] && overflow_valid_q[bank][slot]);
-      end
-      slot_o[QUEUE_ENTRIES+slot].due = 1'b1;
-      slot_o[QUEUE_ENTRIES+slot].row = stored.row;
-      slot_o[QUEUE_ENTRIES+slot].count = stored.count;
-      slot_o[QUEUE_ENTRIES+slot].epoch = stored.epoch;
-      slot_o[QUEUE_ENTRIES+slot].table_row = stored.table_row;
-      slot_o[QUEUE_ENTRIES+slot].age = stored.age;
+    op_word = read_word[rank_of(op_bank_i)];
+    if (forward_new_q) begin
+      op_word = write_word_q;
+    end else if (forward_old_q) begin
+      op_word = forward_old_word_q;
     end
   end
 
-  // Due slots
+  // Slots of the update's bank
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      slot_fields_t fields;
+      fields = op_word[slot*FIELDS_W+:FIELDS_W];
+      slot_o[slot].valid = 1'b0;
+      slot_o[slot].due = 1'b0;
+      slot_o[slot].table_row = 1'b0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        slot_o[slot].valid = slot_o[slot].valid || (op_hot_i[bank] && valid_q[bank][slot]);
+        slot_o[slot].due = slot_o[slot].due || (op_hot_i[bank] && due_q[bank][slot]);
+        slot_o[slot].table_row = slot_o[slot].table_row || (op_hot_i[bank] && table_q[bank][slot]);
+      end
+      slot_o[slot].row   = fields.row;
+      slot_o[slot].count = fields.count;
+      slot_o[slot].epoch = fields.epoch;
+      slot_o[slot].age   = fields.age;
+    end
+  end
+
+  // Due slots and due table rows
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-        slot_due_o[bank][slot] = queue_q[bank][slot].valid && queue_q[bank][slot].due;
-      end
-      for (int slot = 0; slot < OVERFLOW_ENTRIES; slot++) begin
-        slot_due_o[bank][QUEUE_ENTRIES+slot] = overflow_valid_q[bank][slot];
-      end
-    end
-  end
-
-  // Due query: the queue slots of the bank are compared, and an overflow
-  // table row of the bank answers for every row, which is rare and only holds
-  // metadata back for longer.
-  slot_entry_t [QUEUE_ENTRIES-1:0] query_queue;
-  logic [OVERFLOW_ENTRIES-1:0] query_overflow;
-
-  assign query_queue = queue_q[query_bank_i];
-  assign query_overflow = overflow_valid_q[query_bank_i] & overflow_table_q[query_bank_i];
-
-  always_comb begin
-    query_hit_o = query_overflow != '0;
-    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-      query_hit_o = query_hit_o || (query_queue[slot].valid && query_queue[slot].due &&
-          query_queue[slot].row == query_row_i);
+      slot_due_o[bank]  = valid_q[bank] & due_q[bank];
+      due_table_o[bank] = (valid_q[bank] & due_q[bank] & table_q[bank]) != '0;
     end
   end
 
@@ -200,5 +213,10 @@ module rhm_mitq_slots
   `RHM_ASSERT_ONEHOT0(op_one_bank, op_hot_i)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_i, op_hot_i == NUM_BANKS'(1) << op_bank_i)
   `RHM_ASSERT_IMPLY(write_has_op, write_i, op_valid_i)
+  `RHM_ASSERT_IMPLY(write_bank_decoded, write_valid_q, write_hot_q == NUM_BANKS'(1) << write_bank_q)
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
+    `RHM_ASSERT(overflow_holds_due, (valid_q[bank] & ~due_q[bank]) >> QUEUE_ENTRIES == '0)
+  end
 
 endmodule

@@ -1,8 +1,8 @@
 // Registered summary of every bank: its highest slot
 //
-// The update pipeline hands over the slots it has just written, and only that
-// bank's summary is recomputed, in two registered stages: the best slot of
-// each part of four, then the best part. The key is (due, count, age), so due
+// The storage hands over the slots it has just written, and only that bank's
+// summary is recomputed, in two registered stages: the best slot of each part
+// of four, then the best part. The key is (due, count, age), so due
 // slots go first, the highest count first, and among equal counts the oldest.
 // Ties go to the lower slot.
 `include "rhm_assert.svh"
@@ -15,7 +15,7 @@ module rhm_mitq_summary
     input logic clk_i,
     input logic rst_ni,
 
-    // Slots of one bank as written back
+    // Slots of one bank as written back, registered
     input logic                        write_i,
     input bank_t                       bank_i,
     input logic        [NUM_BANKS-1:0] hot_i,
@@ -109,34 +109,19 @@ module rhm_mitq_summary
     return kept;
   endfunction
 
-  // Slots of the bank just written
-  logic write_q;
-  bank_t bank_q;
-  logic [NUM_BANKS-1:0] hot_q;
-  candidate_t [CAPACITY-1:0] leaf_q;
+  // Slots of the bank just written, from the write register of the storage
+  candidate_t [CAPACITY-1:0] written;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_q <= 1'b0;
-      bank_q  <= '0;
-      hot_q   <= '0;
-      leaf_q  <= '0;
-    end else begin
-      write_q <= write_i;
-      if (write_i) begin
-        bank_q <= bank_i;
-        hot_q  <= hot_i;
-        for (int slot = 0; slot < CAPACITY; slot++) begin
-          leaf_q[slot] <= '{
-              valid: slot_i[slot].valid,
-              key: {slot_i[slot].due, slot_i[slot].count, slot_i[slot].age},
-              slot: slot_index_t'(slot),
-              row: slot_i[slot].row,
-              epoch: slot_i[slot].epoch,
-              table_row: slot_i[slot].table_row
-          };
-        end
-      end
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      written[slot] = '{
+          valid: slot_i[slot].valid,
+          key: {slot_i[slot].due, slot_i[slot].count, slot_i[slot].age},
+          slot: slot_index_t'(slot),
+          row: slot_i[slot].row,
+          epoch: slot_i[slot].epoch,
+          table_row: slot_i[slot].table_row
+      };
     end
   end
 
@@ -153,7 +138,7 @@ module rhm_mitq_summary
       entry = '0;
       for (int leaf = 0; leaf < PART_LEAVES; leaf++) begin
         if (part * PART_LEAVES + leaf < CAPACITY) begin
-          entry[leaf] = survive(leaf_q[part*PART_LEAVES+leaf], boundary_i);
+          entry[leaf] = survive(written[part*PART_LEAVES+leaf], boundary_i);
         end
       end
       part_d[part] = pick_best(entry);
@@ -167,10 +152,10 @@ module rhm_mitq_summary
       part_hot_q   <= '0;
       part_q       <= '0;
     end else begin
-      part_valid_q <= write_q;
-      if (write_q) begin
-        part_bank_q <= bank_q;
-        part_hot_q  <= hot_q;
+      part_valid_q <= write_i;
+      if (write_i) begin
+        part_bank_q <= bank_i;
+        part_hot_q  <= hot_i;
         part_q      <= part_d;
       end
     end
@@ -179,6 +164,7 @@ module rhm_mitq_summary
   // Best part, written to the bank's summary
   candidate_t best;
   summary_t [NUM_BANKS-1:0] summary_q;
+  logic [NUM_BANKS-1:0] changed_q;
 
   always_comb begin
     candidate_t [PICK_W-1:0] entry;
@@ -192,7 +178,9 @@ module rhm_mitq_summary
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       summary_q <= '0;
+      changed_q <= '0;
     end else begin
+      changed_q <= part_valid_q ? part_hot_q : '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (part_valid_q && part_hot_q[bank]) begin
           summary_q[bank] <= '{
@@ -212,14 +200,15 @@ module rhm_mitq_summary
   end
 
   assign summary_o = summary_q;
-  assign busy_o = (write_q ? hot_q : '0) | (part_valid_q ? part_hot_q : '0);
+  // A summary written in the previous cycle is busy too, so that a candidate
+  // taken from it one cycle earlier is known to be out of date
+  assign busy_o = (write_i ? hot_i : '0) | (part_valid_q ? part_hot_q : '0) | changed_q;
 
   // Fields carried for the checks
   logic unused_bank;
-  assign unused_bank = ^{bank_q, part_bank_q};
+  assign unused_bank = ^{bank_i, part_bank_q};
 
   // Invariants
-  `RHM_ASSERT_IMPLY(leaf_bank_decoded, write_q, hot_q == NUM_BANKS'(1) << bank_q)
   `RHM_ASSERT_IMPLY(part_bank_decoded, part_valid_q, part_hot_q == NUM_BANKS'(1) << part_bank_q)
 
 endmodule

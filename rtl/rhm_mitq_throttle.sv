@@ -18,12 +18,13 @@ module rhm_mitq_throttle
     input logic obs_seed_i,
 
     // Unresolved ACTs and the due events of the bank in the two registers
-    input logic   [UNRES_W:0] unres_i,
-    input logic               evt_valid_i,
-    input acc_t               evt_floor_i,
-    input acc_t               stage0_floor_i,
-    input acc_t               stage1_floor_i,
-    input logic               pipe_busy_i,
+    input unres_t unres_gct_i,
+    input unres_t unres_rcc_i,
+    input logic   evt_valid_i,
+    input acc_t   evt_floor_i,
+    input acc_t   stage0_floor_i,
+    input acc_t   stage1_floor_i,
+    input logic   pipe_busy_i,
 
     // Due slots and jobs of the bank, and a dispatch of the previous cycle
     input logic due_slot_i,
@@ -31,12 +32,12 @@ module rhm_mitq_throttle
     input logic start_i,
 
     // Limits and holds
-    input  limit_t     limit_i,
-    input  logic [3:0] seed_limit_i,
-    input  logic       hold_i,
-    input  logic       failsafe_i,
-    output logic       act_allow_o,
-    output logic       pending_o
+    input  limit_t       limit_i,
+    input  logic   [3:0] seed_limit_i,
+    input  logic         hold_i,
+    input  logic         failsafe_i,
+    output logic         act_allow_o,
+    output logic         pending_o
 );
 
   localparam acc_t ACC_MAX = '1;
@@ -92,36 +93,61 @@ module rhm_mitq_throttle
     pending_d = start_i || pending_other;
   end
 
-  // max(since, floor, start) + U against the limit, as one sum for each term
-  logic [ACC_W+1:0] exposure;
-  logic [ACC_W+1:0] exposure_stage0;
-  logic [ACC_W+1:0] exposure_stage1;
-  logic [ACC_W+1:0] exposure_start;
+  // The unresolved count of the bank, U, is registered on arrival. The
+  // previous cycle's U plus an ACT of the bank seen in the previous cycle is
+  // at least the current U, because U only rises by the ACTs seen, and this
+  // bound stands in for U below.
+  logic [UNRES_W:0] unres_q;
+  logic [UNRES_W:0] unres;
+
+  assign unres = unres_q + (UNRES_W + 1)'(act_q);
+
+  // max(since, floor, start) + U against the limit, as U against the margin
+  // (limit - term - act) of each term, formed from registers
+  localparam int unsigned MARGIN_W = LIMIT_W + 1;
+  typedef logic signed [MARGIN_W-1:0] margin_t;
+
+  function automatic margin_t margin_of(input limit_t limit, input acc_t term, input logic act);
+    return margin_t'(limit) - $signed({{(MARGIN_W - ACC_W) {1'b0}}, term}) - margin_t'(act);
+  endfunction
+
+  margin_t margin_since;
+  margin_t margin_stage0;
+  margin_t margin_stage1;
+  margin_t margin_start;
+  margin_t unres_now;
   logic hold_bound;
   logic hold_seed;
   logic idle;
+  logic quiet;
+  logic [3:0] seeds_live;
 
   always_comb begin
-    exposure = (ACC_W + 2)'(pending_q ? since_q : '0) + (ACC_W + 2)'(unres_i);
-    exposure_stage0 = (ACC_W + 2)'(stage0_floor_i) + (ACC_W + 2)'(unres_i);
-    exposure_stage1 = (ACC_W + 2)'(stage1_floor_i) + (ACC_W + 2)'(unres_i);
-    exposure_start = (ACC_W + 2)'(start_i ? start_value : '0) + (ACC_W + 2)'(unres_i);
-    hold_bound = $signed({1'b0, exposure}) >= limit_i ||
-        $signed({1'b0, exposure_stage0}) >= limit_i ||
-        $signed({1'b0, exposure_stage1}) >= limit_i ||
-        $signed({1'b0, exposure_start}) >= limit_i;
+    margin_since = margin_of(limit_i, pending_q ? since_q : '0, act_q);
+    margin_stage0 = margin_of(limit_i, stage0_floor_i, act_q);
+    margin_stage1 = margin_of(limit_i, stage1_floor_i, act_q);
+    margin_start = margin_of(limit_i, start_i ? start_value : '0, act_q);
+    unres_now = $signed({{(MARGIN_W - UNRES_W - 1) {1'b0}}, unres_q});
+    hold_bound = unres_now >= margin_since || unres_now >= margin_stage0 ||
+        unres_now >= margin_stage1 || unres_now >= margin_start;
 
-    idle = !pending_q && unres_i == '0 && !pipe_busy_i;
-    if (idle) begin
-      seeds_d = {3'b000, obs_seed_i};
-    end else if (obs_seed_i && seeds_q != 4'hf) begin
-      seeds_d = seeds_q + 4'd1;
-    end else begin
-      seeds_d = seeds_q;
+    // With no due row, job or due event in the bank, a seed counted earlier
+    // can still start a chain only while one of the bank's ACTs is
+    // unresolved, so the count is cut to min(seeds, U)
+    idle = !pending_q && unres == '0 && !pipe_busy_i;
+    quiet = !pending_q && stage0_floor_i == '0 && stage1_floor_i == '0;
+    seeds_live = seeds_q;
+    if (quiet && unres < (UNRES_W + 1)'(seeds_q)) begin
+      seeds_live = 4'(unres);
     end
-    hold_seed = seeds_q >= seed_limit_i;
+    if (obs_seed_i && seeds_live != 4'hf) begin
+      seeds_d = seeds_live + 4'd1;
+    end else begin
+      seeds_d = seeds_live;
+    end
+    hold_seed = seeds_q >= seed_limit_i && (!quiet || unres >= (UNRES_W + 1)'(seed_limit_i));
 
-    allow_d = !(hold_bound || hold_seed || hold_i || (failsafe_i && !idle));
+    allow_d   = !(hold_bound || hold_seed || hold_i || (failsafe_i && !idle));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,12 +156,14 @@ module rhm_mitq_throttle
       pending_q <= 1'b0;
       seeds_q   <= '0;
       act_q     <= 1'b0;
+      unres_q   <= '0;
       allow_q   <= 1'b0;
     end else begin
       since_q   <= since_d;
       pending_q <= pending_d;
       seeds_q   <= seeds_d;
       act_q     <= obs_act_i;
+      unres_q   <= {1'b0, unres_gct_i} + {1'b0, unres_rcc_i};
       allow_q   <= allow_d;
     end
   end

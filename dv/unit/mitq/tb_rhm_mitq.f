@@ -9,5 +9,6 @@ rtl/rhm_mitq_update.sv
 rtl/rhm_mitq_slots.sv
 rtl/rhm_mitq_summary.sv
 rtl/rhm_mitq_throttle.sv
+rtl/rhm_mitq_dispatch.sv
 rtl/rhm_mitq.sv
 dv/unit/mitq/tb_rhm_mitq.sv
