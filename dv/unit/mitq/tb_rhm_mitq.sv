@@ -363,6 +363,7 @@ module tb_rhm_mitq;
   int ref_interval;
   int inj_pct;
   int focus_pct;
+  int focus_banks;
 
   function automatic bit rank_free(int rank);
     return cycle >= rank_last_act[rank] + 2;
@@ -402,7 +403,7 @@ module tb_rhm_mitq;
       int bank = ($urandom_range(
           99, 0
       ) < focus_pct) ? $urandom_range(
-          1, 0
+          focus_banks - 1, 0
       ) : $urandom_range(
           NUM_BANKS - 1, 0
       );
@@ -929,6 +930,60 @@ module tb_rhm_mitq;
     if (rows > max_due_rows) max_due_rows = rows;
   endfunction
 
+  // One row hammered at the full rate until the throttle stops it, and then
+  // kept waiting behind its four neighbors, which become due with higher
+  // counts: each neighbor's job refreshes the row once before its own job
+  task automatic case_bound_edge();
+    int centre = 1000;
+    int offsets[4] = '{-2, -1, 1, 2};
+    int radius = blast2 ? 2 : 1;
+    int key = key_of(0, centre);
+    tracker_auto = 1;
+    lat_min = 6;
+    lat_max = 10;
+    long_miss_pct = 0;
+    inj_pct = 100;
+    for (int row = centre - 4; row <= centre + 4; row++) base[key_of(0, row)] = t_h - 1;
+
+    // A job of another bank holds the job register, so that the row cannot
+    // be dispatched ahead of its neighbors
+    vref_ready_pct = 0;
+    send_count(2, 3000, t_h);
+    tracking[key_of(2, 3000)] = 1;
+    tracking_since[key_of(2, 3000)] = cycle;
+    acts_after[key_of(2, 3000)] = 0;
+    settle(20);
+
+    aggressor[0] = '{centre};
+    aggressor_pct = 100;
+    focus_pct = 100;
+    focus_banks = 1;
+    demand_pct = 100;
+    while (!(tracking.exists(key) && tracking[key]) && cycle < 2000) begin
+      step();
+      match_pending_decs();
+    end
+    if (!(tracking.exists(key) && tracking[key])) fail("the row never reached t_h");
+    run(30);
+
+    for (int i = 0; i < 2 * radius; i++) begin
+      int neighbor = key_of(0, centre + offsets[i]);
+      send_count(0, centre + offsets[i], t_h + 20);
+      tracking[neighbor] = 1;
+      tracking_since[neighbor] = cycle;
+      acts_after[neighbor] = 0;
+    end
+    settle(20);
+    vref_ready_pct = 100;
+    traffic(4000);
+    demand_pct = 0;
+    drain(20000);
+    if (worst_after < 2 * radius + 1) begin
+      fail($sformatf("worst row saw %0d ACTs after t_h, the case did not reach the bound",
+                     worst_after));
+    end
+  endtask
+
   // Hammering with aggressors in every bank; every row is checked against the slack bound
   task automatic case_bound(int cycles);
     tracker_auto = 1;
@@ -1063,6 +1118,7 @@ module tb_rhm_mitq;
     ref_interval = 7919;
     inj_pct = 75;
     focus_pct = 0;
+    focus_banks = 2;
     demand_pct = 0;
     tracker_auto = 0;
     drive_queries = 0;
@@ -1131,6 +1187,7 @@ module tb_rhm_mitq;
         long_miss_pct = 20;
         case_bound(60000);
       end
+      "bound_edge": case_bound_edge();
       "reset": case_reset();
       default: fail({"unknown test ", test_name});
     endcase
