@@ -5,8 +5,9 @@ TESTS ?=
 JOBS ?= $(shell nproc)
 TOP ?= rhm_top
 
-# Shipped builds, each linted and elaborated on its own
-SHIPPED_BUILDS ?= rtl/rhm_base.f
+# Shipped builds, each linted and elaborated on its own: everything (the
+# default), without PRAC, without the quarantine, and without both
+SHIPPED_BUILDS ?= rtl/rhm.f rtl/rhm_noprac.f rtl/rhm_noquar.f rtl/rhm_base.f
 
 include tools/tools.mk
 
@@ -20,20 +21,23 @@ TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF {pri
 MODELS := $(wildcard model/*.m)
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 
-.PHONY: help ci lint test elab mutants model synth format clean check-tools coverage FORCE
+.PHONY: help ci lint test test-run elab mutants model synth format clean check-tools coverage FORCE
 
 help:
 	@echo "targets: lint test elab mutants model synth format ci clean"
 	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
 
-# Every step runs even after one fails, and the test summary comes last so
-# that its closing line ends the log
+# Every step runs even after one fails. The tests run before the mutants, which
+# take their passes as the unchanged tree's and share their compiler cache, and
+# the test summary comes last so that its closing line ends the log.
 ci: check-tools
 	@status=0; \
-	for step in lint elab mutants; do \
+	for step in lint elab; do \
 	  $(MAKE) --no-print-directory $$step || { echo "error: make $$step failed"; status=1; }; \
 	done; \
-	$(MAKE) --no-print-directory -j$(JOBS) test || status=1; \
+	$(MAKE) --no-print-directory -j$(JOBS) test-run; \
+	$(MAKE) --no-print-directory mutants || { echo "error: make mutants failed"; status=1; }; \
+	dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES) || status=1; \
 	exit $$status
 
 check-tools:
@@ -49,18 +53,27 @@ lint:
 	  slang -q -f dv/lint/slang.f --top $(TOP) -f $$build || exit 1; \
 	done
 
+# A read that can pass the end of an array fails the build, because its value
+# in the netlist is left free
 elab:
 	@mkdir -p $(BUILD)/elab
-	@for build in $(SHIPPED_BUILDS); do \
+	@status=0; \
+	for build in $(SHIPPED_BUILDS); do \
 	  log=$(BUILD)/elab/$$(basename $$build .f).log; \
 	  echo "elab $$build"; \
 	  $(call elab_cmd,$$build,$(TOP),$$log) || { cat $$log; exit 1; }; \
 	  grep -i '^warning' $$log || true; \
-	done
+	  if grep -q -e '$(elab_overrun_pattern)' $$log; then \
+	    echo "error: $$build has reads past the end of an array"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # One result file per test, so that -j runs them side by side
-test: $(TEST_NAMES:%=$(BUILD)/%/result)
+test: test-run
 	@dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES)
+
+test-run: $(TEST_NAMES:%=$(BUILD)/%/result)
 
 $(BUILD)/%/result: FORCE
 	@BUILD=$(BUILD) dv/scripts/run_test.sh $* || true
@@ -88,7 +101,7 @@ coverage:
 	@BUILD=$(BUILD) dv/scripts/coverage.sh
 
 # Full-size synthesis and timing at the slow corner, outside CI
-SYNTH_BUILD ?= rtl/rhm_base.f
+SYNTH_BUILD ?= rtl/rhm.f
 SYNTH_SDC ?= syn/rhm_top.sdc
 
 synth:

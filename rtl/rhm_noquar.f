@@ -1,0 +1,2 @@
++define+RHM_NO_QUAR
+-f rtl/rhm_sources.f
