@@ -22,26 +22,42 @@ foreach macro_lib [lsort [concat [glob $lib_dir/fakeregfile_*.lib] [glob $lib_di
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $threads
 
-# File list: +define+, +incdir+ and source files, paths from the working folder
-set list_handle [open $file_list]
-set sources {}
-foreach line [split [read $list_handle] "\n"] {
-  set line [string trim [regsub {//.*|#.*} $line ""]]
-  if {$line eq ""} continue
-  if {[regexp {^\+define\+(.*)$} $line -> define]} {
-    read_rtl -define $define
-  } elseif {[regexp {^\+incdir\+(.*)$} $line -> dir]} {
-    read_rtl -include $dir
-  } else {
-    lappend sources $line
+# File list: +define+, +incdir+, -f of a nested list and source files, paths
+# from the working folder
+proc read_list {file_list} {
+  set sources {}
+  set list_handle [open $file_list]
+  foreach line [split [read $list_handle] "\n"] {
+    set line [string trim [regsub {//.*|#.*} $line ""]]
+    if {$line eq ""} continue
+    if {[regexp {^\+define\+(.*)$} $line -> define]} {
+      read_rtl -define $define
+      lappend ::defines $define
+    } elseif {[regexp {^\+incdir\+(.*)$} $line -> dir]} {
+      read_rtl -include $dir
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend sources {*}[read_list $nested]
+    } else {
+      lappend sources $line
+    }
   }
+  close $list_handle
+  return $sources
 }
-close $list_handle
+set defines {}
+set sources [read_list $file_list]
 read_rtl -define RHM_ASAP7_MACROS -top $top {*}$sources
 
-# Units stay modules so that their cells can be counted apart
-# (a single unit as the top keeps only itself)
+# Units stay modules so that their cells can be counted apart (a single unit
+# as the top keeps only itself). A unit that the build leaves out is not named,
+# because an unknown name is an error.
 set units {rhm_epoch rhm_gct rhm_rcc rhm_meta rhm_mitq rhm_vref rhm_regs}
+if {"RHM_NO_QUAR" ni $defines} {
+  lappend units rhm_quar rhm_remap
+}
+if {"RHM_NO_PRAC" ni $defines} {
+  lappend units rhm_prac
+}
 if {$top eq "rhm_top"} {
   set_keep_hierarchy $units
 } else {
