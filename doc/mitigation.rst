@@ -195,8 +195,9 @@ act_allow falls in the next cycle when any of these holds:
    * - Condition
      - Reason
    * - ``max(since, floor, start) + U >= slack + 1 - 3 - 2 * blast - migration``
-     - the slack bound (below); ``blast`` is 2 or 1, ``migration`` is 1 when
-       the quarantine is built
+     - the slack bound (below); ``blast`` is 2 or 1, ``migration`` is
+       ``MIGRATION_ACTS`` (2 with the quarantine and PRAC, 1 with the
+       quarantine alone, 0 without it)
    * - ``seeds >= 2``
      - the overflow bound (below)
    * - ``fifo_hold_i`` of the bank's rank, or ``prac_hold_i[b]``
@@ -239,8 +240,36 @@ Let row X reach ``t_h`` with ACT ``a0``. We count X's ACTs after ``a0``.
 4. ACTs that act_allow never stops: one refresh from the job of each
    neighbor within the blast radius (``2 * blast``; each neighbor is mitigated
    once while X waits, because it would need ``t_h`` more ACTs to become due
-   again), and the migration read of X when it is quarantined (1).
-   Metadata ACTs to a due table row are held through the due query.
+   again), and the metadata ACTs of X that the due query does not hold
+   (``migration``, below).
+
+The metadata ACTs of item 4 come from row bursts. A new burst to a due table
+row is held through the due query, but a burst that is already open is not.
+With the quarantine built, the migration read of X is one row burst that
+opens X with one metadata ACT. With PRAC built too, the front end may
+suspend an open burst when ``act_stop_o`` rises, precharging the row and
+activating it again with a second metadata ACT once the stop falls, so the
+migration read of X costs 2 ACTs. A table row or a quarantine slot row whose
+burst is open when it becomes due costs one ACT in the same way, the resumed
+one, and such a row is never migrated, so the migration read is the worst
+case. Without the quarantine only the copy engine is missing, but it is the
+one client that opens row bursts, so ``migration`` is 0 in both builds
+without it. We assume one suspension per burst. A row burst lasts a few
+hundred cycles, and a second stop within it needs a second alert or a
+second ``RAAMMT`` crossing of the bank after the RFM's credit of ``RAAIMT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``migration`` (``MIGRATION_ACTS``)
+   * - quarantine and PRAC (``rtl/rhm.f``)
+     - 2
+   * - quarantine without PRAC (``rtl/rhm_noprac.f``)
+     - 1
+   * - PRAC without quarantine, and neither (``rtl/rhm_noquar.f``,
+       ``rtl/rhm_base.f``)
+     - 0
 
 The total is ``L - 2 + 3 + 2 * blast + migration``, which equals
 ``slack - 1``. ``L`` must be at least 1, or demand is held all the time, and
@@ -252,33 +281,28 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
    * - Build
      - Minimum slack (``L = 1``)
      - Slack for ``L = 2``
-   * - blast radius 2, quarantine built
+   * - blast radius 2, quarantine and PRAC
+     - 9
+     - 10
+   * - blast radius 2, quarantine without PRAC
      - 8
      - 9
    * - blast radius 2, no quarantine
      - 7
      - 8
-   * - blast radius 1, quarantine built
+   * - blast radius 1, quarantine and PRAC
+     - 7
+     - 8
+   * - blast radius 1, quarantine without PRAC
      - 6
      - 7
 
 The register rejects a slack below ``rhm_cfg_pkg::SLACK_MIN``, which must be
-at least the minimum of the build. The default slack (10) gives ``L = 3`` in
-the full build, so an unresolved ACT does not hold its bank at once. A slack
-below the minimum is still safe, because ``L <= 0`` holds demand on the bank
-at all times.
-
-In builds with PRAC, the front end may suspend an open metadata row burst when
-``act_stop_o`` rises, precharging the row and activating it again with a
-second metadata ACT once the stop falls. That ACT is not gated by act_allow,
-so we count it with the metadata ACTs of item 4: the migration read of X
-counts 2 instead of 1 when the quarantine and PRAC are both built, which
-raises each minimum slack of that build by one (9 at blast radius 2 and
-``L = 1``), and a burst to a table row that becomes due while it is open
-counts one extra ACT in the same way. This assumes one suspension per burst.
-A row burst lasts a few hundred cycles, and a second stop within it needs a
-second alert or a second ``RAAMMT`` crossing of the bank after the RFM's
-credit of ``RAAIMT``.
+at least the minimum of the build at blast radius 2: it is 9 in the build
+with the quarantine and PRAC and 8 in the others. The default slack (10)
+gives ``L = 2`` in the full build and ``L = 3`` without PRAC, so an
+unresolved ACT does not hold its bank at once. A slack below the minimum is
+still safe, because ``L <= 0`` holds demand on the bank at all times.
 
 Note that ``a0`` is the ACT that brings the row's count, less the counts of
 its jobs already dispatched, to ``t_h``. The tracker applies a decrement some

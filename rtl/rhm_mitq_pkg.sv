@@ -5,7 +5,8 @@ package rhm_mitq_pkg;
 
   // Throttle window and capacity, derived in the mitigation specification
   localparam int unsigned WINDOW_ACTS = 3;
-  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? 1 : 0;
+  // A migration read counts twice with PRAC, which can suspend its row burst
+  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? (HAS_PRAC ? 2 : 1) : 0;
   localparam int unsigned SEED_MAX = WINDOW_ACTS + 1;
   localparam int unsigned SEED_LIMIT = SEED_MAX - WINDOW_ACTS + 1;
   localparam int unsigned CHAIN_ROWS = 2 * BLAST_MAX + 1;

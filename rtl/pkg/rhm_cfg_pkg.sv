@@ -91,7 +91,7 @@ package rhm_cfg_pkg;
   localparam int unsigned T_RH_DEFAULT = 500;
   localparam int unsigned T_G_DEFAULT = 200;
   localparam int unsigned BLAST_MAX = 2;
-  localparam int unsigned SLACK_MIN = 8;
+  localparam int unsigned SLACK_MIN = (HAS_QUAR && HAS_PRAC) ? 9 : 8;
   localparam int unsigned SLACK_DEFAULT = 10;
 
   // Groups and the group-count table
