@@ -244,6 +244,7 @@ module rhm_mitq
   removal_t remove_q;
   logic op_remove;
   logic op_stall;
+  logic op_lost;
   logic op_commit;
   logic op_hold;
   logic insert_removal;
@@ -254,8 +255,8 @@ module rhm_mitq
   logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
 
   assign op_remove = remove_valid && remove_q.bank == op_q.bank;
-  assign op_commit = op_valid_q && !op_stall;
-  assign op_hold = op_valid_q && op_stall;
+  assign op_commit = op_valid_q && !op_stall && !op_lost;
+  assign op_hold = op_valid_q && (op_stall || op_lost);
   assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
   assign stage1_free = !op_hold && !insert_removal;
   assign stage0_free = !stage0_valid_q || stage1_free;
@@ -299,7 +300,7 @@ module rhm_mitq
           op_q.bank <= remove_q.bank;
         end
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          op_hot_q[bank] <= read_bank == bank_t'(bank);
+          op_hot_q[bank] <= read_any && read_bank == bank_t'(bank);
         end
       end
     end
@@ -310,6 +311,7 @@ module rhm_mitq
   logic [NUM_BANKS-1:0] written_hot;
   slot_entry_t [CAPACITY-1:0] written_slot;
   logic [NUM_BANKS-1:0] due_table;
+  logic slots_lost;
 
   rhm_mitq_slots u_slots (
       .clk_i,
@@ -318,7 +320,7 @@ module rhm_mitq
       .read_bank_i   (read_bank),
       .op_valid_i    (op_valid_q),
       .op_bank_i     (op_q.bank),
-      .op_hot_i      (op_valid_q ? op_hot_q : '0),
+      .op_hot_i      (op_hot_q),
       .slot_o        (bank_slot),
       .write_i       (op_commit),
       .slot_i        (bank_slot_next),
@@ -328,7 +330,9 @@ module rhm_mitq
       .written_hot_o (written_hot),
       .written_slot_o(written_slot),
       .slot_due_o    (slot_due),
-      .due_table_o   (due_table)
+      .due_table_o   (due_table),
+      .lost_o        (slots_lost),
+      .op_lost_o     (op_lost)
   );
 
   rhm_mitq_update u_update (
@@ -368,7 +372,7 @@ module rhm_mitq
   // A bank's summary is stale while the bank is being updated or recomputed
   logic [NUM_BANKS-1:0] stale;
 
-  assign stale = (op_valid_q ? op_hot_q : '0) | summary_busy;
+  assign stale = op_hot_q | summary_busy;
 
   // Throttle of every bank
   logic [NUM_BANKS-1:0] stage1_at;
@@ -382,7 +386,7 @@ module rhm_mitq
   bank_t obs_bank;
 
   assign obs_bank  = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
-  assign stage1_at = (op_valid_q && op_event_q) ? op_hot_q : '0;
+  assign stage1_at = op_event_q ? op_hot_q : '0;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -586,13 +590,16 @@ module rhm_mitq
   logic log_valid_q;
   log_evt_t log_q;
   stat_vec_t stat_q;
+  logic lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
       log_q       <= '0;
       stat_q      <= '0;
+      lost_q      <= 1'b0;
     end else begin
+      lost_q      <= slots_lost;
       log_valid_q <= dispatch;
       if (dispatch) begin
         log_q.kind  <= to_quar ? LOG_MIT_QUAR : (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF);
@@ -611,8 +618,14 @@ module rhm_mitq
   assign log_valid_o = log_valid_q;
   assign log_o = log_q;
   assign stat_o = stat_q;
-  assign err_o = '0;
-  assign loss_o = '0;
+
+  // A parity error loses a bank's slots, and with them its due rows
+  always_comb begin
+    err_o = '0;
+    err_o[ERR_MITQ_PARITY] = lost_q;
+    loss_o = '0;
+    loss_o[LOSS_MITQ] = lost_q;
+  end
 
   // Fields carried for the checks, or read only in part
   logic unused_fields;
@@ -625,6 +638,7 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(quar_done_known_id, quar_done_valid_i, job_q[quar_done_id_i].valid)
   `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, !job_q[id_free].valid)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
+  `RHM_ASSERT_IMPLY(op_hot_idle, !op_valid_q, op_hot_q == '0)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
   `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
 

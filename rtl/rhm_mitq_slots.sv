@@ -6,7 +6,9 @@
 // result to a write register, which writes the RAM in the next cycle. A word
 // still in the write register, or written in the cycle of the read, is
 // forwarded. The flags are read in the update cycle itself, so a removal or a
-// boundary needs no forwarding.
+// boundary needs no forwarding. A word read from the RAM with bad parity, for
+// a bank with a valid slot, is reported as lost, and the bank's slots are
+// dropped in the next cycle.
 `include "rhm_assert.svh"
 
 module rhm_mitq_slots
@@ -40,11 +42,18 @@ module rhm_mitq_slots
 
     // Due slots and due table rows of every bank
     output logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due_o,
-    output logic [NUM_BANKS-1:0]               due_table_o
+    output logic [NUM_BANKS-1:0]               due_table_o,
+
+    // Slots of a bank lost to a parity error, and an update of that bank in
+    // the cycle after, which must be held
+    output logic lost_o,
+    output logic op_lost_o
 );
 
   localparam int unsigned FIELDS_W = $bits(slot_fields_t);
   localparam int unsigned WORD_W = CAPACITY * FIELDS_W;
+  localparam int unsigned SELECT_W = (FIELDS_W + 1) / 2;
+  localparam int unsigned SELECTS = (WORD_W + SELECT_W - 1) / SELECT_W;
   localparam int unsigned RBANK_ADDR_W = clog2_min1(BANKS_PER_RANK);
 
   typedef logic [RANK_W-1:0] rank_index_t;
@@ -55,10 +64,52 @@ module rhm_mitq_slots
     return rank_index_t'(bank >> RBANK_W);
   endfunction
 
+  // Bank of the update, decoded from the read, one copy for each flag so that
+  // no bit fans out to every slot of all three. These equal op_hot_i.
+  (* keep *)logic [NUM_BANKS-1:0] valid_hot_q;
+  (* keep *)logic [NUM_BANKS-1:0] due_hot_q;
+  (* keep *)logic [NUM_BANKS-1:0] table_hot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_hot_q <= '0;
+      due_hot_q   <= '0;
+      table_hot_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        valid_hot_q[bank] <= read_i && read_bank_i == bank_t'(bank);
+        due_hot_q[bank]   <= read_i && read_bank_i == bank_t'(bank);
+        table_hot_q[bank] <= read_i && read_bank_i == bank_t'(bank);
+      end
+    end
+  end
+
   // Flags
   logic [NUM_BANKS-1:0][CAPACITY-1:0] valid_q;
   logic [NUM_BANKS-1:0][CAPACITY-1:0] due_q;
   logic [NUM_BANKS-1:0][CAPACITY-1:0] table_q;
+  logic [NUM_BANKS-1:0] lost_hot_q;
+
+  // A held update writes back the flags it read, less the slots that a
+  // boundary frees. The late stall then selects one value per slot here
+  // instead of reaching the enables of every bank's flags.
+  logic [CAPACITY-1:0] next_valid;
+  logic [CAPACITY-1:0] next_due;
+  logic [CAPACITY-1:0] next_table;
+
+  always_comb begin
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      if (write_i) begin
+        next_valid[slot] = slot_i[slot].valid;
+        next_due[slot]   = slot_i[slot].due;
+        next_table[slot] = slot_i[slot].table_row;
+      end else begin
+        next_valid[slot] = slot_o[slot].valid && !(boundary_i && !slot_o[slot].due);
+        next_due[slot]   = slot_o[slot].due;
+        next_table[slot] = slot_o[slot].table_row;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,14 +118,18 @@ module rhm_mitq_slots
       table_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (write_i && op_hot_i[bank]) begin
-          for (int slot = 0; slot < CAPACITY; slot++) begin
-            valid_q[bank][slot] <= slot_i[slot].valid;
-            due_q[bank][slot]   <= slot_i[slot].due;
-            table_q[bank][slot] <= slot_i[slot].table_row;
-          end
+        if (valid_hot_q[bank] && !lost_hot_q[bank]) begin
+          valid_q[bank] <= next_valid;
+        end else if (lost_hot_q[bank]) begin
+          valid_q[bank] <= '0;
         end else if (boundary_i) begin
           valid_q[bank] <= valid_q[bank] & due_q[bank];
+        end
+        if (due_hot_q[bank] && !lost_hot_q[bank]) begin
+          due_q[bank] <= next_due;
+        end
+        if (table_hot_q[bank] && !lost_hot_q[bank]) begin
+          table_q[bank] <= next_table;
         end
       end
     end
@@ -111,23 +166,29 @@ module rhm_mitq_slots
       if (write_i) begin
         write_bank_q <= op_bank_i;
         write_hot_q  <= op_hot_i;
-        write_word_q <= write_word;
-        written_q    <= slot_i;
       end
+      // Loaded in every cycle, because write_valid_q qualifies every read
+      write_word_q <= write_word;
+      written_q    <= slot_i;
     end
   end
 
   assign written_o = write_valid_q;
   assign written_bank_o = write_bank_q;
   assign written_hot_o = write_hot_q;
-  assign written_slot_o = written_q;
+
+  always_comb begin
+    written_slot_o = written_q;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      written_slot_o[slot].valid = written_q[slot].valid && lost_hot_q == '0;
+    end
+  end
 
   // One RAM per rank
   word_t [NUM_RANKS-1:0] read_word;
+  logic  [NUM_RANKS-1:0] read_error;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
-    logic read_error;
-
     rhm_ram_1r1w #(
         .WIDTH(WORD_W),
         .DEPTH(BANKS_PER_RANK)
@@ -137,33 +198,42 @@ module rhm_mitq_slots
         .re_i        (read_i && rank_of(read_bank_i) == rank_index_t'(rank)),
         .raddr_i     (rbank_index_t'(read_bank_i[RBANK_W-1:0])),
         .rdata_o     (read_word[rank]),
-        .rerr_o      (read_error),
+        .rerr_o      (read_error[rank]),
         .we_i        (write_valid_q && rank_of(write_bank_q) == rank_index_t'(rank)),
         .waddr_i     (rbank_index_t'(write_bank_q[RBANK_W-1:0])),
         .wdata_i     (write_word_q),
         .err_inject_i(1'b0)
     );
-
-    // Parity is not checked: a word is only used under its valid flops, and
-    // an unwritten word can read back with bad parity
-    logic unused_error;
-    assign unused_error = read_error;
   end
 
   // Forwarding. The update of the previous cycle is still in the write
-  // register, and the one before was written in the cycle of the read.
-  logic  forward_new_q;
-  logic  forward_old_q;
+  // register, and the one before was written in the cycle of the read. The
+  // source of each half slot is picked by its own registered one-hot select,
+  // so that no select bit fans out to the whole word. The copies are kept, or
+  // synthesis joins them again.
+  logic forward_new;
+  logic forward_old;
+  (* keep *) logic [SELECTS-1:0] take_new_q;
+  (* keep *) logic [SELECTS-1:0] take_old_q;
+  (* keep *) logic [NUM_RANKS-1:0][SELECTS-1:0] take_ram_q;
   word_t forward_old_word_q;
+
+  assign forward_new = read_i && write_i && read_bank_i == op_bank_i;
+  assign forward_old = read_i && write_valid_q && read_bank_i == write_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forward_new_q      <= 1'b0;
-      forward_old_q      <= 1'b0;
+      take_new_q         <= '0;
+      take_old_q         <= '0;
+      take_ram_q         <= '0;
       forward_old_word_q <= '0;
     end else begin
-      forward_new_q <= read_i && write_i && read_bank_i == op_bank_i;
-      forward_old_q <= read_i && write_valid_q && read_bank_i == write_bank_q;
+      take_new_q <= {SELECTS{forward_new}};
+      take_old_q <= {SELECTS{forward_old && !forward_new}};
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        take_ram_q[rank] <=
+            {SELECTS{!forward_new && !forward_old && rank_of(read_bank_i) == rank_index_t'(rank)}};
+      end
       if (write_valid_q) begin
         forward_old_word_q <= write_word_q;
       end
@@ -173,13 +243,59 @@ module rhm_mitq_slots
   word_t op_word;
 
   always_comb begin
-    op_word = read_word[rank_of(op_bank_i)];
-    if (forward_new_q) begin
-      op_word = write_word_q;
-    end else if (forward_old_q) begin
-      op_word = forward_old_word_q;
+    op_word = '0;
+    for (int select = 0; select < SELECTS; select++) begin
+      for (int offset = 0; offset < SELECT_W; offset++) begin
+        if (select * SELECT_W + offset < WORD_W) begin
+          op_word[select*SELECT_W+offset] =
+              (take_new_q[select] && write_word_q[select*SELECT_W+offset]) ||
+              (take_old_q[select] && forward_old_word_q[select*SELECT_W+offset]);
+          for (int rank = 0; rank < NUM_RANKS; rank++) begin
+            op_word[select*SELECT_W+offset] = op_word[select*SELECT_W+offset] ||
+                (take_ram_q[rank][select] && read_word[rank][select*SELECT_W+offset]);
+          end
+        end
+      end
     end
   end
+
+  // Parity. A word is checked only when it came from the RAM and the bank has
+  // a valid slot: an unwritten word can read back with bad parity, and a bank
+  // with a valid slot has had its word written since reset.
+  logic bank_used;
+  logic ram_error;
+  logic parity_bad;
+
+  always_comb begin
+    bank_used = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_used = bank_used || (op_hot_i[bank] && valid_q[bank] != '0);
+    end
+  end
+
+  always_comb begin
+    ram_error = 1'b0;
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      ram_error = ram_error || (take_ram_q[rank][0] && read_error[rank]);
+    end
+  end
+
+  assign parity_bad = op_valid_i && bank_used && ram_error;
+
+  // The update of the bad word still writes it back. In the next cycle the
+  // bank's flags are cleared, its written slots are seen as free, and an
+  // update of the same bank is held for a cycle so that it sees the cleared
+  // flags. Holding it keeps the mask off the flag read path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_hot_q <= '0;
+    end else begin
+      lost_hot_q <= parity_bad ? op_hot_i : '0;
+    end
+  end
+
+  assign lost_o = lost_hot_q != '0;
+  assign op_lost_o = (lost_hot_q & op_hot_i) != '0;
 
   // Slots of the update's bank
   always_comb begin
@@ -190,9 +306,9 @@ module rhm_mitq_slots
       slot_o[slot].due = 1'b0;
       slot_o[slot].table_row = 1'b0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        slot_o[slot].valid = slot_o[slot].valid || (op_hot_i[bank] && valid_q[bank][slot]);
-        slot_o[slot].due = slot_o[slot].due || (op_hot_i[bank] && due_q[bank][slot]);
-        slot_o[slot].table_row = slot_o[slot].table_row || (op_hot_i[bank] && table_q[bank][slot]);
+        slot_o[slot].valid = slot_o[slot].valid || (valid_hot_q[bank] && valid_q[bank][slot]);
+        slot_o[slot].due = slot_o[slot].due || (due_hot_q[bank] && due_q[bank][slot]);
+        slot_o[slot].table_row = slot_o[slot].table_row || (table_hot_q[bank] && table_q[bank][slot]);
       end
       slot_o[slot].row   = fields.row;
       slot_o[slot].count = fields.count;
@@ -214,6 +330,10 @@ module rhm_mitq_slots
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_i, op_hot_i == NUM_BANKS'(1) << op_bank_i)
   `RHM_ASSERT_IMPLY(write_has_op, write_i, op_valid_i)
   `RHM_ASSERT_IMPLY(write_bank_decoded, write_valid_q, write_hot_q == NUM_BANKS'(1) << write_bank_q)
+  `RHM_ASSERT_ONEHOT0(lost_one_bank, lost_hot_q)
+  `RHM_ASSERT(hot_copies_equal,
+              valid_hot_q == op_hot_i && due_hot_q == op_hot_i && table_hot_q == op_hot_i)
+  `RHM_ASSERT_IMPLY(lost_bank_not_written, op_lost_o, !write_i)
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     `RHM_ASSERT(overflow_holds_due, (valid_q[bank] & ~due_q[bank]) >> QUEUE_ENTRIES == '0)

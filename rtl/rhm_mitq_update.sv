@@ -74,16 +74,15 @@ module rhm_mitq_update
     due = count >= evt_threshold_i && count != '0;
   end
 
-  // Match, free and lowest slots
+  // Match, free and lowest slots, each one-hot
   logic [CAPACITY-1:0] match;
   logic match_any;
-  slot_index_t match_slot;
+  logic [CAPACITY-1:0] free;
+  logic [CAPACITY-1:0] queue_first;
+  logic [CAPACITY-1:0] overflow_first;
   logic queue_free_any;
-  slot_index_t queue_free_slot;
   logic overflow_free_any;
-  slot_index_t overflow_free_slot;
   logic lowest_any;
-  slot_index_t lowest_slot;
   count_t lowest_count;
   logic [QUEUE_ENTRIES-1:0] unpinned;
   logic [QUEUE_ENTRIES-1:0] lowest;
@@ -91,31 +90,27 @@ module rhm_mitq_update
   always_comb begin
     for (int slot = 0; slot < CAPACITY; slot++) begin
       match[slot] = kept[slot].valid && kept[slot].row == evt_row_i;
+      free[slot]  = !kept[slot].valid;
     end
-    match_any  = |match;
-    match_slot = '0;
-    for (int slot = CAPACITY - 1; slot >= 0; slot--) begin
-      if (match[slot]) begin
-        match_slot = slot_index_t'(slot);
-      end
-    end
+    match_any = |match;
 
-    queue_free_any  = 1'b0;
-    queue_free_slot = '0;
-    for (int slot = QUEUE_ENTRIES - 1; slot >= 0; slot--) begin
-      if (!kept[slot].valid) begin
-        queue_free_any  = 1'b1;
-        queue_free_slot = slot_index_t'(slot);
+    // Lowest free slot of the queue and of the overflow
+    queue_first    = '0;
+    overflow_first = '0;
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      queue_first[slot] = free[slot];
+      for (int other = 0; other < slot; other++) begin
+        queue_first[slot] = queue_first[slot] && !free[other];
       end
     end
-    overflow_free_any  = 1'b0;
-    overflow_free_slot = '0;
-    for (int slot = CAPACITY - 1; slot >= QUEUE_ENTRIES; slot--) begin
-      if (!kept[slot].valid) begin
-        overflow_free_any  = 1'b1;
-        overflow_free_slot = slot_index_t'(slot);
+    for (int slot = QUEUE_ENTRIES; slot < CAPACITY; slot++) begin
+      overflow_first[slot] = free[slot];
+      for (int other = QUEUE_ENTRIES; other < slot; other++) begin
+        overflow_first[slot] = overflow_first[slot] && !free[other];
       end
     end
+    queue_free_any    = free[QUEUE_ENTRIES-1:0] != '0;
+    overflow_free_any = free[CAPACITY-1:QUEUE_ENTRIES] != '0;
 
     // Lowest unpinned queue slot, from all pairwise compares
     for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
@@ -134,13 +129,9 @@ module rhm_mitq_update
       end
     end
     lowest_any   = |lowest;
-    lowest_slot  = '0;
     lowest_count = '0;
     for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-      if (lowest[slot]) begin
-        lowest_slot  = slot_index_t'(slot);
-        lowest_count = kept[slot].count;
-      end
+      lowest_count |= lowest[slot] ? kept[slot].count : '0;
     end
   end
 
@@ -180,52 +171,62 @@ module rhm_mitq_update
 
   assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && bank_full;
 
-  // Event placement
+  // Event placement: which kind of slot is written, then the one-hot slot
   logic current;
-  logic write;
-  slot_index_t write_slot;
+  logic take_match;
+  logic take_queue;
+  logic take_lowest;
+  logic take_overflow;
   logic clear_match;
+  logic write;
+  logic [CAPACITY-1:0] write_at;
 
   always_comb begin
-    current     = evt_epoch_i == epoch_i && !boundary_i;
-    write       = 1'b0;
-    write_slot  = match_slot;
-    clear_match = 1'b0;
+    current       = evt_epoch_i == epoch_i && !boundary_i;
+    take_match    = 1'b0;
+    take_queue    = 1'b0;
+    take_lowest   = 1'b0;
+    take_overflow = 1'b0;
+    clear_match   = 1'b0;
 
     if (!evt_valid_i || stale_drop || evt_stall_o) begin
-      write = 1'b0;
+      take_match = 1'b0;
     end else if (match_any) begin
       if (match_same_epoch) begin
         if (count == '0 || (!due && (!current || match_overflow))) begin
           clear_match = 1'b1;
         end else begin
-          write = 1'b1;
+          take_match = 1'b1;
         end
       end else if (match_current) begin
         // An event older than its slot is late and carries nothing new
-        write = 1'b0;
+        take_match = 1'b0;
       end else if (!match_due || due) begin
-        write = 1'b1;
+        take_match = 1'b1;
       end
     end else if (count == '0 || (!due && !current)) begin
-      write = 1'b0;
+      take_match = 1'b0;
     end else if (due) begin
       if (queue_free_any) begin
-        write      = 1'b1;
-        write_slot = queue_free_slot;
+        take_queue = 1'b1;
       end else if (lowest_any) begin
-        write      = 1'b1;
-        write_slot = lowest_slot;
+        take_lowest = 1'b1;
       end else if (overflow_free_any) begin
-        write      = 1'b1;
-        write_slot = overflow_free_slot;
+        take_overflow = 1'b1;
       end
     end else if (queue_free_any) begin
-      write      = 1'b1;
-      write_slot = queue_free_slot;
+      take_queue = 1'b1;
     end else if (lowest_any && count > lowest_count) begin
-      write      = 1'b1;
-      write_slot = lowest_slot;
+      take_lowest = 1'b1;
+    end
+
+    write = take_match || take_queue || take_lowest || take_overflow;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      write_at[slot] = (take_match && match[slot]) || (take_queue && queue_first[slot]) ||
+          (take_overflow && overflow_first[slot]);
+    end
+    for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
+      write_at[slot] = write_at[slot] || (take_lowest && lowest[slot]);
     end
   end
 
@@ -244,7 +245,7 @@ module rhm_mitq_update
       if (boundary_i && !kept[slot].due) begin
         slot_o[slot].valid = 1'b0;
       end
-      if (clear_match && match_slot == slot_index_t'(slot)) begin
+      if (clear_match && match[slot]) begin
         slot_o[slot].valid = 1'b0;
       end
 
@@ -253,7 +254,7 @@ module rhm_mitq_update
         slot_o[slot].age = kept[slot].age + age_t'(1);
       end
 
-      if (write && write_slot == slot_index_t'(slot)) begin
+      if (write_at[slot]) begin
         slot_o[slot].valid     = write_kept;
         slot_o[slot].due       = due;
         slot_o[slot].row       = evt_row_i;
@@ -288,6 +289,9 @@ module rhm_mitq_update
   `RHM_ASSERT(overflow_never_full, !evt_stall_o)
   `RHM_ASSERT_ONEHOT0(one_match, match)
   `RHM_ASSERT_ONEHOT0(one_removal, remove_at)
+  `RHM_ASSERT_ONEHOT0(one_lowest, lowest)
+  `RHM_ASSERT_ONEHOT0(one_write, write_at)
+  `RHM_ASSERT_IMPLY(write_has_slot, write, write_at != '0)
 
   // A due slot leaves only by dispatch or by an event of its own row
   for (genvar slot = 0; slot < CAPACITY; slot++) begin : g_due_check
