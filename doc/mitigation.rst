@@ -349,6 +349,35 @@ Dispatch never waits for room in the queue, so the chain always drains: every
 job retires once its refresh ACTs are seen, and injections run on their own
 credits.
 
+Slot parity
+-----------
+
+The slot RAM stores a parity bit with each word. The update stage checks it
+when the word came from the RAM rather than from the forwarding registers
+and the bank has at least one valid slot. The second condition is needed
+because the RAM is not reset, so a word that was never written can read back
+with bad parity, and it is enough because a bank gets a valid slot only by a
+write of its whole word.
+
+A bad word cannot be trusted for any slot, so we drop the whole bank. The
+update of the bad word goes ahead and writes its result, and in the next
+cycle the bank's valid flags are cleared and the summary recomputed from that
+write sees no valid slot. An update of the same bank in that cycle is held
+for one cycle, so that it reads the cleared flags. We hold it rather than
+mask its flags, because the mask would sit on the flag read path, which is
+the longest path of the update stage. ``ERR_MITQ_PARITY`` and ``LOSS_MITQ``
+pulse one cycle after the flags are cleared. The due rows of the bank are lost with it, and the loss puts the
+tracker in fail-safe mode, in which the next ACT of such a row makes it due
+again (see the tracker specification, fail-safe mode and the seen state). A summary of the bank
+that was registered before the error still holds correct fields, so a
+dispatch from it in the cycle of the error is a real row. Its removal finds
+no slot and is dropped.
+
+No register bit injects an error into this RAM. The ``mitq_parity`` test
+forces the RAM's read error in the update cycle of a bank that holds due
+rows, and checks the two pulses, that none of the dropped rows is dispatched
+and that the queue takes and dispatches new rows afterwards.
+
 Due query
 ---------
 
@@ -388,8 +417,8 @@ Ports
      - one pulse per dispatch; ``STAT_THROTTLE`` in each cycle after one with
        any act_allow low
    * - ``err_o``, ``loss_o``
-     - always 0: the slot RAM is read only under the valid flops and its
-       parity is not checked, and no state loss is detected
+     - ``ERR_MITQ_PARITY`` and ``LOSS_MITQ`` pulse together for a slot word
+       read with bad parity (see Slot parity)
 
 Victim refresh
 --------------

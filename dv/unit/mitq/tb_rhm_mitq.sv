@@ -3,8 +3,10 @@
 // TB_TEST picks the case: queue (ordering, replacement, proactive dispatch at
 // REF), round_robin, epoch (pending mitigations across a boundary), chain (the
 // fail-safe refresh chain of four seeds), bound and bound_slow (hammering
-// with the act_allow bound measured per row), reset. TB_SLACK and TB_BLAST2
-// set the thresholds, and +seed=N picks the random stream.
+// with the act_allow bound measured per row), quar (jobs through the
+// quarantine hook), parity (a slot word read with bad parity), reset.
+// TB_SLACK and TB_BLAST2 set the thresholds, and +seed=N picks the random
+// stream.
 `define TB_STRING(text) `"text`"
 `ifndef TB_TEST
 `define TB_TEST bound
@@ -42,6 +44,9 @@ module tb_rhm_mitq;
   job_id_t vref_done_id;
   logic quar_job_valid;
   mit_job_t quar_job;
+  logic quar_take;
+  logic quar_done_valid;
+  job_id_t quar_done_id;
   unres_t [NUM_BANKS-1:0] unres_gct;
   unres_t [NUM_BANKS-1:0] unres_rcc;
   logic [NUM_RANKS-1:0] fifo_hold;
@@ -81,10 +86,10 @@ module tb_rhm_mitq;
       .vref_done_id_i   (vref_done_id),
       .quar_job_valid_o (quar_job_valid),
       .quar_job_ready_i (1'b1),
-      .quar_job_take_i  (1'b0),
+      .quar_job_take_i  (quar_take),
       .quar_job_o       (quar_job),
-      .quar_done_valid_i(1'b0),
-      .quar_done_id_i   ('0),
+      .quar_done_valid_i(quar_done_valid),
+      .quar_done_id_i   (quar_done_id),
       .unres_gct_i      (unres_gct),
       .unres_rcc_i      (unres_rcc),
       .fifo_hold_i      (fifo_hold),
@@ -341,6 +346,32 @@ module tb_rhm_mitq;
     end
   endfunction
 
+  // A quarantine job refreshes nothing here; the hook retires it after a delay
+  int quar_done_q[$];
+  int quar_taken;
+
+  function automatic void accept_quar(mit_job_t job);
+    int bank = int'(job.bank);
+    if (jobs[job.id].active) fail($sformatf("job id %0d reused while in flight", job.id));
+    if (job.kind != MIT_QUAR) fail("job on the quarantine port is not MIT_QUAR");
+    if (job.proactive || job.table_row) fail("proactive or table-row job sent to the quarantine");
+    if (int'(job.count) < t_h) fail($sformatf("quarantine job with count %0d below t_h", job.count));
+    jobs_in_bank[bank]++;
+    if (jobs_in_bank[bank] > int'(JOBS_PER_BANK)) fail($sformatf("bank %0d: two jobs", bank));
+    jobs[job.id].active = 1;
+    jobs[job.id].key = key_of(bank, int'(job.row));
+    jobs[job.id].owed = 0;
+    jobs[job.id].epoch = job.epoch;
+    jobs[job.id].proactive = 0;
+    jobs[job.id].count = job.count;
+    jobs[job.id].accepted_at = cycle;
+    quar_done_q.push_back(job.id);
+    dec_expect_rcc.push_back(job);
+    dispatched++;
+    quar_taken++;
+    dispatch_list.push_back(job);
+  endfunction
+
   function automatic void retire(int id);
     int key = jobs[id].key;
     jobs[id].active = 0;
@@ -439,6 +470,8 @@ module tb_rhm_mitq;
   int max_due_rows;
   bit drive_queries;
   int query_checked;
+  bit loss_expected;
+  int loss_pulses;
 
   task automatic step();
     @(posedge clk);
@@ -469,18 +502,36 @@ module tb_rhm_mitq;
     end
     job_port_held = vref_job_valid && !vref_job_ready;
     if (vref_job_valid && vref_job_ready) accept_job(vref_job);
-    if (quar_job_valid) fail("quarantine job with the hook taking none");
+    if (quar_job_valid && !quar_take) fail("quarantine job with the hook taking none");
+    if (quar_job_valid) begin
+      dispatched_amount[amount_key(key_of(int'(quar_job.bank), int'(quar_job.row)),
+                                   quar_job.epoch)] += int'(quar_job.count);
+      accept_quar(quar_job);
+    end
     if (log_valid) log_expect.push_back(log_evt);
     while (log_expect.size() > 0 && job_log.size() > 0) begin
       log_evt_t entry = log_expect.pop_front();
       mit_job_t job = job_log.pop_front();
       if (entry.bank != job.bank || entry.row != job.row || entry.count != job.count ||
-          entry.kind != (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF)) begin
+          entry.kind != (job.kind == MIT_QUAR ? LOG_MIT_QUAR :
+                         job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF)) begin
         fail("log entry does not match its job");
       end
     end
     if (vref_job_valid && vref_job_ready) job_log.push_back(vref_job);
+    if (quar_job_valid) job_log.push_back(quar_job);
     if (vref_done_valid) retire(vref_done_id);
+    if (quar_done_valid) retire(quar_done_id);
+
+    // Losses, only while the parity case forces a read error
+    if (err != '0 || loss != '0) begin
+      if (err != err_vec_t'(1) << ERR_MITQ_PARITY || loss != loss_vec_t'(1) << LOSS_MITQ) begin
+        fail($sformatf("err_o %b and loss_o %b, expected a parity loss alone", err, loss));
+      end else if (!loss_expected) begin
+        fail("parity loss reported with no read error forced");
+      end
+      loss_pulses++;
+    end
 
     // Due query answers, one cycle after the query
     if (check_valid) begin
@@ -603,6 +654,12 @@ module tb_rhm_mitq;
     vref_job_ready  <= $urandom_range(99, 0) < vref_ready_pct;
     dec_rcc_ready   <= $urandom_range(99, 0) < dec_ready_pct;
     dec_gct_ready   <= $urandom_range(99, 0) < dec_ready_pct;
+
+    quar_done_valid <= 1'b0;
+    if (quar_done_q.size() > 0 && $urandom_range(7, 0) == 0) begin
+      quar_done_valid <= 1'b1;
+      quar_done_id <= job_id_t'(quar_done_q.pop_front());
+    end
 
     vref_done_valid <= 1'b0;
     if (done_q.size() > 0 && !done_hold && $urandom_range(1, 0) == 0) begin
@@ -984,6 +1041,94 @@ module tb_rhm_mitq;
     end
   endtask
 
+  // Due rows go to the quarantine hook while it takes them, more jobs than
+  // ids, so every id is retired through quar_done and used again
+  task automatic case_quar();
+    int rows = 0;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 100;
+    quar_take = 1;
+    for (int round = 0; round < 3; round++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        send_count(bank, 600 + 10 * round, t_h + 1);
+        rows++;
+      end
+      settle(300);
+    end
+    drain(5000);
+    if (quar_taken != rows) fail($sformatf("%0d quarantine jobs, expected %0d", quar_taken, rows));
+    settle(100);
+
+    // With the hook not taking, due rows go to victim refresh
+    quar_take = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) send_count(bank, 900, t_h + 2);
+    settle(200);
+    drain(5000);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bit found = 0;
+      foreach (dispatch_list[i]) begin
+        if (int'(dispatch_list[i].bank) == bank && dispatch_list[i].row == 900 &&
+            dispatch_list[i].kind == MIT_VREF) begin
+          found = 1;
+        end
+      end
+      if (!found) fail($sformatf("bank %0d row 900 was not sent to victim refresh", bank));
+    end
+  endtask
+
+  // A parity error in the slot word of a bank with due rows drops the bank
+  task automatic case_parity();
+    int earlier;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 0;
+    send_count(2, 300, t_h + 2);
+    send_count(2, 310, t_h + 1);
+    send_count(2, 320, t_h);
+    send_count(3, 330, t_h);
+    settle(40);
+    earlier = dispatch_list.size();
+
+    // The next update of bank 2 reads its word with bad parity
+    loss_expected = 1;
+    force dut.u_slots.read_error = '1;
+    send_count(2, 400, 5);
+    while (src_busy() && cycle < 2000) settle(1);
+    settle(4);
+    release dut.u_slots.read_error;
+    settle(4);
+    loss_expected = 0;
+    if (loss_pulses == 0) fail("no parity loss reported");
+
+    // The tracker's fail-safe brings the dropped rows back; here they are gone
+    count.delete(key_of(2, 310));
+    count.delete(key_of(2, 320));
+    count.delete(key_of(2, 400));
+    vref_ready_pct = 100;
+    settle(300);
+    foreach (dispatch_list[i]) begin
+      if (i >= earlier && dispatch_list[i].bank == 2 &&
+          (dispatch_list[i].row == 310 || dispatch_list[i].row == 320)) begin
+        fail($sformatf("row %0d of the lost bank was dispatched", dispatch_list[i].row));
+      end
+    end
+
+    // The bank takes new rows afterwards, and the other bank kept its row
+    send_count(2, 500, t_h);
+    send_count(2, 510, t_h + 1);
+    settle(300);
+    drain(5000);
+    begin
+      bit seen[int];
+      foreach (dispatch_list[i]) seen[int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row)] = 1;
+      if (!seen.exists(2 * 10000 + 500) || !seen.exists(2 * 10000 + 510)) begin
+        fail("a row of the bank after the loss was not dispatched");
+      end
+      if (!seen.exists(3 * 10000 + 330)) fail("the row of another bank was not dispatched");
+    end
+  endtask
+
   // Hammering with aggressors in every bank; every row is checked against the slack bound
   task automatic case_bound(int cycles);
     tracker_auto = 1;
@@ -1033,6 +1178,7 @@ module tb_rhm_mitq;
     foreach (src_q[i]) src_q[i].delete();
     inj_q.delete();
     done_q.delete();
+    quar_done_q.delete();
     ref_q.delete();
     job_log.delete();
     log_expect.delete();
@@ -1052,6 +1198,7 @@ module tb_rhm_mitq;
     cnt_valid = '0;
     obs_valid = 1'b0;
     vref_done_valid = 1'b0;
+    quar_done_valid = 1'b0;
     unres_gct = '0;
     unres_rcc = '0;
     for (int i = 0; i < 4; i++) allow_hist[i] = '0;
@@ -1125,6 +1272,8 @@ module tb_rhm_mitq;
     worst_after = 0;
     max_due_rows = 0;
     query_checked = 0;
+    loss_expected = 0;
+    loss_pulses = 0;
     foreach (rank_last_act[i]) rank_last_act[i] = 0;
     for (int i = 0; i < 4; i++) allow_hist[i] = '0;
 
@@ -1139,6 +1288,10 @@ module tb_rhm_mitq;
     vref_job_ready = 1'b0;
     vref_done_valid = 1'b0;
     vref_done_id = '0;
+    quar_take = 1'b0;
+    quar_done_valid = 1'b0;
+    quar_done_id = '0;
+    quar_taken = 0;
     unres_gct = '0;
     unres_rcc = '0;
     fifo_hold = '0;
@@ -1188,6 +1341,8 @@ module tb_rhm_mitq;
         case_bound(60000);
       end
       "bound_edge": case_bound_edge();
+      "parity": case_parity();
+      "quar": case_quar();
       "reset": case_reset();
       default: fail({"unknown test ", test_name});
     endcase
