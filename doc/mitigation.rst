@@ -252,9 +252,8 @@ activating it again with a second metadata ACT once the stop falls, so the
 migration read of X costs 2 ACTs. A table row or a quarantine slot row whose
 burst is open when it becomes due costs one ACT in the same way, the resumed
 one, and such a row is never migrated, so the migration read is the worst
-case. Without the quarantine only the copy engine is missing, but it is the
-one client that opens row bursts, so ``migration`` is 0 in both builds
-without it. We assume one suspension per burst. A row burst lasts a few
+case. The quarantine is the only client that opens row bursts, so
+``migration`` is 0 in both builds without it. We assume one suspension per burst. A row burst lasts a few
 hundred cycles, and a second stop within it needs a second alert or a
 second ``RAAMMT`` crossing of the bank after the RFM's credit of ``RAAIMT``.
 
@@ -300,8 +299,8 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
 The register rejects a slack below ``rhm_cfg_pkg::SLACK_MIN``, which must be
 at least the minimum of the build at blast radius 2: it is 9 in the build
 with the quarantine and PRAC and 8 in the others. The default slack (10)
-gives ``L = 2`` in the full build and ``L = 3`` without PRAC, so an
-unresolved ACT does not hold its bank at once. A slack below the minimum is
+gives ``L = 2`` in the full build and ``L = 3`` with the quarantine alone, so
+an unresolved ACT does not hold its bank at once. A slack below the minimum is
 still safe, because ``L <= 0`` holds demand on the bank at all times.
 
 Note that ``a0`` is the ACT that brings the row's count, less the counts of
