@@ -221,6 +221,18 @@ module rhm_mitq_slots
   assign forward_new = read_i && write_i && read_bank_i == op_bank_i;
   assign forward_old = read_i && write_valid_q && read_bank_i == write_bank_q;
 
+  // A bank without a valid slot takes zero fields rather than its RAM word.
+  // Its word may never have been written, and its unknown fields would be
+  // written back and make later parity checks unknown in simulation.
+  logic read_used;
+
+  always_comb begin
+    read_used = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      read_used = read_used || (read_bank_i == bank_t'(bank) && valid_q[bank] != '0);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_new_q         <= '0;
@@ -231,8 +243,8 @@ module rhm_mitq_slots
       take_new_q <= {SELECTS{forward_new}};
       take_old_q <= {SELECTS{forward_old && !forward_new}};
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        take_ram_q[rank] <=
-            {SELECTS{!forward_new && !forward_old && rank_of(read_bank_i) == rank_index_t'(rank)}};
+        take_ram_q[rank] <= {SELECTS{!forward_new && !forward_old && read_used &&
+                                     rank_of(read_bank_i) == rank_index_t'(rank)}};
       end
       if (write_valid_q) begin
         forward_old_word_q <= write_word_q;
