@@ -1,9 +1,10 @@
 // Mitigation queue, dispatch and ACT throttle
 //
-// Count events from the tracker enter one per cycle, are reduced when they
-// were counted before a decrement still in flight, and update their bank's
-// queue (rhm_mitq_bank). Each bank offers its highest slot every cycle, and a
-// registered two-level round-robin tree dispatches due rows first and then
+// Count events enter one per cycle, are reduced when they were counted before
+// a decrement still in flight, and update their bank's slots in one shared
+// pipeline (rhm_mitq_slots, rhm_mitq_update), which also recomputes that
+// bank's registered summary (rhm_mitq_summary). A registered two-level
+// round-robin tree over the summaries dispatches due rows first and then
 // proactive ones after a REF, one job in flight per bank. Each dispatch sends
 // the job, a decrement to the tracker and a log entry.
 `include "rhm_assert.svh"
@@ -11,6 +12,7 @@
 module rhm_mitq
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
+  import rhm_mitq_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -71,52 +73,11 @@ module rhm_mitq
     output stat_vec_t stat_o
 );
 
-  // Throttle and capacity constants (derived in the mitigation specification)
-  localparam int unsigned WINDOW_ACTS = 3;
-  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? 1 : 0;
-  localparam int unsigned SEED_MAX = WINDOW_ACTS + 1;
-  localparam int unsigned CHAIN_ROWS = 2 * BLAST_MAX + 1;
-  localparam int unsigned CAPACITY = SEED_MAX * CHAIN_ROWS + JOBS_PER_BANK;
-  localparam int unsigned OVERFLOW_ENTRIES = CAPACITY - QUEUE_ENTRIES;
-  localparam int unsigned SEED_LIMIT = SEED_MAX - WINDOW_ACTS + 1;
-  localparam int unsigned INDEX_W = $clog2(CAPACITY);
-  localparam int unsigned ACC_W = 8;
-  localparam int unsigned LIMIT_W = 11;
-  localparam int unsigned GROUP_BANKS = NUM_BANKS < 8 ? NUM_BANKS : 8;
-  localparam int unsigned GROUPS = NUM_BANKS / GROUP_BANKS;
-  localparam int unsigned MEMBER_W = clog2_min1(GROUP_BANKS);
-  localparam int unsigned GROUP_SEL_W = clog2_min1(GROUPS);
   localparam int unsigned SRC_W = clog2_min1(NUM_CNT_SRC);
-  localparam int unsigned JOBS_W = $clog2(JOBS_PER_BANK + 1);
-
   localparam int unsigned BANK_INDEX_W = clog2_min1(NUM_BANKS);
 
-  typedef logic [INDEX_W-1:0] index_t;
   typedef logic [BANK_INDEX_W-1:0] bank_index_t;
-  typedef logic [ACC_W-1:0] acc_t;
-  typedef logic [JOBS_W-1:0] jobs_t;
-  typedef logic [GROUP_SEL_W-1:0] group_t;
   typedef logic [SRC_W-1:0] src_t;
-
-  typedef struct packed {
-    logic   due;
-    bank_t  bank;
-    index_t slot;
-    row_t   row;
-    count_t count;
-    epoch_t epoch;
-    logic   table_row;
-  } candidate_t;
-
-  typedef struct packed {
-    bank_t  bank;
-    row_t   row;
-    count_t count;
-    epoch_t epoch;
-    logic   table_row;
-    count_t threshold;
-    acc_t   floor;
-  } stage_evt_t;
 
   typedef struct packed {
     logic   valid;
@@ -128,25 +89,18 @@ module rhm_mitq
     logic   table_row;
   } job_entry_t;
 
-  // Thresholds
+  // Thresholds. The proactive limit and the throttle limit are registered off
+  // the input, so they follow a boundary one cycle late: proactive dispatch
+  // waits out that cycle and every bank holds in it.
   count_t threshold_prev_q;
-  count_t n_pro;
-  logic signed [LIMIT_W-1:0] limit;
-  logic signed [LIMIT_W-1:0] limit_q;
-  logic [3:0] blast_acts;
-
-  // The proactive limit is registered off the input, so it is one cycle late
-  // after a boundary; proactive dispatch waits out that cycle.
   count_t n_pro_q;
+  limit_t limit;
+  limit_t limit_q;
   logic boundary_q;
   epoch_t epoch_q;
+  logic [3:0] blast_acts;
 
-  assign n_pro = n_pro_q;
   assign blast_acts = thr_i.blast2 ? 4'd4 : 4'd2;
-
-  // The limit is registered off the input. A new value shows on thr_i in the
-  // cycle after a boundary, so every bank holds in that cycle, in which the
-  // banks still compare against the old one.
   assign limit = $signed(
       {3'b000, thr_i.slack}
   ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
@@ -193,12 +147,8 @@ module rhm_mitq
   src_t src_pointer_q;
   logic stage0_valid_q;
   stage_evt_t stage0_q;
-  logic stage1_valid_q;
-  stage_evt_t stage1_q;
-  logic [NUM_BANKS-1:0] stage1_bank_q;
   logic stage0_free;
   logic stage1_free;
-  logic stage1_stall;
   stage_evt_t intake;
   cnt_evt_t picked;
 
@@ -221,8 +171,7 @@ module rhm_mitq
   // Threshold of every source, ahead of the arbiter. The epoch is compared
   // with the registered one, which differs from the input only in a boundary
   // cycle: then an event of the epoch just ended still takes the threshold on
-  // thr_i, which changes in the next cycle. The start value is formed in the
-  // first register, to keep the subtract off the input path.
+  // thr_i, which changes in the next cycle.
   count_t [NUM_CNT_SRC-1:0] src_threshold;
   epoch_t epoch_next;
 
@@ -255,13 +204,11 @@ module rhm_mitq
     end
   end
 
-  // Reduction against jobs in flight, between the two stages
+  // Reduction against jobs in flight. Every job's difference is formed beside
+  // its compare, and at most one job matches, so the result is an OR.
   job_entry_t [JOB_SLOTS-1:0] job_q;
   stage_evt_t reduced;
   logic reduced_drop;
-
-  // Every job's difference is formed beside its compare, and at most one job
-  // matches, so the result is an OR of the hits
   logic [JOB_SLOTS-1:0] job_hit;
   logic [JOB_SLOTS-1:0][COUNT_W:0] job_left;
 
@@ -284,17 +231,59 @@ module rhm_mitq
     end
   end
 
-  assign stage1_free = !stage1_valid_q || !stage1_stall;
+  // Update pipeline. The operation register holds one bank: the event from
+  // the first register, or the removal of the slot dispatched two cycles
+  // earlier when no event of that bank has removed it. The RAM word of the
+  // next operation's bank is read one cycle ahead.
+  logic op_valid_q;
+  logic op_event_q;
+  stage_evt_t op_q;
+  logic [NUM_BANKS-1:0] op_hot_q;
+  logic remove_valid;
+  logic remove_issued;
+  removal_t remove_q;
+  logic op_remove;
+  logic op_stall;
+  logic op_lost;
+  logic op_commit;
+  logic op_hold;
+  logic insert_removal;
+  logic read_any;
+  bank_t read_bank;
+  slot_entry_t [CAPACITY-1:0] bank_slot;
+  slot_entry_t [CAPACITY-1:0] bank_slot_next;
+  logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
+
+  assign op_remove = remove_valid && remove_q.bank == op_q.bank;
+  assign op_commit = op_valid_q && !op_stall && !op_lost;
+  assign op_hold = op_valid_q && (op_stall || op_lost);
+  assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
+  assign stage1_free = !op_hold && !insert_removal;
   assign stage0_free = !stage0_valid_q || stage1_free;
+
+  always_comb begin
+    read_any  = 1'b0;
+    read_bank = stage0_q.bank;
+    if (op_hold) begin
+      read_any  = 1'b1;
+      read_bank = op_q.bank;
+    end else if (insert_removal) begin
+      read_any  = 1'b1;
+      read_bank = remove_q.bank;
+    end else if (stage0_valid_q && !reduced_drop) begin
+      read_any = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_pointer_q  <= '0;
       stage0_valid_q <= 1'b0;
-      stage1_valid_q <= 1'b0;
       stage0_q       <= '0;
-      stage1_q       <= '0;
-      stage1_bank_q  <= '0;
+      op_valid_q     <= 1'b0;
+      op_event_q     <= 1'b0;
+      op_q           <= '0;
+      op_hot_q       <= '0;
     end else begin
       if (|grant) begin
         src_pointer_q <= src_t'((32'(intake_src) + 1) % NUM_CNT_SRC);
@@ -303,31 +292,101 @@ module rhm_mitq
         stage0_valid_q <= |grant;
         stage0_q       <= intake;
       end
-      if (stage1_free) begin
-        stage1_valid_q <= stage0_valid_q && !reduced_drop;
-        stage1_q       <= reduced;
+      if (!op_hold) begin
+        op_valid_q <= read_any;
+        op_event_q <= !insert_removal;
+        op_q       <= reduced;
+        if (insert_removal) begin
+          op_q.bank <= remove_q.bank;
+        end
         for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          stage1_bank_q[bank] <= stage0_q.bank == bank_t'(bank);
+          op_hot_q[bank] <= read_any && read_bank == bank_t'(bank);
         end
       end
     end
   end
 
-  // Per-bank throttle inputs. The bank of the second stage is kept decoded in
-  // its own register, because the compare against every bank number was the
-  // start of the throttle's longest path.
+  logic written;
+  bank_t written_bank;
+  logic [NUM_BANKS-1:0] written_hot;
+  slot_entry_t [CAPACITY-1:0] written_slot;
+  logic [NUM_BANKS-1:0] due_table;
+  logic slots_lost;
+
+  rhm_mitq_slots u_slots (
+      .clk_i,
+      .rst_ni,
+      .read_i        (read_any),
+      .read_bank_i   (read_bank),
+      .op_valid_i    (op_valid_q),
+      .op_bank_i     (op_q.bank),
+      .op_hot_i      (op_hot_q),
+      .slot_o        (bank_slot),
+      .write_i       (op_commit),
+      .slot_i        (bank_slot_next),
+      .boundary_i    (boundary_q),
+      .written_o     (written),
+      .written_bank_o(written_bank),
+      .written_hot_o (written_hot),
+      .written_slot_o(written_slot),
+      .slot_due_o    (slot_due),
+      .due_table_o   (due_table),
+      .lost_o        (slots_lost),
+      .op_lost_o     (op_lost)
+  );
+
+  rhm_mitq_update u_update (
+      .clk_i,
+      .rst_ni,
+      .slot_i         (bank_slot),
+      .slot_o         (bank_slot_next),
+      .evt_valid_i    (op_valid_q && op_event_q),
+      .evt_row_i      (op_q.row),
+      .evt_count_i    (op_q.count),
+      .evt_epoch_i    (op_q.epoch),
+      .evt_table_i    (op_q.table_row),
+      .evt_threshold_i(op_q.threshold),
+      .evt_floor_i    (op_q.floor),
+      .evt_stall_o    (op_stall),
+      .remove_valid_i (op_valid_q && op_remove),
+      .remove_i       (remove_q),
+      .boundary_i     (boundary_q),
+      .epoch_i        (epoch_q)
+  );
+
+  summary_t [NUM_BANKS-1:0] summary;
+  logic [NUM_BANKS-1:0] summary_busy;
+
+  rhm_mitq_summary u_summary (
+      .clk_i,
+      .rst_ni,
+      .write_i   (written),
+      .bank_i    (written_bank),
+      .hot_i     (written_hot),
+      .slot_i    (written_slot),
+      .boundary_i(boundary_q),
+      .summary_o (summary),
+      .busy_o    (summary_busy)
+  );
+
+  // A bank's summary is stale while the bank is being updated or recomputed
+  logic [NUM_BANKS-1:0] stale;
+
+  assign stale = op_hot_q | summary_busy;
+
+  // Throttle of every bank
   logic [NUM_BANKS-1:0] stage1_at;
-  logic [NUM_BANKS-1:0] obs_act;
-  logic [NUM_BANKS-1:0] obs_seed;
-  logic [NUM_BANKS-1:0] refresh_hit;
   logic [NUM_BANKS-1:0] pipe_busy;
-  acc_t [NUM_BANKS-1:0] stage0_bank_floor;
-  acc_t [NUM_BANKS-1:0] stage1_bank_floor;
+  logic [NUM_BANKS-1:0] start_bank;
+  logic start;
+  jobs_t [NUM_BANKS-1:0] jobs_q;
+  logic [NUM_BANKS-1:0] pending;
+  logic [NUM_BANKS-1:0] allow;
+  logic [NUM_BANKS-1:0] refresh_hit;
   bank_t obs_bank;
 
   assign obs_bank  = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
-
-  assign stage1_at = stage1_valid_q ? stage1_bank_q : '0;
+  assign stage1_at = op_event_q ? op_hot_q : '0;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -335,220 +394,51 @@ module rhm_mitq
       for (int src = 0; src < NUM_CNT_SRC; src++) begin
         pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
       end
-
-      stage0_bank_floor[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ?
-          stage0_floor : '0;
-      stage1_bank_floor[bank] = stage1_at[bank] ? stage1_q.floor : '0;
     end
   end
-
-  // Removal of the slot dispatched in the previous cycle. Its bank is kept
-  // decoded in a register of its own, loaded from the pick whether or not it
-  // is dispatched so that the late dispatch decision drives one register only.
-  logic remove_valid_q;
-  logic [NUM_BANKS-1:0] remove_bank_q;
-  candidate_t remove_q;
-
-  // Banks
-  logic [NUM_BANKS-1:0] bank_stall;
-  logic [NUM_BANKS-1:0] offer_valid;
-  candidate_t [NUM_BANKS-1:0] offer;
-  row_t [NUM_BANKS-1:0][CAPACITY-1:0] slot_row;
-  logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
-  jobs_t [NUM_BANKS-1:0] jobs_q;
-  logic [NUM_BANKS-1:0] job_start;
-  logic [NUM_BANKS-1:0] pending;
-  logic [NUM_BANKS-1:0] allow;
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     localparam bank_addr_t ADDR = bank_addr_t'(bank);
-    logic [UNRES_W:0] unres;
+    logic obs_act;
 
-    assign obs_act[bank] = obs_valid_i && obs_i.cmd == CMD_ACT && obs_bank == bank_t'(bank);
-    assign obs_seed[bank] = obs_act[bank] && obs_i.src != SRC_INJECT;
+    assign obs_act = obs_valid_i && obs_i.cmd == CMD_ACT && obs_bank == bank_t'(bank);
     assign refresh_hit[bank] = obs_valid_i && obs_i.rank == ADDR.rank &&
         (obs_i.cmd == CMD_REFAB || (obs_i.cmd == CMD_REFSB && obs_i.ba == ADDR.ba));
-    assign unres = {1'b0, unres_gct_i[bank]} + {1'b0, unres_rcc_i[bank]};
-    assign offer[bank].bank = bank_t'(bank);
 
-    rhm_mitq_bank #(
-        .CAPACITY(CAPACITY),
-        .INDEX_W (INDEX_W),
-        .ACC_W   (ACC_W),
-        .LIMIT_W (LIMIT_W)
-    ) u_bank (
+    rhm_mitq_throttle u_throttle (
         .clk_i,
         .rst_ni,
-        .evt_valid_i    (stage1_at[bank]),
-        .evt_row_i      (stage1_q.row),
-        .evt_count_i    (stage1_q.count),
-        .evt_epoch_i    (stage1_q.epoch),
-        .evt_table_i    (stage1_q.table_row),
-        .evt_threshold_i(stage1_q.threshold),
-        .evt_floor_i    (stage1_q.floor),
-        .evt_stall_o    (bank_stall[bank]),
-        .remove_valid_i (remove_valid_q && remove_bank_q[bank]),
-        .remove_slot_i  (remove_q.slot),
-        .remove_row_i   (remove_q.row),
-        .remove_count_i (remove_q.count),
-        .remove_epoch_i (remove_q.epoch),
-        .boundary_i     (boundary_q),
-        .epoch_i        (epoch_q),
-        .offer_valid_o  (offer_valid[bank]),
-        .offer_due_o    (offer[bank].due),
-        .offer_slot_o   (offer[bank].slot),
-        .offer_row_o    (offer[bank].row),
-        .offer_count_o  (offer[bank].count),
-        .offer_epoch_o  (offer[bank].epoch),
-        .offer_table_o  (offer[bank].table_row),
-        .slot_row_o     (slot_row[bank]),
-        .slot_due_o     (slot_due[bank]),
-        .obs_act_i      (obs_act[bank]),
-        .obs_seed_i     (obs_seed[bank]),
-        .unres_i        (unres),
-        .stage0_floor_i (stage0_bank_floor[bank]),
-        .stage1_floor_i (stage1_bank_floor[bank]),
-        .pipe_busy_i    (pipe_busy[bank]),
-        .jobs_busy_i    (jobs_q[bank] != '0),
-        .job_start_i    (job_start[bank]),
-        .limit_i        (limit_q),
-        .seed_limit_i   (4'(SEED_LIMIT)),
-        .hold_i         (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || boundary_q),
-        .failsafe_i     (epoch_i.failsafe),
-        .act_allow_o    (allow[bank]),
-        .pending_o      (pending[bank])
+        .obs_act_i     (obs_act),
+        .obs_seed_i    (obs_act && obs_i.src != SRC_INJECT),
+        .unres_gct_i   (unres_gct_i[bank]),
+        .unres_rcc_i   (unres_rcc_i[bank]),
+        .evt_valid_i   (stage1_at[bank]),
+        .evt_floor_i   (op_q.floor),
+        .stage0_floor_i((stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0),
+        .stage1_floor_i(stage1_at[bank] ? op_q.floor : '0),
+        .pipe_busy_i   (pipe_busy[bank]),
+        .due_slot_i    (slot_due[bank] != '0),
+        .jobs_busy_i   (jobs_q[bank] != '0),
+        .start_i       (start && start_bank[bank]),
+        .limit_i       (limit_q),
+        .seed_limit_i  (4'(SEED_LIMIT)),
+        .hold_i        (fifo_hold_i[ADDR.rank] || prac_hold_i[bank] || boundary_q),
+        .failsafe_i    (epoch_i.failsafe),
+        .act_allow_o   (allow[bank]),
+        .pending_o     (pending[bank])
     );
   end
 
-  assign stage1_stall = |bank_stall;
-  assign act_allow_o  = allow;
+  assign act_allow_o = allow;
 
-  // Eligibility: a due slot, or the top slot after a REF
-  logic [NUM_BANKS-1:0] pro_request_q;
-  logic [NUM_BANKS-1:0][2:0] pro_age_q;
-  logic [NUM_BANKS-1:0] eligible_due;
-  logic [NUM_BANKS-1:0] eligible_pro;
-  logic [NUM_BANKS-1:0] bank_free;
-
-  always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_free[bank] = jobs_q[bank] < jobs_t'(JOBS_PER_BANK);
-      eligible_due[bank] = offer_valid[bank] && offer[bank].due && bank_free[bank];
-      eligible_pro[bank] = offer_valid[bank] && !offer[bank].due && pro_request_q[bank] &&
-          offer[bank].count >= n_pro && bank_free[bank] && !boundary_q;
-    end
-  end
-
-  // First tree level: one candidate per group of banks
-  logic [GROUPS-1:0] group_valid_q;
-  candidate_t [GROUPS-1:0] group_q;
-  logic [GROUPS-1:0][MEMBER_W-1:0] group_pointer_q;
-
-  // One round robin per group, over the due banks if there are any
-  for (genvar group = 0; group < GROUPS; group++) begin : g_group
-    logic [GROUP_BANKS-1:0] due_banks;
-    logic [GROUP_BANKS-1:0] pro_banks;
-    logic [GROUP_BANKS-1:0] candidates;
-    logic member_any;
-    logic [MEMBER_W-1:0] member_index;
-
-    assign due_banks  = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
-    assign pro_banks  = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
-    assign candidates = (due_banks != '0) ? due_banks : pro_banks;
-
-    always_comb begin
-      member_any   = 1'b0;
-      member_index = '0;
-      for (int step = GROUP_BANKS - 1; step >= 0; step--) begin
-        logic [MEMBER_W-1:0] member;
-        member = MEMBER_W'((32'(group_pointer_q[group]) + step) % GROUP_BANKS);
-        if (candidates[member]) begin
-          member_any   = 1'b1;
-          member_index = member;
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        group_valid_q[group] <= 1'b0;
-        group_q[group]       <= '0;
-      end else begin
-        group_valid_q[group] <= member_any;
-        group_q[group]       <= offer[group*GROUP_BANKS+32'(member_index)];
-      end
-    end
-  end
-
-  // Second tree level and the dispatch checks
-  group_t global_pointer_q;
-  logic pick_any;
-  logic pick_is_due;
-  group_t pick_group;
-  candidate_t pick;
-  candidate_t current_offer;
-  logic pick_still_offered;
+  // Dispatch
+  logic dispatch;
+  logic to_quar;
+  mit_job_t job;
   logic id_free_any;
   job_id_t id_free;
-  logic vref_free;
-  logic quar_free;
-  logic dec_free;
-  logic to_quar;
-  logic dispatch;
-
-  logic vref_valid_q;
-  mit_job_t vref_q;
-  logic quar_valid_q;
-  mit_job_t quar_q;
-  logic dec_rcc_valid_q;
-  dec_t dec_rcc_q;
-  logic dec_gct_valid_q;
-  dec_t dec_gct_q;
-
-  // Each group's candidate is checked against its bank's current offer before
-  // the round robin, so that the checks run in parallel
-  logic [GROUPS-1:0] group_live;
-  logic [GROUPS-1:0] group_due;
-  candidate_t [GROUPS-1:0] group_offer;
-
-  for (genvar group = 0; group < GROUPS; group++) begin : g_live
-    bank_index_t member;
-
-    assign member = bank_index_t'(group * GROUP_BANKS) +
-        bank_index_t'(32'(group_q[group].bank) % GROUP_BANKS);
-    assign group_offer[group] = offer[member];
-    assign group_live[group] = group_valid_q[group] && offer_valid[member] &&
-        offer[member].slot == group_q[group].slot && offer[member].row == group_q[group].row &&
-        offer[member].due == group_q[group].due && bank_free[member] &&
-        (group_q[group].due || pro_request_q[member]);
-    assign group_due[group] = group_live[group] && group_q[group].due;
-  end
 
   always_comb begin
-    pick_any    = 1'b0;
-    pick_is_due = 1'b0;
-    pick_group  = '0;
-    for (int step = GROUPS - 1; step >= 0; step--) begin
-      group_t member;
-      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_live[member]) begin
-        pick_any   = 1'b1;
-        pick_group = member;
-      end
-    end
-    // A due candidate anywhere wins over a proactive one
-    for (int step = GROUPS - 1; step >= 0; step--) begin
-      group_t member;
-      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_due[member]) begin
-        pick_group  = member;
-        pick_is_due = 1'b1;
-      end
-    end
-    pick = group_q[pick_group];
-    current_offer = group_offer[pick_group];
-    pick_still_offered = pick_any;
-
     id_free_any = 1'b0;
     id_free = '0;
     for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
@@ -557,109 +447,48 @@ module rhm_mitq
         id_free = job_id_t'(slot);
       end
     end
-
-    vref_free = !vref_valid_q || vref_job_ready_i;
-    quar_free = !quar_valid_q || quar_job_ready_i;
-    dec_free = current_offer.table_row ? (!dec_gct_valid_q || dec_gct_ready_i) :
-                                         (!dec_rcc_valid_q || dec_rcc_ready_i);
-    to_quar = quar_job_ready_i && quar_job_take_i && pick.due && !current_offer.table_row &&
-        !epoch_i.failsafe;
-
-    dispatch = pick_any && pick_still_offered && id_free_any && dec_free &&
-        (to_quar ? quar_free : vref_free);
-
-    job_start = '0;
-    job_start[bank_index_t'(pick.bank)] = dispatch;
   end
 
-  // Dispatch registers
-  mit_job_t job;
-
-  always_comb begin
-    job.id = id_free;
-    job.bank = pick.bank;
-    job.row = current_offer.row;
-    job.count = current_offer.count;
-    job.epoch = current_offer.epoch;
-    job.kind = to_quar ? MIT_QUAR : MIT_VREF;
-    job.proactive = !pick.due;
-    job.table_row = current_offer.table_row;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      global_pointer_q <= '0;
-      group_pointer_q  <= '0;
-      vref_valid_q     <= 1'b0;
-      vref_q           <= '0;
-      quar_valid_q     <= 1'b0;
-      quar_q           <= '0;
-      dec_rcc_valid_q  <= 1'b0;
-      dec_rcc_q        <= '0;
-      dec_gct_valid_q  <= 1'b0;
-      dec_gct_q        <= '0;
-      remove_valid_q   <= 1'b0;
-      remove_bank_q    <= '0;
-      remove_q         <= '0;
-    end else begin
-      if (vref_job_ready_i) begin
-        vref_valid_q <= 1'b0;
-      end
-      if (quar_job_ready_i) begin
-        quar_valid_q <= 1'b0;
-      end
-      if (dec_rcc_ready_i) begin
-        dec_rcc_valid_q <= 1'b0;
-      end
-      if (dec_gct_ready_i) begin
-        dec_gct_valid_q <= 1'b0;
-      end
-      remove_valid_q <= dispatch;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        remove_bank_q[bank] <= pick.bank == bank_t'(bank);
-      end
-
-      if (dispatch) begin
-        global_pointer_q <= group_t'((32'(pick_group) + 1) % GROUPS);
-        group_pointer_q[pick_group] <= MEMBER_W'((32'(pick.bank) % GROUP_BANKS + 1) % GROUP_BANKS);
-        if (to_quar) begin
-          quar_valid_q <= 1'b1;
-          quar_q       <= job;
-        end else begin
-          vref_valid_q <= 1'b1;
-          vref_q       <= job;
-        end
-        if (job.table_row) begin
-          dec_gct_valid_q <= 1'b1;
-          dec_gct_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
-        end else begin
-          dec_rcc_valid_q <= 1'b1;
-          dec_rcc_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
-        end
-        remove_q <= '{
-            due: pick.due,
-            bank: job.bank,
-            slot: pick.slot,
-            row: job.row,
-            count: job.count,
-            epoch: job.epoch,
-            table_row: job.table_row
-        };
-      end
-    end
-  end
-
-  assign vref_job_valid_o = vref_valid_q;
-  assign vref_job_o = vref_q;
-  assign quar_job_valid_o = quar_valid_q;
-  assign quar_job_o = quar_q;
-  assign dec_rcc_valid_o = dec_rcc_valid_q;
-  assign dec_rcc_o = dec_rcc_q;
-  assign dec_gct_valid_o = dec_gct_valid_q;
-  assign dec_gct_o = dec_gct_q;
-
+  rhm_mitq_dispatch u_dispatch (
+      .clk_i,
+      .rst_ni,
+      .summary_i      (summary),
+      .stale_i        (stale),
+      .jobs_i         (jobs_q),
+      .refresh_hit_i  (refresh_hit),
+      .n_pro_i        (n_pro_q),
+      .boundary_i     (boundary_q),
+      .failsafe_i     (epoch_i.failsafe),
+      .id_free_any_i  (id_free_any),
+      .id_free_i      (id_free),
+      .dec_rcc_valid_o,
+      .dec_rcc_ready_i,
+      .dec_rcc_o,
+      .dec_gct_valid_o,
+      .dec_gct_ready_i,
+      .dec_gct_o,
+      .vref_job_valid_o,
+      .vref_job_ready_i,
+      .vref_job_o,
+      .quar_job_valid_o,
+      .quar_job_ready_i,
+      .quar_job_take_i,
+      .quar_job_o,
+      .dispatch_o     (dispatch),
+      .to_quar_o      (to_quar),
+      .job_o          (job),
+      .remove_valid_o (remove_valid),
+      .remove_o       (remove_q),
+      .remove_issued_i(insert_removal),
+      .remove_issued_o(remove_issued),
+      .remove_done_i  (op_commit && op_remove),
+      .start_o        (start),
+      .start_bank_o   (start_bank)
+  );
   // Jobs in flight and retirement. Retirements are registered on arrival and
-  // applied one cycle later, which keeps a job pending for that cycle.
+  // applied one cycle later, which keeps a job pending for that cycle. A
+  // dispatch counts against its bank from the next cycle, in which no other
+  // dispatch can be made.
   job_entry_t [JOB_SLOTS-1:0] job_d;
   jobs_t [NUM_BANKS-1:0] jobs_d;
   logic vref_done_valid_q;
@@ -668,8 +497,6 @@ module rhm_mitq
   logic quar_done_valid_q;
   job_id_t quar_done_id_q;
   bank_t quar_done_bank_q;
-  logic [NUM_BANKS-1:0] vref_retire;
-  logic [NUM_BANKS-1:0] quar_retire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -690,17 +517,12 @@ module rhm_mitq
   end
 
   always_comb begin
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      vref_retire[bank] = vref_done_valid_q && vref_done_bank_q == bank_t'(bank);
-      quar_retire[bank] = quar_done_valid_q && quar_done_bank_q == bank_t'(bank);
-    end
-  end
-
-  always_comb begin
     job_d = job_q;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      jobs_d[bank] = jobs_q[bank] - jobs_t'(vref_retire[bank]) - jobs_t'(quar_retire[bank]) +
-          jobs_t'(job_start[bank]);
+      jobs_d[bank] = jobs_q[bank] -
+          jobs_t'(vref_done_valid_q && vref_done_bank_q == bank_t'(bank)) -
+          jobs_t'(quar_done_valid_q && quar_done_bank_q == bank_t'(bank)) +
+          jobs_t'(start && start_bank[bank]);
     end
 
     if (vref_done_valid_q) begin
@@ -733,52 +555,24 @@ module rhm_mitq
     end
   end
 
-  // Proactive requests: set by a REF, cleared by a dispatch or when the top
-  // slot is below N_PRO once the offer reflects the state after the REF
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pro_request_q <= '0;
-      pro_age_q     <= '0;
-    end else begin
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (refresh_hit[bank]) begin
-          pro_request_q[bank] <= 1'b1;
-          pro_age_q[bank]     <= '0;
-        end else if (job_start[bank]) begin
-          pro_request_q[bank] <= 1'b0;
-        end else if (pro_request_q[bank]) begin
-          if (pro_age_q[bank] != 3'd7) begin
-            pro_age_q[bank] <= pro_age_q[bank] + 3'd1;
-          end
-          if (pro_age_q[bank] >= 3'd4 && bank_free[bank] && !eligible_pro[bank] && !boundary_q &&
-              !(offer_valid[bank] && offer[bank].due)) begin
-            pro_request_q[bank] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Due query: queue and overflow of the bank, jobs in flight, events in the pipe
+  // Due query: due table rows of the bank, jobs in flight, due events in the
+  // two registers. The slots of the bank are not compared, so any due table
+  // row of the bank answers for all of them.
   logic due_hit_d, due_hit_q;
   bank_t query_bank;
 
   assign query_bank = bank_of(due_query_i.rank, due_query_i.bg, due_query_i.ba);
 
   always_comb begin
-    due_hit_d = 1'b0;
-    for (int slot = 0; slot < CAPACITY; slot++) begin
-      due_hit_d = due_hit_d ||
-          (slot_due[bank_index_t'(query_bank)][slot] && slot_row[bank_index_t'(query_bank)][slot] == due_query_i.row);
-    end
+    due_hit_d = due_table[query_bank];
     for (int slot = 0; slot < JOB_SLOTS; slot++) begin
       due_hit_d = due_hit_d || (job_q[slot].valid && job_q[slot].bank == query_bank &&
           job_q[slot].row == due_query_i.row);
     end
     due_hit_d = due_hit_d || (stage0_valid_q && stage0_floor != '0 &&
         stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
-    due_hit_d = due_hit_d || (stage1_valid_q && stage1_q.floor != '0 &&
-        stage1_q.bank == query_bank && stage1_q.row == due_query_i.row);
+    due_hit_d = due_hit_d || (stage1_at != '0 && op_q.floor != '0 &&
+        op_q.bank == query_bank && op_q.row == due_query_i.row);
     due_hit_d = due_hit_d && due_query_valid_i;
   end
 
@@ -796,13 +590,16 @@ module rhm_mitq
   logic log_valid_q;
   log_evt_t log_q;
   stat_vec_t stat_q;
+  logic lost_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_valid_q <= 1'b0;
       log_q       <= '0;
       stat_q      <= '0;
+      lost_q      <= 1'b0;
     end else begin
+      lost_q      <= slots_lost;
       log_valid_q <= dispatch;
       if (dispatch) begin
         log_q.kind  <= to_quar ? LOG_MIT_QUAR : (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF);
@@ -821,51 +618,46 @@ module rhm_mitq
   assign log_valid_o = log_valid_q;
   assign log_o = log_q;
   assign stat_o = stat_q;
-  assign err_o = '0;
-  assign loss_o = '0;
+
+  // A parity error loses a bank's slots, and with them its due rows
+  always_comb begin
+    err_o = '0;
+    err_o[ERR_MITQ_PARITY] = lost_q;
+    loss_o = '0;
+    loss_o[LOSS_MITQ] = lost_q;
+  end
 
   // Fields carried for the checks, or read only in part
   logic unused_fields;
-  assign unused_fields = ^{obs_i, epoch_i, thr_i, remove_q, pick, current_offer, pending};
+  assign unused_fields = ^{obs_i, epoch_i, thr_i, pending, job};
 
   // Invariants
-  `RHM_ASSERT_HANDSHAKE(vref_job_hs, vref_job_valid_o, vref_job_ready_i, vref_job_o)
-  `RHM_ASSERT_HANDSHAKE(quar_job_hs, quar_job_valid_o, quar_job_ready_i, quar_job_o)
-  `RHM_ASSERT_HANDSHAKE(dec_rcc_hs, dec_rcc_valid_o, dec_rcc_ready_i, dec_rcc_o)
-  `RHM_ASSERT_HANDSHAKE(dec_gct_hs, dec_gct_valid_o, dec_gct_ready_i, dec_gct_o)
   `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
-  `RHM_ASSERT_KNOWN(vref_valid_known, vref_job_valid_o)
   `RHM_ASSERT_KNOWN(cnt_ready_known, cnt_ready_o)
   `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, job_q[vref_done_id_i].valid)
   `RHM_ASSERT_IMPLY(quar_done_known_id, quar_done_valid_i, job_q[quar_done_id_i].valid)
   `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, !job_q[id_free].valid)
-  `RHM_ASSERT_IMPLY(dispatch_bank_free, dispatch,
-                    jobs_q[bank_index_t'(job.bank)] < jobs_t'(JOBS_PER_BANK))
-  `RHM_ASSERT_IMPLY(dispatch_due_first, dispatch && job.proactive, !pick_is_due)
+  `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
+  `RHM_ASSERT_IMPLY(op_hot_idle, !op_valid_q, op_hot_q == '0)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
+  `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
 
-  // The banks compare epochs with the registered number and free every slot
-  // that is not due at a boundary, which needs the new epoch to be absent
+  // The update compares epochs with the registered number and frees every
+  // slot that is not due at a boundary, which needs the new epoch to be absent
   `RHM_ASSERT_IMPLY(epoch_steps_by_one, epoch_i.boundary && out_of_reset_q,
                     epoch_i.epoch == epoch_next)
   `RHM_ASSERT_IMPLY(epoch_stable, !epoch_i.boundary && out_of_reset_q, epoch_i.epoch == epoch_q)
   `RHM_ASSERT_IMPLY(stage0_no_new_epoch, epoch_i.boundary && stage0_valid_q,
                     stage0_q.epoch != epoch_i.epoch)
-  `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_valid_q,
-                    stage1_q.epoch != epoch_i.epoch)
-  `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_valid_q, stage1_q.epoch != epoch_q)
-  `RHM_ASSERT_IMPLY(stage1_bank_decoded, stage1_valid_q,
-                    stage1_bank_q == NUM_BANKS'(1) << stage1_q.bank)
-  `RHM_ASSERT_IMPLY(remove_bank_decoded, remove_valid_q,
-                    remove_bank_q == NUM_BANKS'(1) << remove_q.bank)
-  `RHM_ASSERT_INIT(overflow_sized, OVERFLOW_ENTRIES == CAPACITY - QUEUE_ENTRIES)
+  `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_at != '0,
+                    op_q.epoch != epoch_i.epoch)
+  `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_at != '0, op_q.epoch != epoch_q)
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check
     `RHM_ASSERT_HANDSHAKE(cnt_hs, cnt_valid_i[src], cnt_ready_o[src], cnt_i[src])
   end
 
-
-  // Job ids stay unique: no two slots describe the same dispatched row
+  // No two jobs describe the same dispatched row
   for (genvar slot = 0; slot < JOB_SLOTS; slot++) begin : g_unique
     for (genvar other = slot + 1; other < JOB_SLOTS; other++) begin : g_pair
       `RHM_ASSERT(distinct_jobs,

@@ -23,7 +23,12 @@ rtl/rhm_meta_pkg.sv
 rtl/rhm_meta_region.sv
 rtl/rhm_meta_tags.sv
 rtl/rhm_meta.sv
-rtl/rhm_mitq_bank.sv
+rtl/rhm_mitq_pkg.sv
+rtl/rhm_mitq_update.sv
+rtl/rhm_mitq_slots.sv
+rtl/rhm_mitq_summary.sv
+rtl/rhm_mitq_throttle.sv
+rtl/rhm_mitq_dispatch.sv
 rtl/rhm_mitq.sv
 rtl/rhm_vref.sv
 rtl/rhm_regs_stat.sv
