@@ -20,9 +20,8 @@ in order from half e mod 2, and a full half refuses further migrations (the
 row is then mitigated by victim refresh). During epoch e+1 the engine drains
 the other half by reading its RPT entries and returning every occupant to its
 home row, so a row comes back only in the next epoch. When the drain finds no
-occupant left, the half's filter is cleared and re-keyed, and the half can
-take migrations again. A half that is not drained and cleared when its turn
-comes takes no migrations.
+occupant left, the half's filter is cleared and re-keyed, and the half is
+ready for its next epoch.
 
 The engine runs one move at a time, because the copy buffer holds one row. A
 migration (home to slot), an onward move (slot to slot, for a row hammered in
@@ -336,10 +335,12 @@ and a half that has taken ``SLOTS_PER_HALF`` slots refuses further moves.
      - only a cold start leaves it
 
 Only the current half takes moves, and only while it is free or in use. A
-half that is still draining or clearing when its epoch comes takes no move
-in that epoch. A half cleared during epoch e+1 takes moves again in epoch
-e+2, a full refresh window after its slots were last filled, so no slot is
-used twice in one window.
+half that is still draining or clearing at the boundary that begins its
+epoch takes no move in that whole epoch, even when its clear ends early, and
+the jobs that would have moved a row into it go to victim refresh. A half
+cleared during epoch e+1 takes moves again in epoch e+2, a full refresh
+window after its slots were last filled, so no slot is used twice in one
+window.
 
 Copy
 ~~~~

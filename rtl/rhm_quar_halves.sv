@@ -55,6 +55,7 @@ module rhm_quar_halves
   slot_t [1:0] slot_q, slot_d;
   logic half_open;
   logic half_full;
+  logic skip_q;
 
   // Each half keeps its next slot beside its count, so no add lies between the
   // count and the slot
@@ -188,6 +189,19 @@ module rhm_quar_halves
     end
   end
 
+  // A half that its epoch finds still draining or clearing sits that epoch
+  // out, even when its clear ends early, so that its slots are not reused
+  // within one refresh window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= 1'b0;
+    end else if (start_done_i) begin
+      skip_q <= 1'b0;
+    end else if (epoch_i.boundary) begin
+      skip_q <= half_q[cur] inside {HALF_DRAIN, HALF_CLEAR};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       half_q     <= {HALF_WAIT, HALF_WAIT};
@@ -205,7 +219,7 @@ module rhm_quar_halves
 
   // The admission test follows the current half a few cycles late, so nothing
   // is allocated in the boundary cycle
-  assign move_ok_o = !epoch_i.boundary && half_open && !half_full && admit_q;
+  assign move_ok_o = !epoch_i.boundary && !skip_q && half_open && !half_full && admit_q;
   assign half_o = half_q;
   assign next_slot_o = slot_q[cur];
 
