@@ -428,8 +428,8 @@ Reports
      - a job that needed a move goes to victim refresh because of fail-safe
        mode, a disabled or unavailable half, a full half or the admission test
    * - ``LOSS_PTR``, ``ERR_PTR_FATAL``
-     - a pointer line is bad in both copies, or the warm start finds a table
-       fault
+     - a pointer line is bad in both copies, the warm start finds a table
+       fault, or the cold start gives up a line
 
 Errors
 ~~~~~~
@@ -461,6 +461,8 @@ Errors
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
        name them, and the halves concerned are lost
+   * - cold-start write timed out on all ``COLD_TRIES`` tries
+     - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, and both halves are lost
 
 Cold and warm start
 -------------------
@@ -479,11 +481,28 @@ accepted. It writes every line of the FPT rows, both copies, in every bank,
 as row bursts of zero lines with full byte masks, up to 64 outstanding, and
 only when all of them are acknowledged does it write the RPT rows the same
 way. FPT goes first so that a reset during the cold start never leaves an
-FPT entry that no RPT entry names, in case the next start is warm. When a
-write is acknowledged with ``CRSP_TIMEOUT``, its whole phase (FPT or RPT) is
-written again, because the writes are all zero and a repeat does no harm. Both halves end empty. In
-the full configuration the cold start writes 1,064,960 lines (about 3.5 ms
-at one line per two cycles), and in the reduced one 10,240.
+FPT entry that no RPT entry names, in case the next start is warm. Both
+halves end empty. In the full configuration the cold start writes 1,064,960
+lines (about 3.5 ms at one line per two cycles), and in the reduced one
+10,240.
+
+The writer (rhm_quar_cold) keeps two rows in flight, so the responses of
+one row come back while the next row is sent. A line acknowledged with
+``CRSP_TIMEOUT`` is marked in its row, and when every line of the row has
+been answered, the marked lines are written again in one more burst of that
+row (``BURST_NONE`` if only one is left). Only the lines that timed out are
+repeated, so a loss costs one line and not a phase. A line is written at
+most ``COLD_TRIES`` (4) times. A line that times out on every try is given
+up: ``LOSS_PTR`` and ``ERR_PTR_FATAL`` pulse and both halves end in the lost
+state, because a table line that may hold old entries must never be trusted.
+
+This bounds the start. It sends at most 4 x 1,064,960 writes in the full
+configuration and 4 x 10,240 in the reduced one, and it ends when rhm_meta
+has answered the last of them, each within its time-out once granted. A
+repeated line can wait in rhm_meta while its timed-out write is still a
+zombie (see "Time-outs and late writes" under rhm_meta). For example, with
+0.3% of the writes timing out, a reduced cold start sends about 10,271
+writes.
 
 A warm start keeps DRAM. After a reset, rhm_meta issues nothing until
 ``meta_idle_i`` is high, so every pointer write and copy that the front end

@@ -18,6 +18,9 @@ package rhm_quar_pkg;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [LINE_BITS-1:0] line_t;
 
+  // Writes of one line in a cold start before it is given up
+  localparam int unsigned COLD_TRIES = 4;
+
   // Copy buffer and the line counters of a row burst
   localparam int unsigned LINE_CNT_W = $clog2(LINES_PER_ROW + 1);
   typedef logic [LINE_CNT_W-1:0] line_cnt_t;

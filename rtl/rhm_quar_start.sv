@@ -1,9 +1,7 @@
 // Cold and warm start of the pointer tables
 //
-// A cold start writes every line of the FPT rows, then of the RPT rows, in
-// every bank with zeros as row bursts, and writes a phase again whole if one
-// of its writes timed out. A warm start scans every RPT line twice through a
-// pointer-access unit: the first scan makes both FPT copies of every row that
+// A cold start writes both tables empty through rhm_quar_cold. A warm start
+// scans every RPT line twice through a pointer-access unit: the first scan makes both FPT copies of every row that
 // RPT names agree with the entry read, the second makes both RPT copies agree
 // with FPT, sends the filter bit of every kept entry to rhm_remap and counts
 // the occupied slots of each half.
@@ -38,15 +36,6 @@ module rhm_quar_start
     input  logic       rsp_valid_i,
     input  meta_crsp_t rsp_i
 );
-
-  localparam int unsigned CTAGS = 1 << META_CTAG_W;
-  localparam int unsigned FPT_ROWS = 2 * FPT_DRAM_ROWS;
-  localparam int unsigned RPT_ROWS = 2 * RPT_DRAM_ROWS;
-  localparam int unsigned PHASE_ROWS_W = clog2_min1(FPT_ROWS + 1);
-  localparam int unsigned OUT_W = $clog2(CTAGS + 1);
-
-  typedef logic [META_CTAG_W-1:0] ctag_t;
-  typedef logic [PHASE_ROWS_W-1:0] phase_row_t;
 
   typedef enum logic [4:0] {
     ST_IDLE,
@@ -102,100 +91,28 @@ module rhm_quar_start
       .rsp_i      (rsp_i)
   );
 
-  // Cold start writer: phase 0 the FPT rows, phase 1 the RPT rows
-  logic phase_q;
-  logic redo_q;
-  phase_row_t row_index_q;
-  bank_t bank_q;
-  col_t col_q;
-  logic issued_all_q;
-  logic [CTAGS-1:0] cold_out_q;
-  logic [OUT_W-1:0] cold_count_q;
-  logic cold_valid;
-  logic cold_issue;
-  logic cold_answer;
-  logic cold_last_line;
-  logic phase_end;
-  row_t cold_row;
+  // Cold start writer
+  logic cold_done;
+  logic cold_loss;
+  logic cold_req_valid;
   meta_creq_t cold_req;
 
-  assign cold_row = cfg_i.table_base +
-      row_t'(phase_q ? RPT_ROW_OFFSET : FPT_ROW_OFFSET) + row_t'(row_index_q);
-  assign cold_valid = state_q == ST_COLD && !issued_all_q && !cold_out_q[ctag_t'(col_q)];
-  assign cold_issue = cold_valid && req_ready_i;
-  assign cold_answer = rsp_valid_i && cold_q;
-  assign cold_last_line = col_q == col_t'(LINES_PER_ROW - 1) &&
-      bank_q == bank_t'(NUM_BANKS - 1) &&
-      row_index_q == phase_row_t'((phase_q ? RPT_ROWS : FPT_ROWS) - 1);
-  assign phase_end = state_q == ST_COLD && issued_all_q && cold_count_q == '0 && !cold_answer;
-
-  always_comb begin
-    cold_req = '0;
-    cold_req.op = META_WR;
-    cold_req.addr = line_addr_t'({bank_q, cold_row, col_q});
-    cold_req.mask = '1;
-    if (col_q == '0) begin
-      cold_req.burst = BURST_FIRST;
-    end else if (col_q == col_t'(LINES_PER_ROW - 1)) begin
-      cold_req.burst = BURST_LAST;
-    end else begin
-      cold_req.burst = BURST_NEXT;
-    end
-    cold_req.ctag = ctag_t'(col_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      phase_q      <= 1'b0;
-      redo_q       <= 1'b0;
-      row_index_q  <= '0;
-      bank_q       <= '0;
-      col_q        <= '0;
-      issued_all_q <= 1'b0;
-      cold_out_q   <= '0;
-      cold_count_q <= '0;
-    end else begin
-      if (state_q != ST_COLD || phase_end) begin
-        row_index_q  <= '0;
-        bank_q       <= '0;
-        col_q        <= '0;
-        issued_all_q <= 1'b0;
-        redo_q       <= 1'b0;
-        if (phase_end && !redo_q) begin
-          phase_q <= 1'b1;
-        end
-        if (state_q != ST_COLD) begin
-          phase_q <= 1'b0;
-        end
-      end else if (cold_issue) begin
-        col_q <= col_q + 1'b1;
-        if (col_q == col_t'(LINES_PER_ROW - 1)) begin
-          if (bank_q == bank_t'(NUM_BANKS - 1)) begin
-            bank_q <= '0;
-            row_index_q <= row_index_q + 1'b1;
-          end else begin
-            bank_q <= bank_q + 1'b1;
-          end
-        end
-        if (cold_last_line) begin
-          issued_all_q <= 1'b1;
-        end
-      end
-      if (cold_answer && rsp_i.status == CRSP_TIMEOUT) begin
-        redo_q <= 1'b1;
-      end
-      if (cold_issue) begin
-        cold_out_q[ctag_t'(col_q)] <= 1'b1;
-      end
-      if (cold_answer) begin
-        cold_out_q[rsp_i.ctag] <= 1'b0;
-      end
-      cold_count_q <= cold_count_q + OUT_W'(cold_issue) - OUT_W'(cold_answer);
-    end
-  end
+  rhm_quar_cold u_cold (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .table_base_i(cfg_i.table_base),
+      .start_i     (state_q == ST_IDLE && start_i && !warm_i),
+      .done_o      (cold_done),
+      .loss_o      (cold_loss),
+      .req_valid_o (cold_req_valid),
+      .req_ready_i (req_ready_i && cold_q),
+      .req_o       (cold_req),
+      .rsp_valid_i (rsp_valid_i && cold_q),
+      .rsp_i       (rsp_i)
+  );
 
   // Port
-  assign req_valid_o = cold_q ? cold_valid : ptr_req_valid;
+  assign req_valid_o = cold_q ? cold_req_valid : ptr_req_valid;
   assign req_o = cold_q ? cold_req : ptr_req;
   assign ptr_req_ready = req_ready_i && !cold_q;
 
@@ -322,7 +239,7 @@ module rhm_quar_start
         end
       end
       ST_COLD: begin
-        if (phase_end && phase_q && !redo_q) begin
+        if (cold_done) begin
           state_d = ST_DONE;
         end
       end
@@ -447,7 +364,7 @@ module rhm_quar_start
     end else begin
       state_q <= state_d;
       done_o  <= state_q == ST_DONE;
-      loss_o  <= fault || scan_lost;
+      loss_o  <= fault || scan_lost || cold_loss;
       if (state_q == ST_IDLE && start_i) begin
         cold_q      <= !warm_i;
         round_q     <= 1'b0;
@@ -479,6 +396,9 @@ module rhm_quar_start
       if ((state_q == ST_FPT_WAIT && ptr_done && round_q && has_two && !cand_q && !ptr_lost) ||
           (state_q == ST_FPT_WRITE_WAIT && ptr_done && has_two && !cand_q)) begin
         cand_q <= 1'b1;
+      end
+      if (cold_loss) begin
+        lost_q <= '1;
       end
       if (fault) begin
         lost_q[slot_half(scan_slot)] <= 1'b1;
@@ -529,7 +449,6 @@ module rhm_quar_start
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
   `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
-  `RHM_ASSERT_IMPLY(cold_outstanding, cold_answer, cold_out_q[rsp_i.ctag])
   `RHM_ASSERT_IMPLY(start_once, start_i, state_q == ST_IDLE)
 
 endmodule

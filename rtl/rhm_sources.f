@@ -32,6 +32,7 @@ rtl/rhm_regs.sv
 rtl/rhm_quar_pkg.sv
 rtl/rhm_quar_ptr.sv
 rtl/rhm_quar_copy.sv
+rtl/rhm_quar_cold.sv
 rtl/rhm_quar_start.sv
 rtl/rhm_quar_halves.sv
 rtl/rhm_quar.sv

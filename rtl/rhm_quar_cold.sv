@@ -1,0 +1,284 @@
+// Cold-start writer of the pointer tables
+//
+// We write every line of the FPT rows, then of the RPT rows, in every bank
+// with zeros, one row burst per row. Two row slots let one row's responses
+// come back while the next row is sent. A line answered CRSP_TIMEOUT is
+// written again in a later burst of its row, and a line that times out on
+// every one of its COLD_TRIES writes is given up and reported.
+`include "rhm_assert.svh"
+
+module rhm_quar_cold
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_quar_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input row_t table_base_i,
+
+    input  logic start_i,
+    output logic done_o,
+    output logic loss_o,
+
+    // Metadata client CLIENT_INIT
+    output logic       req_valid_o,
+    input  logic       req_ready_i,
+    output meta_creq_t req_o,
+    input  logic       rsp_valid_i,
+    input  meta_crsp_t rsp_i
+);
+
+  localparam int unsigned CTAGS = 1 << META_CTAG_W;
+  localparam int unsigned FPT_ROWS = 2 * FPT_DRAM_ROWS;
+  localparam int unsigned RPT_ROWS = 2 * RPT_DRAM_ROWS;
+  localparam int unsigned PHASE_ROWS_W = clog2_min1(FPT_ROWS + 1);
+  localparam int unsigned OUT_W = $clog2(CTAGS + 1);
+  localparam int unsigned HIGH_W = COL_W - META_CTAG_W;
+  localparam int unsigned TRY_W = clog2_min1(COLD_TRIES);
+
+  typedef logic [META_CTAG_W-1:0] ctag_t;
+  typedef logic [HIGH_W-1:0] high_t;
+  typedef logic [PHASE_ROWS_W-1:0] phase_row_t;
+  typedef logic [OUT_W-1:0] out_t;
+  typedef logic [TRY_W-1:0] try_t;
+  typedef logic [LINES_PER_ROW-1:0] lines_t;
+
+  // Phase 0 writes the FPT rows, phase 1 the RPT rows
+  logic running_q;
+  logic phase_q;
+  phase_row_t next_row_q;
+  bank_t next_bank_q;
+  logic rows_done_q;
+  logic last_row;
+
+  assign last_row = next_bank_q == bank_t'(NUM_BANKS - 1) &&
+      next_row_q == phase_row_t'((phase_q ? RPT_ROWS : FPT_ROWS) - 1);
+
+  // Row slots
+  logic [1:0] slot_valid_q;
+  phase_row_t [1:0] slot_row_q;
+  bank_t [1:0] slot_bank_q;
+  lines_t [1:0] failed_q;
+  logic [1:0] failed_any_q;
+  try_t [1:0] tries_q;
+  out_t [1:0] out_q;
+
+  // Burst in progress: lines still to load, and the request register
+  logic burst_q;
+  logic active_q;
+  lines_t todo_q;
+  logic first_q;
+  logic req_full_q;
+  logic req_first_q;
+  col_t req_col_q;
+
+  // Outstanding lines by ctag
+  logic [CTAGS-1:0] busy_q;
+  logic [CTAGS-1:0] owner_q;
+  high_t [CTAGS-1:0] high_q;
+
+  // Send
+  logic send;
+  logic burst_end;
+  logic [COL_W-1:0] pick;
+  logic load;
+
+  assign req_valid_o = req_full_q && !busy_q[ctag_t'(req_col_q)];
+  assign send = req_valid_o && req_ready_i;
+  assign burst_end = send && todo_q == '0;
+  assign load = burst_q && todo_q != '0 && (!req_full_q || send);
+
+  always_comb begin
+    pick = '0;
+    for (int col = LINES_PER_ROW - 1; col >= 0; col--) begin
+      if (todo_q[col]) begin
+        pick = col_t'(col);
+      end
+    end
+  end
+
+  always_comb begin
+    req_o = '0;
+    req_o.op = META_WR;
+    req_o.addr = line_addr_t'({
+      slot_bank_q[active_q],
+      table_base_i + row_t'(phase_q ? RPT_ROW_OFFSET : FPT_ROW_OFFSET) +
+          row_t'(slot_row_q[active_q]),
+      req_col_q
+    });
+    req_o.mask = '1;
+    req_o.ctag = ctag_t'(req_col_q);
+    if (req_first_q) begin
+      req_o.burst = (todo_q == '0) ? BURST_NONE : BURST_FIRST;
+    end else begin
+      req_o.burst = (todo_q == '0) ? BURST_LAST : BURST_NEXT;
+    end
+  end
+
+  // Responses
+  logic answer;
+  logic timeout;
+  logic answer_slot;
+  col_t answer_col;
+
+  assign answer = rsp_valid_i && running_q;
+  assign timeout = answer && rsp_i.status == CRSP_TIMEOUT;
+  assign answer_slot = owner_q[rsp_i.ctag];
+  assign answer_col = col_t'({high_q[rsp_i.ctag], rsp_i.ctag});
+
+  // A slot whose burst is sent and answered either ends or is tried again
+  logic [1:0] settled;
+  logic [1:0] slot_end;
+  logic [1:0] slot_lost;
+  logic [1:0] slot_retry;
+  logic retry_pick;
+  logic start_retry;
+  logic start_row;
+  logic free_pick;
+  logic phase_end;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      settled[slot] = slot_valid_q[slot] && out_q[slot] == '0 && !(burst_q && active_q == slot[0]);
+      slot_end[slot] = settled[slot] && (!failed_any_q[slot] ||
+                                          tries_q[slot] == try_t'(COLD_TRIES - 1));
+      slot_lost[slot] = settled[slot] && failed_any_q[slot] &&
+          tries_q[slot] == try_t'(COLD_TRIES - 1);
+      slot_retry[slot] = settled[slot] && failed_any_q[slot] &&
+          tries_q[slot] != try_t'(COLD_TRIES - 1);
+    end
+  end
+
+  assign retry_pick = !slot_retry[0];
+  assign free_pick = slot_valid_q[0];
+  assign start_retry = running_q && !burst_q && slot_retry != '0;
+  assign start_row = running_q && !burst_q && slot_retry == '0 && !rows_done_q &&
+      slot_valid_q != 2'b11;
+  assign phase_end = running_q && rows_done_q && slot_valid_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q    <= 1'b0;
+      phase_q      <= 1'b0;
+      next_row_q   <= '0;
+      next_bank_q  <= '0;
+      rows_done_q  <= 1'b0;
+      done_o       <= 1'b0;
+      loss_o       <= 1'b0;
+      slot_valid_q <= '0;
+      slot_row_q   <= '0;
+      slot_bank_q  <= '0;
+      failed_q     <= '0;
+      failed_any_q <= '0;
+      tries_q      <= '0;
+      out_q        <= '0;
+      burst_q      <= 1'b0;
+      active_q     <= 1'b0;
+      todo_q       <= '0;
+      first_q      <= 1'b0;
+      req_full_q   <= 1'b0;
+      req_first_q  <= 1'b0;
+      req_col_q    <= '0;
+      busy_q       <= '0;
+      owner_q      <= '0;
+      high_q       <= '0;
+    end else begin
+      done_o <= phase_end && phase_q;
+      loss_o <= slot_lost != '0;
+
+      if (start_i) begin
+        running_q <= 1'b1;
+      end
+      if (phase_end) begin
+        next_row_q  <= '0;
+        next_bank_q <= '0;
+        rows_done_q <= 1'b0;
+        phase_q     <= 1'b1;
+        if (phase_q) begin
+          running_q <= 1'b0;
+        end
+      end
+
+      // Settled slots
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot_end[slot]) begin
+          slot_valid_q[slot] <= 1'b0;
+          failed_q[slot]     <= '0;
+          failed_any_q[slot] <= 1'b0;
+        end
+      end
+
+      // Next burst: a retry of a slot's failed lines first, then a new row
+      if (start_retry) begin
+        burst_q                  <= 1'b1;
+        first_q                  <= 1'b1;
+        active_q                 <= retry_pick;
+        todo_q                   <= failed_q[retry_pick];
+        failed_q[retry_pick]     <= '0;
+        failed_any_q[retry_pick] <= 1'b0;
+        tries_q[retry_pick]      <= tries_q[retry_pick] + 1'b1;
+      end else if (start_row) begin
+        burst_q                 <= 1'b1;
+        first_q                 <= 1'b1;
+        active_q                <= free_pick;
+        todo_q                  <= '1;
+        slot_valid_q[free_pick] <= 1'b1;
+        slot_row_q[free_pick]   <= next_row_q;
+        slot_bank_q[free_pick]  <= next_bank_q;
+        tries_q[free_pick]      <= '0;
+        if (last_row) begin
+          rows_done_q <= 1'b1;
+        end else if (next_bank_q == bank_t'(NUM_BANKS - 1)) begin
+          next_bank_q <= '0;
+          next_row_q  <= next_row_q + 1'b1;
+        end else begin
+          next_bank_q <= next_bank_q + 1'b1;
+        end
+      end
+
+      // Request register, filled in column order
+      if (load) begin
+        req_full_q   <= 1'b1;
+        req_first_q  <= first_q;
+        req_col_q    <= pick;
+        first_q      <= 1'b0;
+        todo_q[pick] <= 1'b0;
+      end else if (send) begin
+        req_full_q <= 1'b0;
+      end
+      if (burst_end) begin
+        burst_q <= 1'b0;
+      end
+
+      // Outstanding lines, and the lines to write again
+      if (send) begin
+        busy_q[ctag_t'(req_col_q)]  <= 1'b1;
+        owner_q[ctag_t'(req_col_q)] <= active_q;
+        high_q[ctag_t'(req_col_q)]  <= high_t'(req_col_q >> META_CTAG_W);
+      end
+      if (answer) begin
+        busy_q[rsp_i.ctag] <= 1'b0;
+      end
+      if (timeout) begin
+        failed_q[answer_slot][answer_col] <= 1'b1;
+        failed_any_q[answer_slot]         <= 1'b1;
+      end
+      for (int slot = 0; slot < 2; slot++) begin
+        out_q[slot] <= out_q[slot] + out_t'(send && active_q == slot[0]) -
+            out_t'(answer && answer_slot == slot[0]);
+      end
+    end
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^rsp_i.data;
+
+  `RHM_ASSERT_INIT(two_ctags_per_row, LINES_PER_ROW == 2 * CTAGS)
+  `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
+  `RHM_ASSERT_IMPLY(answer_outstanding, answer, busy_q[rsp_i.ctag])
+  `RHM_ASSERT_IMPLY(answer_slot_valid, answer, slot_valid_q[answer_slot])
+  `RHM_ASSERT_IMPLY(start_idle, start_i, !running_q)
+  `RHM_ASSERT_IMPLY(send_in_burst, send, burst_q)
+  `RHM_ASSERT(outstanding_in_ctags, 32'(out_q[0]) + 32'(out_q[1]) <= CTAGS)
+
+endmodule
