@@ -114,9 +114,7 @@ module rhm_quar
   assign init_rsp_ready_o = alive_q;
 
   // Start, once after reset
-  logic started_q;
   logic open_q;
-  logic start;
   logic start_done;
   slot_cnt_t [1:0] start_occupied;
   logic [1:0] start_lost;
@@ -125,31 +123,16 @@ module rhm_quar
   logic start_install_valid;
   install_t start_install;
 
-  assign start = alive_q && cfg_i.enable && !started_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-      open_q    <= 1'b0;
-    end else begin
-      if (start) begin
-        started_q <= 1'b1;
-      end
-      if (start_done) begin
-        open_q <= 1'b1;
-      end
-    end
-  end
-
   assign open_o = open_q;
 
   rhm_quar_start u_start (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .start_i        (start),
+      .enable_i       (alive_q && cfg_i.enable),
       .warm_i         (quar_cfg_i.warm),
       .done_o         (start_done),
+      .open_o         (open_q),
       .occupied_o     (start_occupied),
       .lost_o         (start_lost),
       .loss_o         (start_loss),
@@ -166,80 +149,49 @@ module rhm_quar
 
   seq_e state_q, state_d;
 
-  // Job register
+  // Job and repair registers
   logic job_valid_q;
   mit_job_t job_q;
   logic job_slot_q;
   slot_t job_slot_index_q;
   logic job_in;
   logic job_out;
-  row_t slot_row_offset;
-
-  assign job_ready_o = alive_q && !job_valid_q;
-  assign job_in = job_valid_i && job_ready_o;
-  assign job_out = state_q == Q_IDLE && open_q && job_valid_q;
-  assign slot_row_offset = job_i.row - cfg_i.quar_base;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_valid_q      <= 1'b0;
-      job_q            <= '0;
-      job_slot_q       <= 1'b0;
-      job_slot_index_q <= '0;
-    end else begin
-      if (job_out) begin
-        job_valid_q <= 1'b0;
-      end
-      if (job_in) begin
-        job_valid_q      <= 1'b1;
-        job_q            <= job_i;
-        job_slot_q       <= job_i.row >= cfg_i.quar_base && slot_row_offset < row_t'(SLOT_ROWS);
-        job_slot_index_q <= slot_t'({slot_row_offset[SLOT_W-BANK_W-1:0], job_i.bank});
-      end
-    end
-  end
-
-  // Repair register. The RPT rows follow the FPT rows, and the first of them is
-  // kept in a register because the table base is static.
-  row_t rpt_base_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rpt_base_q <= '0;
-    end else begin
-      rpt_base_q <= cfg_i.table_base + row_t'(RPT_ROW_OFFSET);
-    end
-  end
-
   logic repair_valid_q;
   ptr_repair_t repair_q;
   logic repair_rpt_q;
   logic repair_out;
 
-  assign repair_ready_o = alive_q && !repair_valid_q;
+  assign job_out = state_q == Q_IDLE && open_q && job_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      repair_valid_q <= 1'b0;
-      repair_q       <= '0;
-      repair_rpt_q   <= 1'b0;
-    end else begin
-      if (repair_out) begin
-        repair_valid_q <= 1'b0;
-      end
-      if (repair_valid_i && repair_ready_o) begin
-        repair_valid_q <= 1'b1;
-        repair_q       <= repair_i;
-        repair_rpt_q   <= repair_i.good_line.row >= rpt_base_q;
-      end
-    end
-  end
+  rhm_quar_intake u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alive_i         (alive_q),
+      .quar_base_i     (cfg_i.quar_base),
+      .table_base_i    (cfg_i.table_base),
+      .job_valid_i     (job_valid_i),
+      .job_ready_o     (job_ready_o),
+      .job_i           (job_i),
+      .job_in_o        (job_in),
+      .job_out_i       (job_out),
+      .job_valid_o     (job_valid_q),
+      .job_o           (job_q),
+      .job_slot_o      (job_slot_q),
+      .job_slot_index_o(job_slot_index_q),
+      .repair_valid_i  (repair_valid_i),
+      .repair_ready_o  (repair_ready_o),
+      .repair_i        (repair_i),
+      .repair_out_i    (repair_out),
+      .repair_valid_o  (repair_valid_q),
+      .repair_o        (repair_q),
+      .repair_rpt_o    (repair_rpt_q)
+  );
 
   // Halves and admission
   logic cur;
   half_e [1:0] half;
-  logic clear_half_q;
-  logic clear_sent_q;
+  logic clear_pick;
+  logic clear_half;
   logic half_ok;
   logic can_move;
   slot_t next_slot;
@@ -335,14 +287,22 @@ module rhm_quar
   assign src_row = move_src_slot_q ? slot_location(move_src_q, cfg_i.quar_base) : move_row_q;
   assign dst_row = move_return_q ? move_row_q : slot_location(move_dst_q, cfg_i.quar_base);
 
-  // FPT lines of the row being moved
+  // Pointer lines and entries of the row being moved
   bank_t move_bank;
   line_addr_t move_fpt_line;
   line_addr_t move_fpt_mirror;
+  entry_idx_t move_entry;
+  fpt_entry_t fpt_new;
+  rpt_entry_t rpt_new;
+  entry_t fpt_value;
 
   assign move_bank = bank_of(move_row_q.rank, move_row_q.bg, move_row_q.ba);
   assign move_fpt_line = fpt_line(move_bank, move_row_q.row, 1'b0, cfg_i.table_base);
   assign move_fpt_mirror = fpt_line(move_bank, move_row_q.row, 1'b1, cfg_i.table_base);
+  assign move_entry = move_row_q.row[PTR_PER_LINE_W-1:0];
+  assign fpt_new = '{valid: 1'b1, unused: '0, slot: move_dst_q};
+  assign rpt_new = '{valid: 1'b1, unused: '0, home: move_row_q};
+  assign fpt_value = move_return_q ? '0 : entry_t'(fpt_new);
 
   // Lookup of the job's location
   entry_t lookup_entry;
@@ -352,8 +312,7 @@ module rhm_quar
   row_addr_t want_row;
 
   assign lookup_entry = line_entry(
-      ptr_line_a,
-      move_src_slot_q ? move_src_q[BANK_W+:PTR_PER_LINE_W] : move_row_q.row[PTR_PER_LINE_W-1:0]
+      ptr_line_a, move_src_slot_q ? move_src_q[BANK_W+:PTR_PER_LINE_W] : move_entry
   );
   assign lookup_fpt = fpt_entry_t'(lookup_entry);
   assign lookup_rpt = rpt_entry_t'(lookup_entry);
@@ -361,48 +320,53 @@ module rhm_quar
   assign want_row = move_src_slot_q ? lookup_rpt.home : move_row_q;
 
   // Drain position
-  logic drain_half_q;
-  logic drain_active_q;
-  rpt_col_t drain_col_q;
-  bank_t drain_bank_q;
   logic drain_pick;
-  logic drain_half;
   logic drain_found;
-  entry_idx_t drain_entry;
-  rpt_entry_t drain_rpt;
-  logic drain_last;
+  logic drain_half;
   slot_t drain_slot;
+  slot_t drain_return_slot;
+  row_addr_t drain_return_row;
+  logic drain_read_done;
 
-  assign drain_pick = half[!cur] == HALF_DRAIN || half[cur] == HALF_DRAIN;
-  assign drain_half = drain_active_q ? drain_half_q : ((half[!cur] == HALF_DRAIN) ? !cur : cur);
-  assign drain_slot = rpt_slot(drain_col_q, '0, drain_bank_q);
-  assign drain_last = drain_bank_q == bank_t'(NUM_BANKS - 1) &&
-      drain_col_q == (drain_half_q ? rpt_col_t'(RPT_COLS - 1) : rpt_col_t'(COLS_PER_HALF - 1));
+  assign drain_read_done = state_q == Q_DRAIN_WAIT && ptr_done;
 
-  always_comb begin
-    drain_found = 1'b0;
-    drain_entry = '0;
-    for (int k = PTR_PER_LINE - 1; k >= 0; k--) begin
-      if (ptr_line_a[k*ENTRY_W+ENTRY_W-1]) begin
-        drain_found = 1'b1;
-        drain_entry = entry_idx_t'(k);
-      end
-    end
-  end
+  rhm_quar_drain u_drain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .half_i       (half),
+      .cur_i        (cur),
+      .pick_o       (drain_pick),
+      .start_i      (state_q == Q_IDLE && state_d == Q_DRAIN),
+      .line_slot_o  (drain_slot),
+      .read_done_i  (drain_read_done),
+      .read_lost_i  (ptr_lost),
+      .line_i       (ptr_line_a),
+      .found_o      (drain_found),
+      .return_slot_o(drain_return_slot),
+      .return_row_o (drain_return_row),
+      .half_o       (drain_half),
+      .end_o        (drain_end),
+      .lost_o       (drain_lost)
+  );
 
-  assign drain_rpt = rpt_entry_t'(line_entry(ptr_line_a, drain_entry));
-
-  // Clear of a drained half
-  logic clear_pick;
-  logic clear_pick_half;
-
-  assign clear_pick = !clear_sent_q && (half[0] == HALF_CLEAR || half[1] == HALF_CLEAR);
-  assign clear_pick_half = half[1] == HALF_CLEAR && half[0] != HALF_CLEAR;
-
-  // Own victim-refresh job
-  logic own_valid_q;
-  mit_job_t own_q;
+  // Victim refresh: own jobs first, then rhm_mitq's
+  logic own_busy;
   logic own_push;
+
+  rhm_quar_vref u_vref (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alive_i     (alive_q),
+      .own_push_i  (own_push),
+      .own_i       (move_mit_q),
+      .own_busy_o  (own_busy),
+      .mitq_valid_i(mitq_vref_valid_i),
+      .mitq_ready_o(mitq_vref_ready_o),
+      .mitq_i      (mitq_vref_i),
+      .vref_valid_o(vref_valid_o),
+      .vref_ready_i(vref_ready_i),
+      .vref_o      (vref_o)
+  );
 
   // Sequencer
   logic stat_refused;
@@ -425,19 +389,21 @@ module rhm_quar
       .move_src_i      (move_src_q),
       .drain_end_i     (drain_end),
       .drain_lost_i    (drain_lost),
-      .drain_half_i    (drain_half_q),
+      .drain_half_i    (drain_half),
+      .clear_take_i    (state_q == Q_IDLE && state_d == Q_CLEAR),
+      .clear_sent_i    (state_q == Q_CLEAR && clear_ready_i),
       .clear_done_i    (clear_done_i),
-      .clear_half_i    (clear_half_q),
       .start_done_i    (start_done),
       .start_occupied_i(start_occupied),
       .start_lost_i    (start_lost),
+      .clear_pick_o    (clear_pick),
+      .clear_half_o    (clear_half),
       .half_o          (half),
       .next_slot_o     (next_slot),
       .move_ok_o       (half_ok)
   );
 
   assign can_move = !epoch_i.failsafe && quar_cfg_i.enable && half_ok;
-
 
   always_comb begin
     state_d = state_q;
@@ -467,16 +433,9 @@ module rhm_quar
       end
 
       Q_LOOKUP: begin
-        ptr_valid   = 1'b1;
-        ptr_cmd.op  = PTR_READ;
-        ptr_cmd.rpt = move_src_slot_q;
-        if (move_src_slot_q) begin
-          ptr_cmd.line_a = rpt_line(move_src_q, 1'b0, cfg_i.table_base);
-          ptr_cmd.line_b = rpt_line(move_src_q, 1'b1, cfg_i.table_base);
-        end else begin
-          ptr_cmd.line_a = move_fpt_line;
-          ptr_cmd.line_b = move_fpt_mirror;
-        end
+        ptr_valid = 1'b1;
+        ptr_cmd = move_src_slot_q ? rpt_cmd(PTR_READ, move_src_q, cfg_i.table_base, '0) :
+            fpt_cmd(PTR_READ, move_fpt_line, move_fpt_mirror, move_entry, '0);
         if (ptr_ready) begin
           state_d = Q_LOOKUP_WAIT;
         end
@@ -522,12 +481,7 @@ module rhm_quar
 
       Q_RPT_NEW: begin
         ptr_valid = 1'b1;
-        ptr_cmd.op = PTR_WRITE;
-        ptr_cmd.rpt = 1'b1;
-        ptr_cmd.line_a = rpt_line(move_dst_q, 1'b0, cfg_i.table_base);
-        ptr_cmd.line_b = rpt_line(move_dst_q, 1'b1, cfg_i.table_base);
-        ptr_cmd.entry = move_dst_q[BANK_W+:PTR_PER_LINE_W];
-        ptr_cmd.value = entry_t'(rpt_entry_t'{valid: 1'b1, unused: '0, home: move_row_q});
+        ptr_cmd   = rpt_cmd(PTR_WRITE, move_dst_q, cfg_i.table_base, entry_t'(rpt_new));
         if (ptr_ready) begin
           state_d = Q_RPT_NEW_WAIT;
         end
@@ -541,13 +495,7 @@ module rhm_quar
 
       Q_FPT: begin
         ptr_valid = 1'b1;
-        ptr_cmd.op = PTR_WRITE;
-        ptr_cmd.line_a = move_fpt_line;
-        ptr_cmd.line_b = move_fpt_mirror;
-        ptr_cmd.entry = move_row_q.row[PTR_PER_LINE_W-1:0];
-        if (!move_return_q) begin
-          ptr_cmd.value = entry_t'(fpt_entry_t'{valid: 1'b1, unused: '0, slot: move_dst_q});
-        end
+        ptr_cmd   = fpt_cmd(PTR_WRITE, move_fpt_line, move_fpt_mirror, move_entry, fpt_value);
         if (ptr_ready) begin
           state_d = Q_FPT_WAIT;
         end
@@ -572,11 +520,7 @@ module rhm_quar
 
       Q_RPT_OLD: begin
         ptr_valid = 1'b1;
-        ptr_cmd.op = PTR_WRITE;
-        ptr_cmd.rpt = 1'b1;
-        ptr_cmd.line_a = rpt_line(move_src_q, 1'b0, cfg_i.table_base);
-        ptr_cmd.line_b = rpt_line(move_src_q, 1'b1, cfg_i.table_base);
-        ptr_cmd.entry = move_src_q[BANK_W+:PTR_PER_LINE_W];
+        ptr_cmd   = rpt_cmd(PTR_WRITE, move_src_q, cfg_i.table_base, '0);
         if (ptr_ready) begin
           state_d = Q_RPT_OLD_WAIT;
         end
@@ -593,7 +537,7 @@ module rhm_quar
         if (!move_job_q) begin
           stat_return = moved_q && !move_failed_q;
           state_d = Q_IDLE;
-        end else if (!own_valid_q) begin
+        end else if (!own_busy) begin
           own_push = 1'b1;
           stat_migrate = moved_q && !move_failed_q;
           state_d = Q_IDLE;
@@ -627,10 +571,7 @@ module rhm_quar
 
       Q_DRAIN: begin
         ptr_valid = 1'b1;
-        ptr_cmd.op = PTR_READ;
-        ptr_cmd.rpt = 1'b1;
-        ptr_cmd.line_a = rpt_line(drain_slot, 1'b0, cfg_i.table_base);
-        ptr_cmd.line_b = rpt_line(drain_slot, 1'b1, cfg_i.table_base);
+        ptr_cmd   = rpt_cmd(PTR_READ, drain_slot, cfg_i.table_base, '0);
         if (ptr_ready) begin
           state_d = Q_DRAIN_WAIT;
         end
@@ -674,7 +615,7 @@ module rhm_quar
   assign install_o = open_q ? move_install : start_install;
 
   assign clear_valid_o = state_q == Q_CLEAR;
-  assign clear_half_o = clear_half_q;
+  assign clear_half_o = clear_half;
 
   // Sequencer and move registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -690,12 +631,6 @@ module rhm_quar
       moved_q         <= 1'b0;
       move_mit_q      <= '0;
       copy_sel_q      <= 1'b0;
-      drain_half_q    <= 1'b0;
-      drain_active_q  <= 1'b0;
-      drain_col_q     <= '0;
-      drain_bank_q    <= '0;
-      clear_half_q    <= 1'b0;
-      clear_sent_q    <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -726,79 +661,20 @@ module rhm_quar
         move_failed_q <= 1'b1;
       end
 
-      // Drain: a line with a row starts its return, an empty one moves on
-      if (state_q == Q_IDLE && state_d == Q_DRAIN && !drain_active_q) begin
-        drain_active_q <= 1'b1;
-        drain_half_q   <= drain_half;
-        drain_col_q    <= drain_half ? rpt_col_t'(COLS_PER_HALF) : '0;
-        drain_bank_q   <= '0;
-      end
-      if (state_q == Q_DRAIN_WAIT && ptr_done) begin
-        if (!ptr_lost && drain_found) begin
-          move_job_q      <= 1'b0;
-          move_return_q   <= 1'b1;
-          move_failed_q   <= 1'b0;
-          moved_q         <= 1'b1;
-          move_src_slot_q <= 1'b1;
-          move_src_q      <= rpt_slot(drain_col_q, drain_entry, drain_bank_q);
-          move_row_q      <= drain_rpt.home;
-        end else if (ptr_lost || drain_last) begin
-          drain_active_q <= 1'b0;
-        end else if (drain_bank_q == bank_t'(NUM_BANKS - 1)) begin
-          drain_bank_q <= '0;
-          drain_col_q  <= drain_col_q + 1'b1;
-        end else begin
-          drain_bank_q <= drain_bank_q + 1'b1;
-        end
-      end
-
-      if (state_q == Q_IDLE && state_d == Q_CLEAR) begin
-        clear_half_q <= clear_pick_half;
-      end
-      if (state_q == Q_CLEAR && clear_ready_i) begin
-        clear_sent_q <= 1'b1;
-      end
-      if (clear_done_i) begin
-        clear_sent_q <= 1'b0;
+      // A drain read that finds a row starts its return
+      if (drain_read_done && !ptr_lost && drain_found) begin
+        move_job_q      <= 1'b0;
+        move_return_q   <= 1'b1;
+        move_failed_q   <= 1'b0;
+        moved_q         <= 1'b1;
+        move_src_slot_q <= 1'b1;
+        move_src_q      <= drain_return_slot;
+        move_row_q      <= drain_return_row;
       end
     end
   end
 
-  assign drain_end = state_q == Q_DRAIN_WAIT && ptr_done && !ptr_lost && !drain_found && drain_last;
-  assign drain_lost = state_q == Q_DRAIN_WAIT && ptr_done && ptr_lost;
 
-  // Victim refresh: own jobs first, then rhm_mitq's
-  logic vref_valid_q;
-  mit_job_t vref_q;
-  logic vref_free;
-
-  assign vref_free = !vref_valid_q || vref_ready_i;
-  assign mitq_vref_ready_o = alive_q && vref_free && !own_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      own_valid_q  <= 1'b0;
-      own_q        <= '0;
-      vref_valid_q <= 1'b0;
-      vref_q       <= '0;
-    end else begin
-      if (vref_free) begin
-        vref_valid_q <= own_valid_q || (mitq_vref_valid_i && mitq_vref_ready_o);
-        vref_q       <= own_valid_q ? own_q : mitq_vref_i;
-        if (own_valid_q) begin
-          own_valid_q <= 1'b0;
-        end
-      end
-      if (own_push) begin
-        own_valid_q <= 1'b1;
-        own_q       <= move_mit_q;
-        own_q.kind  <= MIT_VREF;
-      end
-    end
-  end
-
-  assign vref_valid_o = vref_valid_q;
-  assign vref_o = vref_q;
 
   // Reports
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -821,21 +697,18 @@ module rhm_quar
 
   logic unused_fields;
   assign unused_fields = ^{cfg_i, quar_cfg_i.key_seed, epoch_i, ram_inject_i, obs_i,
-                           ptr_line_b, move_mit_q.kind, lookup_fpt, lookup_rpt, drain_rpt};
+                           ptr_line_b, lookup_fpt, lookup_rpt};
 
   `RHM_ASSERT_INIT(whole_rpt_lines, QUAR_ROWS_PER_HALF % PTR_PER_LINE == 0)
   `RHM_ASSERT_HANDSHAKE(copy_req_hs, copy_req_valid_o, copy_req_ready_i, copy_req_o)
   `RHM_ASSERT_HANDSHAKE(init_req_hs, init_req_valid_o, init_req_ready_i, init_req_o)
-  `RHM_ASSERT_HANDSHAKE(vref_hs, vref_valid_o, vref_ready_i, vref_o)
   `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
   `RHM_ASSERT_HANDSHAKE(clear_hs, clear_valid_o, clear_ready_i, clear_half_o)
-  `RHM_ASSERT_HANDSHAKE(job_in_hs, job_valid_i, job_ready_o, job_i)
   `RHM_ASSERT_KNOWN(copy_req_valid_known, copy_req_valid_o)
   `RHM_ASSERT_KNOWN(hold_valid_known, hold_valid_o)
   `RHM_ASSERT_IMPLY(hold_row_stable, hold_valid_o && $past(hold_valid_o), $stable(hold_row_o))
   `RHM_ASSERT_IMPLY(no_take_in_failsafe, epoch_i.failsafe && $past(epoch_i.failsafe), !job_take_o)
   `RHM_ASSERT_IMPLY(copy_one_user, copy_sel_q, !ptr_req_valid)
-  `RHM_ASSERT(own_vref_kind, !own_valid_q || own_q.kind == MIT_VREF)
   `RHM_ASSERT_IMPLY(closed_idle, !open_q, state_q == Q_IDLE)
 
 endmodule

@@ -29,12 +29,15 @@ module rhm_quar_halves
     input logic            drain_end_i,
     input logic            drain_lost_i,
     input logic            drain_half_i,
+    input logic            clear_take_i,
+    input logic            clear_sent_i,
     input logic            clear_done_i,
-    input logic            clear_half_i,
     input logic            start_done_i,
     input slot_cnt_t [1:0] start_occupied_i,
     input logic      [1:0] start_lost_i,
 
+    output logic        clear_pick_o,
+    output logic        clear_half_o,
     output half_e [1:0] half_o,
     output slot_t       next_slot_o,
     output logic        move_ok_o
@@ -128,6 +131,30 @@ module rhm_quar_halves
     end
   end
 
+  // Filter clear of a drained half, one at a time
+  logic clear_half_q;
+  logic clear_sent_q;
+
+  assign clear_pick_o = !clear_sent_q && (half_q[0] == HALF_CLEAR || half_q[1] == HALF_CLEAR);
+  assign clear_half_o = clear_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_half_q <= 1'b0;
+      clear_sent_q <= 1'b0;
+    end else begin
+      if (clear_take_i) begin
+        clear_half_q <= half_q[1] == HALF_CLEAR && half_q[0] != HALF_CLEAR;
+      end
+      if (clear_sent_i) begin
+        clear_sent_q <= 1'b1;
+      end
+      if (clear_done_i) begin
+        clear_sent_q <= 1'b0;
+      end
+    end
+  end
+
   // Half states, slot counters and occupancy
   always_comb begin
     half_d = half_q;
@@ -168,9 +195,9 @@ module rhm_quar_halves
       half_d[drain_half_i] = HALF_LOST;
     end
     if (clear_done_i) begin
-      half_d[clear_half_i]  = HALF_FREE;
-      alloc_d[clear_half_i] = '0;
-      slot_d[clear_half_i]  = half_base(clear_half_i);
+      half_d[clear_half_q]  = HALF_FREE;
+      alloc_d[clear_half_q] = '0;
+      slot_d[clear_half_q]  = half_base(clear_half_q);
     end
 
     if (start_done_i) begin
@@ -236,5 +263,6 @@ module rhm_quar_halves
       slot_follows_count,
       slot_q[0] == slot_t'(alloc_q[0]) && slot_q[1] == slot_t'(alloc_q[1]) + slot_t'(SLOTS_PER_HALF))
   `RHM_ASSERT_IMPLY(allocate_allowed, allocate_i, move_ok_o)
+  `RHM_ASSERT_IMPLY(clear_done_sent, clear_done_i, clear_sent_q)
 
 endmodule

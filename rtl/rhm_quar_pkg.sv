@@ -94,6 +94,34 @@ package rhm_quar_pkg;
     return bad;
   endfunction
 
+  // Command on the RPT line pair of a slot
+  function automatic ptr_cmd_t rpt_cmd(input ptr_op_e op, input slot_t slot, input row_t table_base,
+                                       input entry_t value);
+    ptr_cmd_t cmd;
+    cmd = '0;
+    cmd.op = op;
+    cmd.rpt = 1'b1;
+    cmd.line_a = rpt_line(slot, 1'b0, table_base);
+    cmd.line_b = rpt_line(slot, 1'b1, table_base);
+    cmd.entry = slot[BANK_W+:PTR_PER_LINE_W];
+    cmd.value = value;
+    return cmd;
+  endfunction
+
+  // Command on entry k of an FPT line pair
+  function automatic ptr_cmd_t fpt_cmd(input ptr_op_e op, input line_addr_t line,
+                                       input line_addr_t mirror, input entry_idx_t entry,
+                                       input entry_t value);
+    ptr_cmd_t cmd;
+    cmd = '0;
+    cmd.op = op;
+    cmd.line_a = line;
+    cmd.line_b = mirror;
+    cmd.entry = entry;
+    cmd.value = value;
+    return cmd;
+  endfunction
+
   function automatic entry_t line_entry(input line_t line, input entry_idx_t entry);
     return line[entry*ENTRY_W+:ENTRY_W];
   endfunction

@@ -16,9 +16,10 @@ module rhm_quar_start
     input logic        rst_ni,
     input static_cfg_t cfg_i,
 
-    input  logic            start_i,
+    input  logic            enable_i,
     input  logic            warm_i,
     output logic            done_o,
+    output logic            open_o,
     output slot_cnt_t [1:0] occupied_o,
     output logic      [1:0] lost_o,
     output logic            loss_o,
@@ -58,6 +59,29 @@ module rhm_quar_start
   } state_e;
 
   state_e state_q, state_d;
+
+  // The start runs once, when the block is first enabled after reset
+  logic started_q;
+  logic open_q;
+  logic start;
+
+  assign start = enable_i && !started_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      open_q    <= 1'b0;
+    end else begin
+      if (start) begin
+        started_q <= 1'b1;
+      end
+      if (done_o) begin
+        open_q <= 1'b1;
+      end
+    end
+  end
+
+  assign open_o = open_q;
 
   // Pointer-access unit
   logic ptr_valid;
@@ -101,7 +125,7 @@ module rhm_quar_start
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .table_base_i(cfg_i.table_base),
-      .start_i     (state_q == ST_IDLE && start_i && !warm_i),
+      .start_i     (state_q == ST_IDLE && start && !warm_i),
       .done_o      (cold_done),
       .loss_o      (cold_loss),
       .req_valid_o (cold_req_valid),
@@ -234,7 +258,7 @@ module rhm_quar_start
     scan_lost = 1'b0;
     case (state_q)
       ST_IDLE: begin
-        if (start_i) begin
+        if (start) begin
           state_d = warm_i ? ST_LINE : ST_COLD;
         end
       end
@@ -365,7 +389,7 @@ module rhm_quar_start
       state_q <= state_d;
       done_o  <= state_q == ST_DONE;
       loss_o  <= fault || scan_lost || cold_loss;
-      if (state_q == ST_IDLE && start_i) begin
+      if (state_q == ST_IDLE && start) begin
         cold_q      <= !warm_i;
         round_q     <= 1'b0;
         scan_col_q  <= '0;
@@ -449,6 +473,6 @@ module rhm_quar_start
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
   `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
-  `RHM_ASSERT_IMPLY(start_once, start_i, state_q == ST_IDLE)
+  `RHM_ASSERT_IMPLY(start_once, start, state_q == ST_IDLE)
 
 endmodule

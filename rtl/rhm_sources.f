@@ -35,6 +35,9 @@ rtl/rhm_quar_copy.sv
 rtl/rhm_quar_cold.sv
 rtl/rhm_quar_start.sv
 rtl/rhm_quar_halves.sv
+rtl/rhm_quar_intake.sv
+rtl/rhm_quar_drain.sv
+rtl/rhm_quar_vref.sv
 rtl/rhm_quar.sv
 rtl/rhm_remap_filter.sv
 rtl/rhm_remap_park.sv
