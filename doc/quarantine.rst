@@ -48,7 +48,8 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
      - rhm_remap parks every new request to X and every request to X that
        reaches a compare point (see below). A walk of X in flight is marked
        to be discarded.
-     - no request to X left in the three pipeline stages
+     - no request to X left in the three pipeline stages, for at most
+       ``HOLD_TIMEOUT`` (512) cycles
    * - 2 Copy read
      - P is read as one row burst into the copy buffer. The front end
        performs it after every earlier request-path transfer to P.
@@ -77,6 +78,15 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
    * - 9 Victims
      - The victims of P are refreshed once.
      -
+
+A request to X that has reached ``req_o`` stays there until the front end
+takes it, and the front end may hold it back while its own queue is full of
+demand for X's bank, which waits for act_allow and so for this very move. To
+avoid that deadlock, a move that has waited ``HOLD_TIMEOUT`` cycles at step 1
+is abandoned as under Copy below, before anything is copied: the install
+names X's present location, the hold is dropped, and a job goes to victim
+refresh, which needs only the injection port. An abandoned return is tried
+again by the drain.
 
 Pointer writes and their acknowledgements may complete in any order, and
 rhm_meta may hold any of them for a long time because its table row is due.
@@ -458,6 +468,8 @@ Errors
      - the line is written to S with ``poison`` set
    * - copy line timed out or refused, or copy write not acknowledged OK
      - the move is abandoned before its pointer writes, as under Copy
+   * - row still in the request path ``HOLD_TIMEOUT`` cycles after the hold
+     - the move is abandoned before its copy, as under Steps of a move
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
        name them, and the halves concerned are lost

@@ -281,6 +281,7 @@ module rhm_quar
   logic move_failed_q;
   logic moved_q;
   mit_job_t move_mit_q;
+  hold_wait_t hold_wait_q;
   row_addr_t src_row;
   row_addr_t dst_row;
 
@@ -453,10 +454,14 @@ module rhm_quar
         end
       end
 
+      // A request to the row that the front end does not take can wait on
+      // this very move through act_allow, so the move gives up after a while
       Q_HOLD: begin
         if (hold_empty_i) begin
           copy_start = 1'b1;
           state_d = Q_COPY_READ;
+        end else if (hold_wait_q == hold_wait_t'(HOLD_TIMEOUT)) begin
+          state_d = Q_INSTALL;
         end
       end
 
@@ -630,6 +635,7 @@ module rhm_quar
       move_failed_q   <= 1'b0;
       moved_q         <= 1'b0;
       move_mit_q      <= '0;
+      hold_wait_q     <= '0;
       copy_sel_q      <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -660,6 +666,10 @@ module rhm_quar
       if (state_q inside {Q_COPY_READ, Q_COPY_WRITE} && copy_done && copy_failed) begin
         move_failed_q <= 1'b1;
       end
+      if (state_q == Q_HOLD && state_d == Q_INSTALL) begin
+        move_failed_q <= 1'b1;
+      end
+      hold_wait_q <= (state_q == Q_HOLD) ? hold_wait_q + 1'b1 : '0;
 
       // A drain read that finds a row starts its return
       if (drain_read_done && !ptr_lost && drain_found) begin
