@@ -372,6 +372,8 @@ module tb_rhm_quar;
   int unsigned clears_done;
   int unsigned abandoned;
   int unsigned repairs_seen;
+  int unsigned repair_pulses;
+  int unsigned repair_writes;
   bit repair_lines[int];
   int unsigned ptr_fatal_seen;
   int unsigned loss_ptr_seen;

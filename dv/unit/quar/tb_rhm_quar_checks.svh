@@ -1147,6 +1147,23 @@ task automatic adopt_tables(row_addr_t moving, row_addr_t from, row_addr_t to, b
   filters_empty = occ.size() == 0;
 endtask
 
+function automatic bit line_rewrite(meta_client_e client);
+  return creq_valid[client] && creq_ready[client] && creq[client].op == META_WR &&
+      (&creq[client].mask) && table_row(creq[client].addr.row);
+endfunction
+
+// STAT_PTR_REPAIR against the whole-line pointer writes that follow it. A
+// rewrite that times out is sent again, so a pulse may have several writes.
+task automatic check_repair_reports();
+  if (line_rewrite(CLIENT_COPY)) repair_writes++;
+  if ((started || warm_start_running) && line_rewrite(CLIENT_INIT)) repair_writes++;
+  if (quar_stat[STAT_PTR_REPAIR]) repair_pulses++;
+  if (repair_pulses > repair_writes + 1) begin
+    fail($sformatf("%0d STAT_PTR_REPAIR pulses for %0d line rewrites", repair_pulses,
+                   repair_writes));
+  end
+endtask
+
 // One synchronous step of every model
 always @(posedge clk) begin
   cycle++;
@@ -1159,6 +1176,8 @@ always @(posedge clk) begin
     if (host_ready || out_valid || open || job_take || vref_valid) begin
       fail("a ready, valid or open_o is high in reset");
     end
+    repair_pulses = 0;
+    repair_writes = 0;
     meta_front_end();
     request_front_end();
   end else begin
@@ -1200,6 +1219,7 @@ always @(posedge clk) begin
     end
     if (!open && started) fail("open_o fell after the start");
     watch_clients();
+    check_repair_reports();
     watch_control();
     check_output();
     host_drive();

@@ -189,6 +189,10 @@ task automatic final_checks();
            moves_done[MOVE_MIGRATE], moves_done[MOVE_ONWARD], moves_done[MOVE_RETURN], refusals,
            clears_done, resets_done);
   if (host_left == 0 || (host_reads_checked == 0 && !skip_tables)) fail("no request traffic");
+  if (repair_pulses > repair_writes || (repair_writes != 0 && repair_pulses == 0)) begin
+    fail($sformatf("%0d STAT_PTR_REPAIR pulses for %0d line rewrites at the end", repair_pulses,
+                   repair_writes));
+  end
 endtask
 
 // A boundary makes the halves that wait after a start free
