@@ -20,9 +20,8 @@ in order from half e mod 2, and a full half refuses further migrations (the
 row is then mitigated by victim refresh). During epoch e+1 the engine drains
 the other half by reading its RPT entries and returning every occupant to its
 home row, so a row comes back only in the next epoch. When the drain finds no
-occupant left, the half's filter is cleared and re-keyed, and the half can
-take migrations again. A half that is not drained and cleared when its turn
-comes takes no migrations.
+occupant left, the half's filter is cleared and re-keyed, and the half is
+ready for its next epoch.
 
 The engine runs one move at a time, because the copy buffer holds one row. A
 migration (home to slot), an onward move (slot to slot, for a row hammered in
@@ -49,7 +48,8 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
      - rhm_remap parks every new request to X and every request to X that
        reaches a compare point (see below). A walk of X in flight is marked
        to be discarded.
-     - no request to X left in the three pipeline stages
+     - no request to X left in the three pipeline stages, for at most
+       ``HOLD_TIMEOUT`` (512) cycles
    * - 2 Copy read
      - P is read as one row burst into the copy buffer. The front end
        performs it after every earlier request-path transfer to P.
@@ -78,6 +78,15 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
    * - 9 Victims
      - The victims of P are refreshed once.
      -
+
+A request to X that has reached ``req_o`` stays there until the front end
+takes it, and the front end may hold it back while its own queue is full of
+demand for X's bank, which waits for act_allow and so for this very move. To
+avoid that deadlock, a move that has waited ``HOLD_TIMEOUT`` cycles at step 1
+is abandoned as under Copy below, before anything is copied: the install
+names X's present location, the hold is dropped, and a job goes to victim
+refresh, which needs only the injection port. An abandoned return is tried
+again by the drain.
 
 Pointer writes and their acknowledgements may complete in any order, and
 rhm_meta may hold any of them for a long time because its table row is due.
@@ -336,10 +345,12 @@ and a half that has taken ``SLOTS_PER_HALF`` slots refuses further moves.
      - only a cold start leaves it
 
 Only the current half takes moves, and only while it is free or in use. A
-half that is still draining or clearing when its epoch comes takes no move
-in that epoch. A half cleared during epoch e+1 takes moves again in epoch
-e+2, a full refresh window after its slots were last filled, so no slot is
-used twice in one window.
+half that is still draining or clearing at the boundary that begins its
+epoch takes no move in that whole epoch, even when its clear ends early, and
+the jobs that would have moved a row into it go to victim refresh. A half
+cleared during epoch e+1 takes moves again in epoch e+2, a full refresh
+window after its slots were last filled, so no slot is used twice in one
+window.
 
 Copy
 ~~~~
@@ -427,8 +438,8 @@ Reports
      - a job that needed a move goes to victim refresh because of fail-safe
        mode, a disabled or unavailable half, a full half or the admission test
    * - ``LOSS_PTR``, ``ERR_PTR_FATAL``
-     - a pointer line is bad in both copies, or the warm start finds a table
-       fault
+     - a pointer line is bad in both copies, the warm start finds a table
+       fault, or the cold start gives up a line
 
 Errors
 ~~~~~~
@@ -457,9 +468,13 @@ Errors
      - the line is written to S with ``poison`` set
    * - copy line timed out or refused, or copy write not acknowledged OK
      - the move is abandoned before its pointer writes, as under Copy
+   * - row still in the request path ``HOLD_TIMEOUT`` cycles after the hold
+     - the move is abandoned before its copy, as under Steps of a move
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
        name them, and the halves concerned are lost
+   * - cold-start write timed out on all ``COLD_TRIES`` tries
+     - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, and both halves are lost
 
 Cold and warm start
 -------------------
@@ -478,11 +493,28 @@ accepted. It writes every line of the FPT rows, both copies, in every bank,
 as row bursts of zero lines with full byte masks, up to 64 outstanding, and
 only when all of them are acknowledged does it write the RPT rows the same
 way. FPT goes first so that a reset during the cold start never leaves an
-FPT entry that no RPT entry names, in case the next start is warm. When a
-write is acknowledged with ``CRSP_TIMEOUT``, its whole phase (FPT or RPT) is
-written again, because the writes are all zero and a repeat does no harm. Both halves end empty. In
-the full configuration the cold start writes 1,064,960 lines (about 3.5 ms
-at one line per two cycles), and in the reduced one 10,240.
+FPT entry that no RPT entry names, in case the next start is warm. Both
+halves end empty. In the full configuration the cold start writes 1,064,960
+lines (about 3.5 ms at one line per two cycles), and in the reduced one
+10,240.
+
+The writer (rhm_quar_cold) keeps two rows in flight, so the responses of
+one row come back while the next row is sent. A line acknowledged with
+``CRSP_TIMEOUT`` is marked in its row, and when every line of the row has
+been answered, the marked lines are written again in one more burst of that
+row (``BURST_NONE`` if only one is left). Only the lines that timed out are
+repeated, so a loss costs one line and not a phase. A line is written at
+most ``COLD_TRIES`` (4) times. A line that times out on every try is given
+up: ``LOSS_PTR`` and ``ERR_PTR_FATAL`` pulse and both halves end in the lost
+state, because a table line that may hold old entries must never be trusted.
+
+This bounds the start. It sends at most 4 x 1,064,960 writes in the full
+configuration and 4 x 10,240 in the reduced one, and it ends when rhm_meta
+has answered the last of them, each within its time-out once granted. A
+repeated line can wait in rhm_meta while its timed-out write is still a
+zombie (see "Time-outs and late writes" under rhm_meta). For example, with
+0.3% of the writes timing out, a reduced cold start sends about 10,271
+writes.
 
 A warm start keeps DRAM. After a reset, rhm_meta issues nothing until
 ``meta_idle_i`` is high, so every pointer write and copy that the front end

@@ -29,12 +29,15 @@ module rhm_quar_halves
     input logic            drain_end_i,
     input logic            drain_lost_i,
     input logic            drain_half_i,
+    input logic            clear_take_i,
+    input logic            clear_sent_i,
     input logic            clear_done_i,
-    input logic            clear_half_i,
     input logic            start_done_i,
     input slot_cnt_t [1:0] start_occupied_i,
     input logic      [1:0] start_lost_i,
 
+    output logic        clear_pick_o,
+    output logic        clear_half_o,
     output half_e [1:0] half_o,
     output slot_t       next_slot_o,
     output logic        move_ok_o
@@ -55,6 +58,7 @@ module rhm_quar_halves
   slot_t [1:0] slot_q, slot_d;
   logic half_open;
   logic half_full;
+  logic skip_q;
 
   // Each half keeps its next slot beside its count, so no add lies between the
   // count and the slot
@@ -127,6 +131,30 @@ module rhm_quar_halves
     end
   end
 
+  // Filter clear of a drained half, one at a time
+  logic clear_half_q;
+  logic clear_sent_q;
+
+  assign clear_pick_o = !clear_sent_q && (half_q[0] == HALF_CLEAR || half_q[1] == HALF_CLEAR);
+  assign clear_half_o = clear_half_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_half_q <= 1'b0;
+      clear_sent_q <= 1'b0;
+    end else begin
+      if (clear_take_i) begin
+        clear_half_q <= half_q[1] == HALF_CLEAR && half_q[0] != HALF_CLEAR;
+      end
+      if (clear_sent_i) begin
+        clear_sent_q <= 1'b1;
+      end
+      if (clear_done_i) begin
+        clear_sent_q <= 1'b0;
+      end
+    end
+  end
+
   // Half states, slot counters and occupancy
   always_comb begin
     half_d = half_q;
@@ -167,9 +195,9 @@ module rhm_quar_halves
       half_d[drain_half_i] = HALF_LOST;
     end
     if (clear_done_i) begin
-      half_d[clear_half_i]  = HALF_FREE;
-      alloc_d[clear_half_i] = '0;
-      slot_d[clear_half_i]  = half_base(clear_half_i);
+      half_d[clear_half_q]  = HALF_FREE;
+      alloc_d[clear_half_q] = '0;
+      slot_d[clear_half_q]  = half_base(clear_half_q);
     end
 
     if (start_done_i) begin
@@ -185,6 +213,19 @@ module rhm_quar_halves
           half_d[half] = HALF_WAIT;
         end
       end
+    end
+  end
+
+  // A half that its epoch finds still draining or clearing sits that epoch
+  // out, even when its clear ends early, so that its slots are not reused
+  // within one refresh window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= 1'b0;
+    end else if (start_done_i) begin
+      skip_q <= 1'b0;
+    end else if (epoch_i.boundary) begin
+      skip_q <= half_q[cur] inside {HALF_DRAIN, HALF_CLEAR};
     end
   end
 
@@ -205,7 +246,7 @@ module rhm_quar_halves
 
   // The admission test follows the current half a few cycles late, so nothing
   // is allocated in the boundary cycle
-  assign move_ok_o = !epoch_i.boundary && half_open && !half_full && admit_q;
+  assign move_ok_o = !epoch_i.boundary && !skip_q && half_open && !half_full && admit_q;
   assign half_o = half_q;
   assign next_slot_o = slot_q[cur];
 
@@ -222,5 +263,6 @@ module rhm_quar_halves
       slot_follows_count,
       slot_q[0] == slot_t'(alloc_q[0]) && slot_q[1] == slot_t'(alloc_q[1]) + slot_t'(SLOTS_PER_HALF))
   `RHM_ASSERT_IMPLY(allocate_allowed, allocate_i, move_ok_o)
+  `RHM_ASSERT_IMPLY(clear_done_sent, clear_done_i, clear_sent_q)
 
 endmodule

@@ -18,6 +18,14 @@ package rhm_quar_pkg;
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [LINE_BITS-1:0] line_t;
 
+  // Writes of one line in a cold start before it is given up
+  localparam int unsigned COLD_TRIES = 4;
+
+  // Cycles a move waits for its row to leave the request path before it is
+  // abandoned
+  localparam int unsigned HOLD_TIMEOUT = 512;
+  typedef logic [$clog2(HOLD_TIMEOUT+1)-1:0] hold_wait_t;
+
   // Copy buffer and the line counters of a row burst
   localparam int unsigned LINE_CNT_W = $clog2(LINES_PER_ROW + 1);
   typedef logic [LINE_CNT_W-1:0] line_cnt_t;
@@ -89,6 +97,34 @@ package rhm_quar_pkg;
           fpt_entry_bad(line[k*ENTRY_W+:ENTRY_W]);
     end
     return bad;
+  endfunction
+
+  // Command on the RPT line pair of a slot
+  function automatic ptr_cmd_t rpt_cmd(input ptr_op_e op, input slot_t slot, input row_t table_base,
+                                       input entry_t value);
+    ptr_cmd_t cmd;
+    cmd = '0;
+    cmd.op = op;
+    cmd.rpt = 1'b1;
+    cmd.line_a = rpt_line(slot, 1'b0, table_base);
+    cmd.line_b = rpt_line(slot, 1'b1, table_base);
+    cmd.entry = slot[BANK_W+:PTR_PER_LINE_W];
+    cmd.value = value;
+    return cmd;
+  endfunction
+
+  // Command on entry k of an FPT line pair
+  function automatic ptr_cmd_t fpt_cmd(input ptr_op_e op, input line_addr_t line,
+                                       input line_addr_t mirror, input entry_idx_t entry,
+                                       input entry_t value);
+    ptr_cmd_t cmd;
+    cmd = '0;
+    cmd.op = op;
+    cmd.line_a = line;
+    cmd.line_b = mirror;
+    cmd.entry = entry;
+    cmd.value = value;
+    return cmd;
   endfunction
 
   function automatic entry_t line_entry(input line_t line, input entry_idx_t entry);
