@@ -48,6 +48,10 @@ Sizes
      - 8
      - 8
      - 8
+   * - Repair queue entries
+     - 8
+     - 8
+     - 8
 
 The row id of a request is ``{rank, bg, ba, row}``, the packed
 ``row_addr_t``.
@@ -278,10 +282,14 @@ leaves with ``error``. Once the entry is free, a later request to that row
 misses in the cache again, parks, and walks both copies again. It leaves with
 ``error`` if both are still bad, and the loss and fatal error pulse again.
 
-``repair_o`` is a register. A repair found while the register still waits
-for ``repair_ready_i`` is dropped, so that ``walk_rsp_ready_o`` never has to
-fall (which would hold back the responses of ``rhm_quar``'s copy). The bad
-line is reported again by the next walk that reads it.
+Repairs wait in a queue of eight entries, which drives ``repair_*``.
+``rhm_quar`` takes one only between moves, so several can be waiting. To
+keep ``walk_rsp_ready_o`` high (a low one would hold back the responses of
+``rhm_quar``'s copy) and still keep every repair, a walk request is picked
+only while the number of queued repairs plus the number of walks in flight
+(the new one included) is at most eight. Every walk in flight can then add
+its repair. With many repairs waiting, walks pause until ``rhm_quar`` takes
+some.
 
 Release
 -------

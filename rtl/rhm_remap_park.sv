@@ -188,15 +188,16 @@ module rhm_remap_park
   logic pick_mirror_q;
   logic pick_load;
   index_t pick_idx;
+  logic repair_room;
 
   assign pick_idx  = first_set(want_walk);
-  assign pick_load = (!pick_valid_q || walk_req_ready_i) && (|want_walk);
+  assign pick_load = (!pick_valid_q || walk_req_ready_i) && (|want_walk) && repair_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
     end else if (!pick_valid_q || walk_req_ready_i) begin
-      pick_valid_q <= |want_walk;
+      pick_valid_q <= pick_load;
     end
   end
 
@@ -404,36 +405,50 @@ module rhm_remap_park
     end
   end
 
-  // Repair register; a repair that finds it full is dropped
-  logic repair_valid_q;
-  ptr_repair_t repair_q;
-  logic repair_load;
+  // Repair queue. A walk is picked only while the queue has room for a repair
+  // from every walk in flight and the new one, so no repair is ever dropped
+  // and walk_rsp_ready_o can stay high.
+  localparam int unsigned REPAIR_COUNT_W = $clog2(ENTRIES + 1);
 
-  assign repair_load = eval_fill && eval_mirror && (!repair_valid_q || repair_ready_i);
+  logic repair_push;
+  ptr_repair_t repair_new;
+  logic [REPAIR_COUNT_W-1:0] repair_count;
+  logic [INDEX_W:0] busy_count;
+  logic repair_push_ok;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      repair_valid_q <= 1'b0;
-    end else if (repair_load) begin
-      repair_valid_q <= 1'b1;
-    end else if (repair_ready_i) begin
-      repair_valid_q <= 1'b0;
+  assign repair_push = eval_fill && eval_mirror;
+
+  always_comb begin
+    repair_new.bad_line = fpt_line(bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row,
+                                   1'b0, table_base_i);
+    repair_new.good_line = fpt_line(bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row,
+                                    1'b1, table_base_i);
+  end
+
+  always_comb begin
+    busy_count = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      busy_count += (INDEX_W + 1)'(busy_q[entry]);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (repair_load) begin
-      repair_q.bad_line <= fpt_line(
-          bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row, 1'b0, table_base_i
-      );
-      repair_q.good_line <= fpt_line(
-          bank_of(eval_row.rank, eval_row.bg, eval_row.ba), eval_row.row, 1'b1, table_base_i
-      );
-    end
-  end
+  assign repair_room = (32'(repair_count) + 32'(busy_count)) < ENTRIES;
 
-  assign repair_valid_o = repair_valid_q;
-  assign repair_o = repair_q;
+  rhm_fifo #(
+      .WIDTH($bits(ptr_repair_t)),
+      .DEPTH(ENTRIES)
+  ) u_repair (
+      .clk_i,
+      .rst_ni,
+      .flush_i    (1'b0),
+      .in_valid_i (repair_push),
+      .in_ready_o (repair_push_ok),
+      .in_data_i  (repair_new),
+      .out_valid_o(repair_valid_o),
+      .out_ready_i(repair_ready_i),
+      .out_data_o (repair_o),
+      .count_o    (repair_count)
+  );
 
   // Event pulses
   logic fatal_q;
@@ -459,6 +474,7 @@ module rhm_remap_park
   // Checks
   `RHM_ASSERT_HANDSHAKE(WalkReq, walk_req_valid_o, walk_req_ready_i, walk_req_o)
   `RHM_ASSERT_HANDSHAKE(Repair, repair_valid_o, repair_ready_i, repair_o)
+  `RHM_ASSERT_IMPLY(RepairNeverDropped, repair_push, repair_push_ok)
   `RHM_ASSERT_IMPLY(PushHasRoom, push_i, push_ok_o)
   `RHM_ASSERT_IMPLY(RspTagInRange, walk_rsp_valid_i, 32'(walk_rsp_i.ctag) < ENTRIES)
   `RHM_ASSERT_IMPLY(RspToBusyEntry, walk_rsp_valid_i, busy_q[capture_idx] && valid_q[capture_idx])
