@@ -32,7 +32,7 @@ Sizes
      - 23
      - 16
      - 6
-   * - Filter per half, two parts of 32,768 bits
+   * - Filter per half, two parts of 4,096 words of 8 bits
      - 8 KiB
      - 8 KiB
      - 8 KiB
@@ -109,7 +109,8 @@ when all of the following hold:
 
 * ``open_i`` is high and was high in the previous cycle, and the start-up
   clear has ended;
-* no filter clear is waiting to start (see "Filter clear");
+* no filter clear is waiting to start (see "Filter clear"), and no install
+  is waiting to read its filter words (see "Install port");
 * the skid register and S2 are empty, and S1 and S3 are not both full;
 * no park entry has a request ready to be released;
 * at least two park entries are free, and no queue holds more than two
@@ -130,8 +131,11 @@ Each half h has a filter of 65,536 bits in two parts of 32,768 bits. A row
 sets one bit in each part, chosen by a hash of the row id with one key per
 part, K(h,0) and K(h,1), each ``W`` bits. A request is positive when, in
 either half, both of its bits are set. The four parts are 1R1W RAMs
-(``rhm_ram_1r1w``) of 32,768 one-bit words, so setting a bit is a single write
-and needs no read.
+(``rhm_ram_1r1w``) of 4,096 words of 8 bits. The upper 12 bits of a 15-bit
+hash index select the word and the lower 3 bits the bit in it. We use 8-bit
+words so that a clear writes 8 bits per cycle and takes 4,096 cycles. The
+price is that setting a bit needs a read of its word first (see "Install
+port"), which is rare.
 
 The hash of row id r with key K is computed in one cycle without a multiplier:
 
@@ -166,7 +170,9 @@ drain empties a half every other epoch. Three functions would need six filter
 parts for a small further gain.
 
 A parity error on a filter read counts as a set bit, so the request looks up
-the cache. ``ram_inject_i[RAMI_BLOOM]`` is given to all four filter RAMs.
+the cache. A parity error on the read of an install makes the install write
+the whole word with ones, which only adds false positives until the next
+clear. ``ram_inject_i[RAMI_BLOOM]`` is given to all four filter RAMs.
 
 Keys
 ----
@@ -199,7 +205,8 @@ A direct-mapped cache needs no search and no read before a write, so every
 write is one cycle on the write port and never takes the read port from a
 request. Three writers share the write port, in this priority:
 
-#. the start-up clear, which writes every entry invalid;
+#. the start-up clear, which writes every entry invalid, one per cycle, in
+   the 4,096 cycles of the filter sweep;
 #. a fill from a walk that answered (slot, or negative for an empty FPT
    entry);
 #. an install from ``rhm_quar`` (``INSTALL_MOVE``: the slot,
@@ -214,7 +221,7 @@ read counts as a miss, and the fill of that walk rewrites the entry.
 
 A read and a write of the same RAM address in one cycle return an undefined
 word from the wrapper. The unit compares the addresses and takes the written
-value instead (the new cache entry, or a set filter bit).
+value instead (the new cache entry, or the written filter word).
 
 Park entries and walks
 ----------------------
@@ -310,9 +317,9 @@ after the last one in which ``hold_valid_i`` is high, and in the cycle after
 the install's filter and cache writes, whichever is later. So X stays in the
 S1 compare in the cycle after those writes, as rule 5 of the remap ordering
 asks, also when the install had to wait for a fill. For example, with the
-install handshake in cycle i and ``hold_valid_i`` low from i+1, the writes
-are done in i+1 (or later, behind a fill), and the hold is applied up to
-i+2.
+install handshake of a move in cycle i and ``hold_valid_i`` low from i+1,
+the filter words are read in i+1, written with the cache entry in i+3 (or
+later, behind a fill or a busy S1), and the hold is applied up to i+4.
 
 While the hold is applied:
 
@@ -335,12 +342,12 @@ Filter clear
 ------------
 
 When ``clear_valid_i`` is seen, ``req_ready_o`` falls in the next cycle. The
-clear starts, with ``clear_ready_o`` high for one cycle, when S1, S2, S3 and
-the skid register are empty. This is stricter than the rule of the
-quarantine specification and costs at most four cycles. ``req_ready_o`` is
+clear starts, with ``clear_ready_o`` high for one cycle, when S1, S2, S3, the
+skid register and the install register are empty. This is stricter than the
+rule of the quarantine specification and costs a few cycles. ``req_ready_o`` is
 high again in the next cycle. From that cycle the filter of half
 ``clear_half_i`` reads negative, and its two parts are written with zeros,
-one word of each per cycle, for 32,768 cycles. In the last of these cycles
+one word of each per cycle, for 4,096 cycles. In the last of these cycles
 its keys are reloaded. ``clear_done_o`` pulses in the next cycle, from which
 the filter is read normally with the new keys.
 
@@ -352,9 +359,9 @@ Start-up
 
 After reset the filter RAMs and the pointer cache hold unknown data. The
 unit writes zeros into every filter word and every cache entry, which takes
-32,768 cycles. Until then ``req_ready_o``, ``install_ready_o`` and
-``clear_ready_o`` are low. ``rhm_quar``'s start is much longer, so this wait
-is not seen at the top.
+4,096 cycles. Until then ``req_ready_o``, ``install_ready_o`` and
+``clear_ready_o`` are low. A cold or warm start of ``rhm_quar`` takes longer,
+so the wait is normally not seen at the top.
 
 Requests inside the unit at a reset (in a stage, the skid register or a
 park entry) are lost, as the interface specification states.
@@ -363,9 +370,18 @@ Install port
 ------------
 
 ``install_ready_o`` is high when the install register is empty and the
-start-up clear has ended. An install is taken into the register and done in
-the next cycle in which no fill writes the cache and its filter half is not
-being cleared.
+start-up clear has ended. An install that sets filter bits first reads the
+two words of its row in the filter of the slot's half. It does so in a cycle
+in which S1 is empty and the half is not being cleared, and ``req_ready_o``
+is low from the cycle after the install is taken until that read, so that no
+request uses the read port. The words arrive in the next cycle and are kept
+in a register. From the cycle after that, the install writes the words with
+the row's bits set, and the cache entry, in the first cycle in which no fill
+writes the cache. An ``INSTALL_RETURN`` needs no read and is done in the
+first cycle without a fill. A filter clear does not start while the install
+register is full, so the words cannot change between the read and the
+write. With no fill and no clear, an install is done three cycles after it
+is taken, and the hold is applied up to the cycle after that.
 
 .. list-table::
    :header-rows: 1

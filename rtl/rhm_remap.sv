@@ -159,7 +159,8 @@ module rhm_remap
   logic [1:0] bloom_positive;
   logic [1:0] clearing;
   logic init_busy;
-  logic [14:0] init_addr;
+  logic [11:0] init_addr;
+  logic inst_set_read;
   logic inst_exec;
   logic inst_half;
   logic inst_sets_bit;
@@ -173,6 +174,7 @@ module rhm_remap
       .read_i       (accept),
       .read_row_i   (in_row_id),
       .positive_o   (bloom_positive),
+      .set_read_i   (inst_set_read),
       .set_i        (inst_exec && inst_sets_bit),
       .set_half_i   (inst_half),
       .set_row_i    (inst_q.row),
@@ -295,11 +297,18 @@ module rhm_remap
       .err_inject_i(ram_inject_i[RAMI_PCACHE])
   );
 
-  // Install: waits for a fill and for a clear of its half
+  // Install: reads the filter words of its row while S1 is empty and no
+  // request is accepted, then writes them and the cache entry once no fill
+  // takes the cache write port
+  logic inst_read_q;
+  logic inst_word_q;
+  logic inst_read_want;
+
   assign inst_half = upper_half(inst_q.slot);
   assign inst_sets_bit = inst_q.kind != INSTALL_RETURN;
-  assign inst_exec = inst_valid_q && !fill && !(inst_sets_bit &&
-      (clearing[inst_half] || (clear_start && (clear_half_q == inst_half))));
+  assign inst_read_want = inst_valid_q && inst_sets_bit && !inst_read_q && !clearing[inst_half];
+  assign inst_set_read = inst_read_want && !s1_valid_q;
+  assign inst_exec = inst_valid_q && !fill && (!inst_sets_bit || inst_word_q);
   assign inst_dest = (inst_q.kind == INSTALL_MOVE) ? slot_location(
       inst_q.slot, quar_base_q
   ) : inst_q.row;
@@ -308,10 +317,19 @@ module rhm_remap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inst_valid_q <= 1'b0;
+      inst_read_q  <= 1'b0;
+      inst_word_q  <= 1'b0;
     end else if (install_valid_i && install_ready_o) begin
       inst_valid_q <= 1'b1;
+      inst_read_q  <= 1'b0;
+      inst_word_q  <= 1'b0;
     end else if (inst_exec) begin
       inst_valid_q <= 1'b0;
+      inst_read_q  <= 1'b0;
+      inst_word_q  <= 1'b0;
+    end else begin
+      inst_read_q <= inst_read_q || inst_set_read;
+      inst_word_q <= inst_word_q || inst_read_q;
     end
   end
 
@@ -389,7 +407,7 @@ module rhm_remap
 
   assign pipe_blocked = skid_valid_q || s2_valid_q || (s1_valid_q && s3_valid_q) || rel_valid;
   assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !pipe_blocked &&
-      park_room;
+      park_room && !inst_read_want;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,7 +492,8 @@ module rhm_remap
   assign hold_empty_o = hold_empty_q;
 
   // Clear: wait for an empty pipeline, then start
-  assign clear_start = clear_pend_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !skid_valid_q;
+  assign clear_start = clear_pend_q && !s1_valid_q && !s2_valid_q && !s3_valid_q && !skid_valid_q &&
+      !inst_valid_q;
   assign clear_ready_o = clear_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

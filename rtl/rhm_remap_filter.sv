@@ -1,10 +1,12 @@
 // Keyed Bloom filters of the two quarantine halves
 //
-// Each half has two parts of 32,768 one-bit words, and a row sets one bit in
-// each, at a hash of the row id with the part's key. A read returns, one cycle
-// later, whether each half holds both bits of the row. After reset both
-// filters are written with zeros, and a clear does the same for one half and
-// then loads its keys afresh from the seed and a free-running LFSR.
+// Each half has two parts of 32,768 bits, and a row sets one bit in each, at a
+// hash of the row id with the part's key. The parts are RAMs of 4,096 words of
+// eight bits, so that a sweep writes eight bits per cycle, and a bit is set by
+// reading its word and writing it back. A read returns, one cycle later,
+// whether each half holds both bits of the row. After reset both filters are
+// written with zeros, and a clear does the same for one half and then loads
+// its keys afresh from the seed and a free-running LFSR.
 `include "rhm_assert.svh"
 
 module rhm_remap_filter
@@ -13,7 +15,10 @@ module rhm_remap_filter
 #(
     localparam int unsigned ROWID_W = $bits(row_addr_t),
     localparam int unsigned INDEX_W = 15,
-    localparam int unsigned DEPTH   = 1 << INDEX_W
+    localparam int unsigned BIT_W   = 3,
+    localparam int unsigned WORD_W  = 1 << BIT_W,
+    localparam int unsigned ADDR_W  = INDEX_W - BIT_W,
+    localparam int unsigned DEPTH   = 1 << ADDR_W
 ) (
     input logic        clk_i,
     input logic        rst_ni,
@@ -26,7 +31,9 @@ module rhm_remap_filter
     input  row_addr_t       read_row_i,
     output logic      [1:0] positive_o,
 
-    // Bit set of an install
+    // Bit set of an install: read of the two words, then their write. No
+    // lookup may be made in the cycle of the read.
+    input logic      set_read_i,
     input logic      set_i,
     input logic      set_half_i,
     input row_addr_t set_row_i,
@@ -38,15 +45,18 @@ module rhm_remap_filter
     output logic       clear_done_o,
 
     // Start-up clear of both halves
-    output logic               init_busy_o,
-    output logic [INDEX_W-1:0] init_addr_o
+    output logic              init_busy_o,
+    output logic [ADDR_W-1:0] init_addr_o
 );
 
   typedef logic [ROWID_W-1:0] rowid_t;
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [BIT_W-1:0] bit_t;
+  typedef logic [WORD_W-1:0] word_t;
 
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
-  localparam index_t LAST_ADDR = index_t'(DEPTH - 1);
+  localparam addr_t LAST_ADDR = addr_t'(DEPTH - 1);
   localparam int unsigned FOLD_SHIFT = 8;
 
   `RHM_ASSERT_INIT(RowIdWidth, ROWID_W >= 3 && ROWID_W <= 32)
@@ -102,7 +112,7 @@ module rhm_remap_filter
   // Sweep state, shared by the start-up clear and the clear of one half
   logic init_q;
   logic [1:0] clearing_q;
-  index_t sweep_addr_q;
+  addr_t sweep_addr_q;
   logic sweep_last;
   logic clear_done_q;
 
@@ -117,7 +127,7 @@ module rhm_remap_filter
     end else begin
       clear_done_q <= 1'b0;
       if (init_q || (clearing_q != 2'b00)) begin
-        sweep_addr_q <= sweep_addr_q + index_t'(1);
+        sweep_addr_q <= sweep_addr_q + addr_t'(1);
       end
       if (sweep_last) begin
         init_q <= 1'b0;
@@ -154,8 +164,16 @@ module rhm_remap_filter
 
   // Filter parts
   logic [1:0][1:0] part_bit;
-  logic [1:0][1:0] forward_q;
   logic [1:0] blank_q;
+  logic set_capture_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_capture_q <= 1'b0;
+    end else begin
+      set_capture_q <= set_read_i;
+    end
+  end
 
   for (genvar half = 0; half < 2; half++) begin : gen_half
     logic sweeping;
@@ -163,27 +181,33 @@ module rhm_remap_filter
     assign sweeping = init_q || clearing_q[half];
 
     for (genvar part = 0; part < 2; part++) begin : gen_part
-      index_t read_addr;
-      index_t set_addr;
+      index_t read_index;
+      index_t set_index;
+      addr_t  read_addr;
       logic   write;
-      index_t write_addr;
-      logic   write_data;
-      logic   read_data;
+      addr_t  write_addr;
+      word_t  write_data;
+      word_t  read_data;
       logic   read_error;
+      bit_t   read_bit_q;
+      word_t  forward_word_q;
+      logic   forward_q;
+      word_t  set_word_q;
 
-      assign read_addr = bloom_hash(read_row_i, key_q[half][part]);
-      assign set_addr = bloom_hash(set_row_i, key_q[half][part]);
+      assign read_index = bloom_hash(read_row_i, key_q[half][part]);
+      assign set_index = bloom_hash(set_row_i, key_q[half][part]);
+      assign read_addr = set_read_i ? set_index[INDEX_W-1:BIT_W] : read_index[INDEX_W-1:BIT_W];
       assign write = sweeping || (set_i && (set_half_i == 1'(half)));
-      assign write_addr = sweeping ? sweep_addr_q : set_addr;
-      assign write_data = !sweeping;
+      assign write_addr = sweeping ? sweep_addr_q : set_index[INDEX_W-1:BIT_W];
+      assign write_data = sweeping ? '0 : (set_word_q | (word_t'(1) << set_index[BIT_W-1:0]));
 
       rhm_ram_1r1w #(
-          .WIDTH(1),
+          .WIDTH(WORD_W),
           .DEPTH(DEPTH)
       ) u_ram (
           .clk_i,
           .rst_ni,
-          .re_i   (read_i),
+          .re_i   (read_i || set_read_i),
           .raddr_i(read_addr),
           .rdata_o(read_data),
           .rerr_o (read_error),
@@ -193,18 +217,31 @@ module rhm_remap_filter
           .err_inject_i
       );
 
-      // A read of the word being set takes the set bit, because the RAM
-      // returns an undefined word for a read and write of one address
+      // A read of the word being written takes the written word, because the
+      // RAM returns an undefined word for a read and write of one address
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          forward_q[half][part] <= 1'b0;
-        end else if (read_i) begin
-          forward_q[half][part] <= write && write_data && (write_addr == read_addr);
+          forward_q <= 1'b0;
+          forward_word_q <= '0;
+          read_bit_q <= '0;
+        end else if (read_i || set_read_i) begin
+          forward_q <= write && (write_addr == read_addr);
+          forward_word_q <= write_data;
+          read_bit_q <= read_index[BIT_W-1:0];
+        end
+      end
+
+      // The word of a set, all ones after a parity error, so that a bad word
+      // only adds false positives
+      always_ff @(posedge clk_i) begin
+        if (set_capture_q) begin
+          set_word_q <= forward_q ? forward_word_q : (read_error ? '1 : read_data);
         end
       end
 
       // A parity error reads as a set bit
-      assign part_bit[half][part] = forward_q[half][part] || read_data || read_error;
+      assign part_bit[half][part] = forward_q ? forward_word_q[read_bit_q] :
+          (read_data[read_bit_q] || read_error);
     end
 
     // A half being cleared reads as negative
@@ -226,5 +263,8 @@ module rhm_remap_filter
 
   `RHM_ASSERT_IMPLY(ClearIdle, clear_start_i, !init_q && (clearing_q == 2'b00))
   `RHM_ASSERT_IMPLY(SetNotSweeping, set_i, !init_q && !clearing_q[set_half_i])
+  `RHM_ASSERT_IMPLY(SetReadNotSweeping, set_read_i, !init_q && !clearing_q[set_half_i])
+  `RHM_ASSERT_IMPLY(SetReadAlone, set_read_i, !read_i)
+  `RHM_ASSERT_IMPLY(ClearNotDuringSet, clear_start_i, !set_read_i && !set_capture_q)
 
 endmodule
