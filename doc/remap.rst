@@ -338,6 +338,18 @@ or X itself for a return), so the parked requests leave for the new location
 once the hold has ended and any discarded walk has returned. An entry whose
 hold ended without an install walks FPT.
 
+Two limits of the hold should be known. First, X's queue holds at most four
+requests, and ``req_ready_o`` is low while any queue holds three or more,
+because the unit cannot see the row of the next request before accepting
+it. A row that is hammered during its own move therefore stops all host
+traffic from its third held request until the release, which is the length
+of the copy and the pointer writes. Second, ``hold_empty_o`` waits for a
+request to X that is already offered on ``req_o`` (in S3 or the skid
+register), because a valid request cannot be taken back. If the front end
+refuses ``req_o`` until the move ends, for example because its queue is full
+of demand that ``act_allow_o`` holds for this very move, the move never
+starts its copy. Breaking that wait is up to ``rhm_quar`` or the front end.
+
 Filter clear
 ------------
 
