@@ -347,8 +347,10 @@ of the copy and the pointer writes. Second, ``hold_empty_o`` waits for a
 request to X that is already offered on ``req_o`` (in S3 or the skid
 register), because a valid request cannot be taken back. If the front end
 refuses ``req_o`` until the move ends, for example because its queue is full
-of demand that ``act_allow_o`` holds for this very move, the move never
-starts its copy. Breaking that wait is up to ``rhm_quar`` or the front end.
+of demand that ``act_allow_o`` holds for this very move, the move cannot
+start its copy. ``rhm_quar`` then abandons the move after ``HOLD_TIMEOUT``
+cycles (quarantine specification, Steps of a move), and the unit sees the
+install of the row's present location, as after a failed copy.
 
 Filter clear
 ------------
