@@ -45,11 +45,19 @@ With ``PRAC_WINDOW = W``, ``act_stop_o`` is high from the ``W + 4``\ th
 rising clock edge after the alert rises at ``alert_i`` (two synchronizer
 flops, the edge detector and the stop register). The scheduler may issue
 ACTs for ``L_ALLOW`` more cycles, so the last ACT can come ``W + 6`` cycles
-after the alert. Software therefore programs ``W`` as tABO_ACT in cycles less
-6, for example 102 for 180 ns at 600 MHz. For example, with ``W = 20`` and
-two RFMs per alert, an alert at cycle 0 raises ``act_stop_o`` at cycle 24,
-four RFMab are injected, and a rank's banks are released three cycles after
-its second RFMab is on the block's ``obs_i``.
+after the alert. ``W`` is therefore tABO_ACT in cycles less 6, and the reset
+value 102 gives the 180 ns of tABO_ACT at 600 MHz (108 cycles). For example,
+with ``W = 20`` and two RFMs per alert, an alert at cycle 0 raises
+``act_stop_o`` at cycle 24, four RFMab are injected, and a rank's banks are
+released three cycles after its second RFMab is on the block's ``obs_i``.
+
+The block watches the alert only while ``CTRL.ENABLE`` and ``ALERT_EN`` are
+both set, and the level seen before that does not count. An alert that is
+already high in the first cycle the block watches it, after a reset or when
+it is enabled, is therefore taken as a rising edge. The device still owes its
+back-off, and nothing else would ever serve it. The window then starts one
+cycle after ``cfg_i`` shows both bits set, so ``act_stop_o`` rises on the
+``W + 3``\ th edge after that.
 
 A rising edge during a back-off is kept and starts another back-off as soon
 as the current one ends. The level itself is not a request, so an alert that
@@ -134,6 +142,22 @@ refresh-row injections. ``rhm_vref`` counts an injection against its credits
 from the cycle it loads it, so a refresh-row injection that waits here is
 already counted.
 
+All-bank RFMs
+-------------
+
+Every RFM of the block is an RFMab, for three reasons. The alert does not
+say which bank reached its limit, so a back-off must be answered with RFMab,
+and an RFMab that the block sends for a rolling count or a proactive request
+also counts towards a back-off that is running. On a PRAC DIMM every bank
+mitigates its highest row in each RFMab, so one sent for one bank lowers the
+others too. And one RFMab credits all 32 banks of the rank, so it serves
+every bank of the rank that asks at once, and the request logic stays per
+rank with one RFM in flight. An RFMsb would credit only the bank of that number in each bank
+group, so the block would have to pick a bank number per request and keep
+one RFM in flight per bank number to serve a request once. The cost shows on
+DIMMs without PRAC, where the rolling counts alone are used: a rolling-count
+or proactive RFM then blocks the whole rank for tRFMab (see Limitations).
+
 Ports
 -----
 
@@ -167,7 +191,8 @@ Limitations
 
 - The block never injects RFMsb. On a DIMM without PRAC, a rolling-count or
   proactive RFM blocks the whole rank for tRFMab where an RFMsb would block
-  one bank per bank group.
+  one bank per bank group, and a bank at the stop level stops only its own
+  ACTs but waits for an RFM of the whole rank.
 - A rolling-count or proactive RFM waits while any RFM of the rank is
   unobserved, including an alert or fixed-interval RFM. Its bank stays
   stopped, if at the stop level, until then.

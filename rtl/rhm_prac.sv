@@ -100,11 +100,14 @@ module rhm_prac
       .q_o(alert_sync)
   );
 
+  // The previous level counts only while the block watches the alert, so an
+  // alert that is already high when the block is enabled is taken as a rise.
+  // DDR5 still owes the back-off for it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alert_prev_q <= 1'b0;
     end else begin
-      alert_prev_q <= alert_sync;
+      alert_prev_q <= alert_on_q && alert_sync;
     end
   end
 
