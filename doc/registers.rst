@@ -174,8 +174,9 @@ their fields. Reset values are those of the full configuration.
    * - 0x074
      - ``PRAC_WINDOW``
      - static
-     - 108
-     - [7:0] cycles from the alert to ``act_stop_o``
+     - 102
+     - [7:0] cycles that ACTs stay allowed after an alert, beyond the six
+       cycles of the block's own latency (tABO_ACT of 180 ns is 108 cycles)
    * - 0x078
      - ``PRAC_STUCK``
      - static

@@ -107,7 +107,7 @@
 #define RHM_PRAC_CTRL_RESET       0x00000000u
 #define RHM_PRAC_WINDOW           0x074u
 #define RHM_PRAC_WINDOW_MASK      0x000000FFu
-#define RHM_PRAC_WINDOW_RESET     108u
+#define RHM_PRAC_WINDOW_RESET     102u
 #define RHM_PRAC_STUCK            0x078u
 #define RHM_PRAC_STUCK_MASK       0x0000FFFFu
 #define RHM_PRAC_STUCK_RESET      4096u

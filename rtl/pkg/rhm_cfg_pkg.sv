@@ -146,7 +146,7 @@ package rhm_cfg_pkg;
   localparam int unsigned RAAIMT_DEFAULT = 32;
   localparam int unsigned RAAMMT_DEFAULT = 96;
   localparam int unsigned PRO_LEVEL_DEFAULT = 24;
-  localparam int unsigned ALERT_WINDOW_DEFAULT = 108;
+  localparam int unsigned ALERT_WINDOW_DEFAULT = 102;
   localparam int unsigned ALERT_STUCK_DEFAULT = 4096;
   localparam int unsigned FIXED_INTERVAL_DEFAULT = 2340;
 

@@ -177,7 +177,7 @@ module tb_rhm_regs;
     add_reg('h060, K_STATIC, 32'h3, 0, "QUAR_CTRL");
     add_reg('h064, K_STATIC, '1, 32'h9E37_79B9, "QUAR_KEY");
     add_reg('h070, K_STATIC, 32'h3F, 0, "PRAC_CTRL");
-    add_reg('h074, K_STATIC, 32'hFF, 108, "PRAC_WINDOW");
+    add_reg('h074, K_STATIC, 32'hFF, 102, "PRAC_WINDOW");
     add_reg('h078, K_STATIC, 32'hFFFF, 4096, "PRAC_STUCK");
     add_reg('h0C0, K_STATIC, field_mask(RAA_W), 32, "RAAIMT");
     add_reg('h0C4, K_STATIC, field_mask(RAA_W), 96, "RAAMMT");
