@@ -203,13 +203,13 @@ Limitations
 Verification
 ------------
 
-The PRAC tests at the top level belong to the test plan and are not yet in
-the repository. While writing the block we ran a throwaway harness (not
-committed) with a scheduler that issues ACTs on the ``act_stop_o`` value of
-two cycles earlier, executes injected RFMs after a random delay and keeps an
-independent count per bank. In it, a single bank hammered at the peak rate
-with slow RFMs peaked at exactly ``RAAMMT`` (96), random traffic at
-``RAAIMT = 8`` and ``RAAMMT = 12`` never passed 12, an alert at ``W = 20``
-raised the stop 24 cycles later and was released after two RFMab per rank, a
-stuck alert was reported once, the fixed interval gave one RFMab per rank per
-interval, and an idle rank took a proactive RFM.
+The block is tested at the top level by the ``top_prac_*`` tests on the build
+without the quarantine (``rtl/rhm_noquar.f``). Their device model keeps its
+own per-row PRAC counts and rolling counts from the observed stream, raises
+the alert, and checks that no ACT of any source reaches a bank more than
+``W + 6`` cycles after an alert before its RFMab, or at ``RAAMMT``. The
+verification document lists which of them pass. Before those tests existed
+we ran a throwaway harness (not committed) with a scheduler that issues ACTs
+on the ``act_stop_o`` value of two cycles earlier. In it, a single bank
+hammered at the peak rate with slow RFMs peaked at exactly ``RAAMMT`` (96),
+and random traffic at ``RAAIMT = 8`` and ``RAAMMT = 12`` never passed 12.
