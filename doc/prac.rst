@@ -53,9 +53,11 @@ released three cycles after its second RFMab is on the block's ``obs_i``.
 
 The block watches the alert only while ``CTRL.ENABLE`` and ``ALERT_EN`` are
 both set, and the level seen before that does not count. An alert that is
-already high in the first cycle the block watches it, after a reset or when
-it is enabled, is therefore taken as a rising edge. The device still owes its
-back-off, and nothing else would ever serve it. The window then starts one
+already high in the first cycle the block watches it, for example when
+software enables the block after a reset, is therefore taken as a rising
+edge. The device still owes its back-off, and nothing else would serve it.
+Edges made while the block was not watching are not counted, so however many
+there were, they get one back-off. The window then starts one
 cycle after ``cfg_i`` shows both bits set, so ``act_stop_o`` rises on the
 ``W + 3``\ th edge after that.
 
