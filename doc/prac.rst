@@ -54,12 +54,12 @@ released three cycles after its second RFMab is on the block's ``obs_i``.
 The block watches the alert only while ``CTRL.ENABLE`` and ``ALERT_EN`` are
 both set, and the level seen before that does not count. An alert that is
 already high in the first cycle the block watches it, for example when
-software enables the block after a reset, is therefore taken as a rising
-edge. The device still owes its back-off, and nothing else would serve it.
-Edges made while the block was not watching are not counted, so however many
-there were, they get one back-off. The window then starts one
-cycle after ``cfg_i`` shows both bits set, so ``act_stop_o`` rises on the
-``W + 3``\ th edge after that.
+software enables the block after a reset, is therefore taken as a rising edge.
+The device still owes its back-off, and nothing else would serve it. Edges
+made while the block was not watching are not counted, so however many there
+were, they get one back-off. The rise is then seen one cycle after ``cfg_i``
+shows both bits set, and ``act_stop_o`` rises on the ``W + 3``\ th clock edge
+after ``cfg_i`` shows them.
 
 A rising edge during a back-off is kept and starts another back-off as soon
 as the current one ends. The level itself is not a request, so an alert that
