@@ -100,9 +100,9 @@ module rhm_prac
       .q_o(alert_sync)
   );
 
-  // The previous level counts only while the block watches the alert, so an
-  // alert that is already high when the block is enabled is taken as a rise.
-  // DDR5 still owes the back-off for it.
+  // The previous level counts only while the block watches the alert. An
+  // alert that is already high when the block is enabled is taken as a rise,
+  // because the device still waits for its back-off.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alert_prev_q <= 1'b0;
