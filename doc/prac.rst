@@ -45,11 +45,21 @@ With ``PRAC_WINDOW = W``, ``act_stop_o`` is high from the ``W + 4``\ th
 rising clock edge after the alert rises at ``alert_i`` (two synchronizer
 flops, the edge detector and the stop register). The scheduler may issue
 ACTs for ``L_ALLOW`` more cycles, so the last ACT can come ``W + 6`` cycles
-after the alert. Software therefore programs ``W`` as tABO_ACT in cycles less
-6, for example 102 for 180 ns at 600 MHz. For example, with ``W = 20`` and
-two RFMs per alert, an alert at cycle 0 raises ``act_stop_o`` at cycle 24,
-four RFMab are injected, and a rank's banks are released three cycles after
-its second RFMab is on the block's ``obs_i``.
+after the alert. ``W`` is therefore tABO_ACT in cycles less 6, and the reset
+value 102 gives the 180 ns of tABO_ACT at 600 MHz (108 cycles). For example,
+with ``W = 20`` and two RFMs per alert, an alert at cycle 0 raises
+``act_stop_o`` at cycle 24, four RFMab are injected, and a rank's banks are
+released three cycles after its second RFMab is on the block's ``obs_i``.
+
+The block watches the alert only while ``CTRL.ENABLE`` and ``ALERT_EN`` are
+both set, and the level seen before that does not count. An alert that is
+already high in the first cycle the block watches it, for example when
+software enables the block after a reset, is therefore taken as a rising edge.
+The device still owes its back-off, and nothing else would serve it. Edges
+made while the block was not watching are not counted, so however many there
+were, they get one back-off. The rise is then seen one cycle after ``cfg_i``
+shows both bits set, and ``act_stop_o`` rises on the ``W + 3``\ th clock edge
+after ``cfg_i`` shows them.
 
 A rising edge during a back-off is kept and starts another back-off as soon
 as the current one ends. The level itself is not a request, so an alert that
@@ -134,6 +144,22 @@ refresh-row injections. ``rhm_vref`` counts an injection against its credits
 from the cycle it loads it, so a refresh-row injection that waits here is
 already counted.
 
+All-bank RFMs
+-------------
+
+Every RFM of the block is an RFMab, for three reasons. The alert does not
+say which bank reached its limit, so a back-off must be answered with RFMab,
+and an RFMab that the block sends for a rolling count or a proactive request
+also counts towards a back-off that is running. On a PRAC DIMM every bank
+mitigates its highest row in each RFMab, so one sent for one bank lowers the
+others too. And one RFMab credits all 32 banks of the rank, so it serves
+every bank of the rank that asks at once, and the request logic stays per
+rank with one RFM in flight. An RFMsb would credit only the bank of that number in each bank
+group, so the block would have to pick a bank number per request and keep
+one RFM in flight per bank number to serve a request once. The cost shows on
+DIMMs without PRAC, where the rolling counts alone are used: a rolling-count
+or proactive RFM then blocks the whole rank for tRFMab (see Limitations).
+
 Ports
 -----
 
@@ -167,7 +193,8 @@ Limitations
 
 - The block never injects RFMsb. On a DIMM without PRAC, a rolling-count or
   proactive RFM blocks the whole rank for tRFMab where an RFMsb would block
-  one bank per bank group.
+  one bank per bank group, and a bank at the stop level stops only its own
+  ACTs but waits for an RFM of the whole rank.
 - A rolling-count or proactive RFM waits while any RFM of the rank is
   unobserved, including an alert or fixed-interval RFM. Its bank stays
   stopped, if at the stop level, until then.
@@ -178,13 +205,13 @@ Limitations
 Verification
 ------------
 
-The PRAC tests at the top level belong to the test plan and are not yet in
-the repository. While writing the block we ran a throwaway harness (not
-committed) with a scheduler that issues ACTs on the ``act_stop_o`` value of
-two cycles earlier, executes injected RFMs after a random delay and keeps an
-independent count per bank. In it, a single bank hammered at the peak rate
-with slow RFMs peaked at exactly ``RAAMMT`` (96), random traffic at
-``RAAIMT = 8`` and ``RAAMMT = 12`` never passed 12, an alert at ``W = 20``
-raised the stop 24 cycles later and was released after two RFMab per rank, a
-stuck alert was reported once, the fixed interval gave one RFMab per rank per
-interval, and an idle rank took a proactive RFM.
+The block is tested at the top level by the ``top_prac_*`` tests on the build
+without the quarantine (``rtl/rhm_noquar.f``). Their device model keeps its
+own per-row PRAC counts and rolling counts from the observed stream, raises
+the alert, and checks that no ACT of any source reaches a bank more than
+``W + 6`` cycles after an alert before its RFMab, or at ``RAAMMT``. The
+verification document lists which of them pass. Before those tests existed
+we ran a throwaway harness (not committed) with a scheduler that issues ACTs
+on the ``act_stop_o`` value of two cycles earlier. In it, a single bank
+hammered at the peak rate with slow RFMs peaked at exactly ``RAAMMT`` (96),
+and random traffic at ``RAAIMT = 8`` and ``RAAMMT = 12`` never passed 12.
