@@ -299,7 +299,7 @@ module rhm_tb_device
   bit prac_alert_on = 1'b0;
   int unsigned prac_alert_level = 0;
   int unsigned prac_rfm_per_alert = 1;
-  int unsigned prac_window = 108;
+  int unsigned prac_window = 102;
   bit raa_check = 1'b0;
   int unsigned raaimt = 32;
   int unsigned raammt = 96;
@@ -312,6 +312,15 @@ module rhm_tb_device
   // Cycles from the alert edge to the last legal ACT beyond the window: two
   // synchronizer flops, the registered act_stop_o and the scheduler's L_ALLOW
   localparam int unsigned PRAC_ACT_LATENCY = 6;
+
+  // tABO_ACT, 180 ns at 600 MHz
+  localparam int unsigned T_ABO_ACT = 108;
+
+  // Last cycle after the alert edge with an ACT allowed: the DDR5 limit, and
+  // the programmed window when that is tighter
+  function automatic longint unsigned act_limit();
+    return (prac_window + PRAC_ACT_LATENCY < T_ABO_ACT) ? prac_window + PRAC_ACT_LATENCY : T_ABO_ACT;
+  endfunction
 
   // The alert pin changes at the falling clock edge, away from the sampling edge
   bit alert_pin = 1'b0;
@@ -341,6 +350,7 @@ module rhm_tb_device
   longint unsigned backoff_acts = 0;
   longint unsigned raa_acts = 0;
   longint unsigned backoff_late = 0;
+  longint unsigned backoffs_in_sr = 0;
 
   function automatic void prac_clear_counts();
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
@@ -367,11 +377,19 @@ module rhm_tb_device
     return 1'b1;
   endfunction
 
-  // The block restarts the back-off of a level it finds high once enabled
+  // Called at the enable write. A level that is high then starts one back-off
+  // in the block, like a rising edge, so the edges the device raised while
+  // the block was in reset or disabled merge into that one.
   function automatic void prac_release();
     prac_hold = 1'b0;
+    if (!alert_pin) backoffs.delete();
+    while (backoffs.size() > 1) void'(backoffs.pop_back());
+    if (alert_pin && backoffs.size() == 0) begin
+      backoff_t record;
+      backoffs.push_back(record);
+    end
     foreach (backoffs[i]) begin
-      backoffs[i].queued = i != 0;
+      backoffs[i].queued = 1'b0;
       backoffs[i].rise = cycle;
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin
         backoffs[i].rfms[r] = 0;
@@ -427,7 +445,7 @@ module rhm_tb_device
           end
           if (!prac_hold) begin
             foreach (backoffs[i]) begin
-              if (!backoffs[i].queued && cycle > backoffs[i].rise + prac_window + PRAC_ACT_LATENCY &&
+              if (!backoffs[i].queued && cycle > backoffs[i].rise + act_limit() &&
                   backoffs[i].rfms[obs_i.rank] < prac_rfm_per_alert) begin
                 backoff_acts++;
                 fail_once("backoff_act", $sformatf(
@@ -472,6 +490,12 @@ module rhm_tb_device
         // The pin falls for a few cycles before the next alert
         alert_low_until = cycle + 8;
         backoffs_done++;
+        for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+          if (backoffs[i].sr_cycles[r] != 0) begin
+            backoffs_in_sr++;
+            break;
+          end
+        end
         backoffs.delete(i);
         continue;
       end

@@ -153,6 +153,7 @@ task automatic program_block(input bit cold_boot);
   if (act_allow != '0) fail("act_allow high while the block is disabled");
   if (HAS_QUAR) program_quarantine();
   u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
+  if (PRAC_EN) u_device.prac_release();
 
   // The model's release returns it to the reset thresholds, so the shadow
   // values written above are handed to it afterwards

@@ -40,7 +40,7 @@ typedef struct {
 prac_knobs_t prac = '{
     enables: 0,
     rfm_per_alert: 1,
-    window: 108,
+    window: 102,
     stuck: 4096,
     raaimt: 32,
     raammt: 96,
@@ -91,7 +91,6 @@ task automatic start_prac_env(input bit cold_boot);
   end
   program_prac();
   program_block(cold_boot);
-  u_device.prac_release();
   u_host.enabled = 1'b1;
 endtask
 
@@ -559,7 +558,6 @@ task automatic test_prac_reset();
     join
     program_prac();
     program_block(1'b1);
-    u_device.prac_release();
     u_device.alert_drive = ALERT_DEVICE;
     wait_cycles(urange(2_000, 4_000));
   end
