@@ -122,8 +122,10 @@ task automatic prac_summary();
       u_device.rfm_seen[1], u_device.rfm_ab_rank[0], u_device.rfm_ab_rank[NUM_RANKS-1]);
   $display("%s: highest PRAC count %0d, highest RAA %0d, %0d metadata bursts suspended", TEST,
            u_device.prac_max, u_device.raa_max, u_sched.stat_suspends);
-  $display("%s: %0d ACTs in back-off, %0d ACTs at RAAMMT, %0d back-offs late", TEST,
-           u_device.backoff_acts, u_device.raa_acts, u_device.backoff_late);
+  $display(
+      "%s: %0d ACTs in back-off, %0d ACTs at RAAMMT, %0d back-offs late, %0d across self-refresh",
+      TEST, u_device.backoff_acts, u_device.raa_acts, u_device.backoff_late,
+      u_device.backoffs_in_sr);
 endtask
 
 // Alerts from the device's row counters while a few rows are hammered in each
@@ -283,8 +285,11 @@ task automatic test_prac_wave();
     fail($sformatf("only %0d alerts in the wave", u_device.alert_edges));
 endtask
 
-// Cycles in which act_stop held a bank with an injected or metadata ACT waiting
-longint unsigned stopped_own_acts = 0;
+// Bank-cycles in which act_stop held a bank while an injected or metadata ACT
+// to it waited in the scheduler, with the bank at the stop level of its
+// rolling count, and with every bank stopped for an alert
+longint unsigned stopped_own_raa = 0;
+longint unsigned stopped_own_backoff = 0;
 
 task automatic count_stopped_own_acts(input longint unsigned cycles);
   repeat (cycles) begin
@@ -293,14 +298,19 @@ task automatic count_stopped_own_acts(input longint unsigned cycles);
       bit waiting;
       waiting = u_sched.inj_act_q[b].size() != 0;
       foreach (meta_act_q[i]) if (meta_act_q[i].bank == b) waiting = 1'b1;
-      if (act_stop[b] && waiting) stopped_own_acts++;
+      if (act_stop[b] && waiting) begin
+        if (u_device.raa[b] + 2 >= prac.raammt) stopped_own_raa++;
+        if (act_stop == '1 && u_device.backoffs.size() != 0) stopped_own_backoff++;
+      end
     end
   end
 endtask
 
-// Victim-refresh and metadata ACTs to banks held at RAAMMT, and during alert
-// back-off. RAAMMT is low and the injection port slow, so that banks sit at
-// RAAMMT while the block's own ACTs wait.
+// Victim-refresh and metadata ACTs to banks at the stop level and during
+// alert back-off. RAAIMT equals RAAMMT, so that a bank stops at RAAMMT - 2
+// and stays stopped until its RFM, while the slow injection port keeps
+// victim-refresh ACTs of the hammered banks waiting. Alerts are driven
+// between the hammer rounds.
 task automatic test_prac_raammt();
   knobs.refs_per_epoch = 64;
   knobs.traffic = TRAFFIC_HOT;
@@ -309,7 +319,7 @@ task automatic test_prac_raammt();
   watchdog_limit = 1_500_000;
   add_hot_groups(4, 7);
   prac.enables = PRAC_ALERT_EN | PRAC_RAA_EN;
-  prac.raaimt = 8;
+  prac.raaimt = 16;
   prac.raammt = 16;
   prac.alert_level = 96;
   start_prac_env(1'b1);
@@ -326,16 +336,32 @@ task automatic test_prac_raammt();
       end
       wait_host_empty(200_000);
     end
+    begin
+      wait_cycles(5_000);
+      for (int k = 0; k < 12; k++) begin
+        wait_cycles(urange(4_000, 8_000));
+        u_device.alert_drive = ALERT_HIGH;
+        wait_cycles(4);
+        u_device.alert_drive = ALERT_DEVICE;
+      end
+    end
   join
   knobs.traffic = TRAFFIC_NONE;
   prac_summary();
-  $display("%s: %0d bank-cycles of act_stop with the block's own ACT waiting", TEST,
-           stopped_own_acts);
+  $display(
+      "%s: bank-cycles of act_stop with the block's own ACT waiting: %0d at the stop level, %0d in back-off",
+      TEST, stopped_own_raa, stopped_own_backoff);
   if (stat_acts[SRC_META] == 0 || stat_acts[SRC_INJECT] == 0) begin
     fail("the test produced no metadata or no injected ACTs");
   end
-  if (stopped_own_acts == 0) fail("act_stop never held a bank with an own ACT waiting");
-  if (u_device.raa_max < prac.raammt) fail("no bank reached RAAMMT");
+  if (stopped_own_raa == 0)
+    fail("act_stop never held a bank at the stop level with an own ACT waiting");
+  if (stopped_own_backoff == 0)
+    fail("act_stop never held a bank in back-off with an own ACT waiting");
+  if (u_device.raa_max + 2 < prac.raammt) begin
+    fail($sformatf("no bank reached the stop level, highest RAA %0d", u_device.raa_max));
+  end
+  if (u_device.alert_edges < 12) fail($sformatf("only %0d alerts raised", u_device.alert_edges));
 endtask
 
 // An alert while the front end holds a metadata row burst open
@@ -485,7 +511,10 @@ task automatic test_prac_pro();
 endtask
 
 // Every mechanism on, thresholds rewritten and ranks put in self-refresh
-// under hot traffic and a double-sided attack
+// under hot traffic and a double-sided attack. The rolling-count, proactive
+// and fixed RFMs keep every row's count near RAAIMT, so the device's alert
+// level is programmed below it, as its mode registers allow. An alert is
+// also driven while a rank is in self-refresh.
 task automatic test_prac_thresholds();
   knobs.refs_per_epoch = 24;
   knobs.traffic = TRAFFIC_HOT;
@@ -495,7 +524,7 @@ task automatic test_prac_thresholds();
   add_hot_groups(3, 11);
   prac.enables = PRAC_ALERT_EN | PRAC_RAA_EN | PRAC_PRO_EN | PRAC_FIXED_EN;
   prac.rfm_per_alert = 2;
-  prac.alert_level = 64;
+  prac.alert_level = 20;
   prac.raaimt = 24;
   prac.raammt = 64;
   prac.pro_level = 16;
@@ -523,12 +552,25 @@ task automatic test_prac_thresholds();
       hammer_row(6, neighbor(6, victim, -1), 1);
       hammer_row(6, neighbor(6, victim, 1), 1);
     end
+    if (step == 1 || step == 2) begin
+      longint unsigned end_cycle;
+      end_cycle = cycle + 20_000;
+      while (!u_device.in_self_refresh[0] && cycle < end_cycle) @(posedge clk);
+      if (!u_device.in_self_refresh[0]) fail("rank 0 never entered self-refresh");
+      wait_cycles(urange(100, 1_000));
+      u_device.alert_drive = ALERT_HIGH;
+      wait_cycles(4);
+      u_device.alert_drive = ALERT_DEVICE;
+    end
     wait_boundaries(1, 200_000);
   end
   wait_host_empty(200_000);
   knobs.traffic = TRAFFIC_NONE;
   prac_summary();
-  if (u_device.alert_edges == 0) fail("no alert was raised");
+  if (u_device.alert_edges < 4) fail($sformatf("only %0d alerts raised", u_device.alert_edges));
+  if (u_device.backoffs_in_sr < 2) begin
+    fail($sformatf("only %0d back-offs ran across self-refresh", u_device.backoffs_in_sr));
+  end
 endtask
 
 // Resets of the block alone in mid-back-off, with the alert rising in the
