@@ -364,43 +364,81 @@ task automatic test_prac_raammt();
   if (u_device.alert_edges < 12) fail($sformatf("only %0d alerts raised", u_device.alert_edges));
 endtask
 
-// An alert while the front end holds a metadata row burst open
+// Alerts while the quarantine's copy engine holds a metadata row burst open,
+// on the build with both features. After the first boundary, rows of several
+// banks are hammered past T_H one after another so that they move. A burst
+// must be closed for the RFMs and its row activated again afterwards. The
+// device counts that extra ACT like any other, in its disturbance oracle and
+// in the rolling count it checks against RAAMMT. The scheduler's queue is
+// deep, so that demand held by act_allow during a move never fills it and
+// the move's own transfer always gets in.
 task automatic test_prac_burst();
   int unsigned found;
-  knobs.refs_per_epoch = 64;
-  knobs.traffic = TRAFFIC_HOT;
-  knobs.traffic_percent = 60;
+  bit hammer_done;
+  if (!QUAR_EN) $fatal(1, "%s: needs the build with the quarantine", TEST);
+  quar_knobs();
+  knobs.refs_per_epoch = 32;
+  knobs.traffic_percent = 10;
+  knobs.pending_max = 256;
   watchdog_limit = 900_000;
-  add_hot_groups(6, 3);
-  prac.enables = PRAC_ALERT_EN;
+  prac.enables = PRAC_ALERT_EN | PRAC_RAA_EN;
   prac.rfm_per_alert = 2;
   start_prac_env(1'b1);
+  wait_boundaries(1, 200_000);
+
   found = 0;
-  for (int round = 0; round < 6; round++) begin
-    longint unsigned end_cycle;
-    bit open_burst;
-    end_cycle  = cycle + 100_000;
-    open_burst = 1'b0;
-    while (!open_burst && cycle < end_cycle) begin
-      @(negedge clk);
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (u_sched.open[b] && u_sched.open_src[b] == SRC_META &&
-            u_sched.pre_at[b] > cycle + 40 + prac.window) begin
-          open_burst = 1'b1;
+  hammer_done = 1'b0;
+  fork
+    begin
+      int unsigned t_h;
+      t_h = rhm_model_t_h();
+      for (int k = 0; k < 8; k++) begin
+        int unsigned bank;
+        bank = (3 * k) % NUM_BANKS;
+        for (int unsigned n = 0; n < t_h + 4; n++) begin
+          hammer_row(bank, 520 + 300 * bank + 40 * k, 1);
+          wait_cycles(8);
+        end
+        wait_host_empty(100_000);
+        wait_cycles(3_000);
+      end
+      hammer_done = 1'b1;
+    end
+    begin
+      while (found < 6 && !hammer_done) begin
+        bit open_burst;
+        open_burst = 1'b0;
+        @(negedge clk);
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          if (u_sched.open[b] && u_sched.open_src[b] == SRC_META &&
+              u_sched.pre_at[b] > cycle + 40 + prac.window) begin
+            open_burst = 1'b1;
+          end
+        end
+        if (open_burst) begin
+          found++;
+          u_device.alert_drive = ALERT_HIGH;
+          wait_cycles(4);
+          u_device.alert_drive = ALERT_DEVICE;
+          wait_cycles(2_000);
         end
       end
     end
-    if (!open_burst) break;
-    found++;
-    u_device.alert_drive = ALERT_HIGH;
-    wait_cycles(4);
-    u_device.alert_drive = ALERT_DEVICE;
-    wait_cycles(2_000);
-  end
+  join
+  wait_host_empty(100_000);
   knobs.traffic = TRAFFIC_NONE;
+  wait_cycles(5_000);
   prac_summary();
-  if (found == 0) fail("no metadata row burst was open in 100000 cycles");
-  if (found != 0 && u_sched.stat_suspends == 0) fail("no row burst was suspended for an RFM");
+  $display("%s: %0d row bursts open at an alert, %0d suspended, %0d resumed, %0d after an RFMab",
+           TEST, found, u_sched.stat_suspends, u_sched.stat_resumes,
+           u_sched.stat_resumes_after_rfm);
+  if (found == 0) fail("no metadata row burst was open at an alert");
+  if (u_sched.stat_resumes_after_rfm == 0) begin
+    fail("no row burst was closed for an RFMab and activated again");
+  end
+  if (u_sched.suspended.size() != 0) begin
+    fail($sformatf("%0d suspended row bursts never activated again", u_sched.suspended.size()));
+  end
 endtask
 
 longint unsigned rfm_mark[NUM_RANKS];

@@ -69,6 +69,18 @@ module rhm_tb_sched
   longint unsigned open_at[NUM_BANKS];
   longint unsigned stat_suspends = 0;
 
+  // Suspended row bursts by ACT id, until their row is activated again
+  typedef struct {
+    int unsigned bank;
+    int unsigned row;
+    longint unsigned suspended_at;
+    longint unsigned rfm_at;
+  } suspension_t;
+
+  suspension_t suspended[int unsigned];
+  longint unsigned stat_resumes = 0;
+  longint unsigned stat_resumes_after_rfm = 0;
+
   function automatic bit bank_idle(input int unsigned b, input longint unsigned now);
     return !open[b] && now >= idle_at[b];
   endfunction
@@ -237,6 +249,7 @@ module rhm_tb_sched
       for (int unsigned ba = 0; ba < BANKS_PER_GROUP; ba++) sb_owed[r][ba] = 0;
       inj_rfm_q[r].delete();
     end
+    suspended.delete();
     pending = 0;
     last_act_any = 0;
     demand_rr = 0;
@@ -344,6 +357,11 @@ module rhm_tb_sched
                      rank_idle(r, now)) begin
           void'(inj_rfm_q[r].pop_front());
           busy_banks(r, -1, now + knobs.timing.rfm_ab);
+          foreach (suspended[id]) begin
+            if (rank_of_bank(suspended[id].bank) == r && suspended[id].rfm_at == 0) begin
+              suspended[id].rfm_at = now;
+            end
+          end
           o = make_obs(CMD_RFMAB, SRC_INJECT, r * BANKS_PER_RANK, 0);
           issued = 1'b1;
         end else if (inj_rfm_q[r].size() != 0 && inj_rfm_q[r][0].kind == INJ_RFMSB &&
@@ -392,6 +410,11 @@ module rhm_tb_sched
         if (meta_index >= 0 &&
             (inj_bank < 0 || meta_act_q[meta_index].asked < inj_act_at[inj_bank][0])) begin
           open_id[meta_act_q[meta_index].bank] = meta_act_q[meta_index].id;
+          if (suspended.exists(meta_act_q[meta_index].id)) begin
+            stat_resumes++;
+            if (suspended[meta_act_q[meta_index].id].rfm_at != 0) stat_resumes_after_rfm++;
+            suspended.delete(meta_act_q[meta_index].id);
+          end
           do_act(meta_act_q[meta_index].bank, meta_act_q[meta_index].row, SRC_META,
                  meta_act_q[meta_index].hold, now, o);
           meta_act_done[meta_act_q[meta_index].id] = now;
@@ -486,6 +509,7 @@ module rhm_tb_sched
         meta_act_done.delete(open_id[b]);
         pre_at[b] = close_at;
         stat_suspends++;
+        suspended[open_id[b]] = '{b, open_row[b], now, 0};
       end
     end
   endfunction
