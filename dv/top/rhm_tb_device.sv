@@ -50,6 +50,7 @@ module rhm_tb_device
   longint unsigned stray_acts;
   longint unsigned stale_acts;
   longint unsigned jobs_lost;
+  longint unsigned quar_jobs;
   longint unsigned mit_matched;
   longint unsigned mit_other;
   longint unsigned flips;
@@ -84,6 +85,7 @@ module rhm_tb_device
     stray_acts = 0;
     stale_acts = 0;
     jobs_lost = 0;
+    quar_jobs = 0;
   end
 
   function automatic void measure_start();
@@ -280,8 +282,12 @@ module rhm_tb_device
     end
 
     // Dispatches after the commands of this cycle, so that a refresh ACT is
-    // never matched to a job logged in the same cycle
-    if (log_valid_i && rst_ni && (log_i.kind == LOG_MIT_VREF || log_i.kind == LOG_MIT_PRO)) begin
+    // never matched to a job logged in the same cycle. A job taken by the
+    // quarantine ends with one refresh of the old location's victims, after
+    // its move or in place of it, so it is waited for like any other.
+    if (log_valid_i && rst_ni && (log_i.kind == LOG_MIT_VREF || log_i.kind == LOG_MIT_PRO ||
+                                  log_i.kind == LOG_MIT_QUAR)) begin
+      if (log_i.kind == LOG_MIT_QUAR) quar_jobs++;
       dispatched(log_i);
     end
 

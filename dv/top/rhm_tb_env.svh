@@ -334,8 +334,9 @@ task automatic finish_test();
            TEST, rhm_model_counter(CNT_MATCHED), rhm_model_counter(CNT_PROACTIVE),
            rhm_model_counter(CNT_UNEXPECTED), rhm_model_counter(CNT_MISSING),
            rhm_model_counter(CNT_LATE), rhm_model_counter(CNT_MAX_DISTURB));
-  $display("%s: %0d refresh ACTs of jobs lost in reset, %0d of no logged job, %0d jobs lost, %0d jobs open",
-           TEST, u_device.stale_acts, u_device.stray_acts, u_device.jobs_lost, u_device.jobs_open());
+  $display("%s: %0d refresh ACTs of jobs lost in reset, %0d of no logged job, %0d jobs lost, %0d jobs open, %0d jobs taken by the quarantine",
+           TEST, u_device.stale_acts, u_device.stray_acts, u_device.jobs_lost, u_device.jobs_open(),
+           u_device.quar_jobs);
   $display("%s: %0d host writes, %0d reads checked against the device data, %0d demand transfers completed in row bursts",
            TEST, data_writes, data_reads_checked, u_sched.burst_completed);
   if (HAS_QUAR) begin
