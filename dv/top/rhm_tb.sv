@@ -220,7 +220,10 @@ module rhm_tb
   // Watchdog
   longint unsigned watchdog_limit = 2_000_000;
   always @(posedge clk) begin
-    if (cycle > watchdog_limit) $fatal(1, "%s: watchdog expired at cycle %0d", TEST, cycle);
+    if (cycle > watchdog_limit) begin
+      report_stall();
+      $fatal(1, "%s: watchdog expired at cycle %0d", TEST, cycle);
+    end
     if (errors > 2000) $fatal(1, "%s: too many errors", TEST);
   end
 

@@ -40,6 +40,8 @@ module rhm_tb_device
     int unsigned row;
     int unsigned count;
     longint unsigned boundary;
+    log_kind_e kind;
+    longint unsigned logged;
     int unsigned victim[2*BLAST_MAX];
     logic [2*BLAST_MAX-1:0] waiting;
   } job_t;
@@ -136,6 +138,10 @@ module rhm_tb_device
                                   int'(job.row), count);
     stat_mitigations++;
     mitigated_at[longint'(bank) * ROWS_PER_BANK + job.row] = cycle;
+    if (trace_quar) begin
+      $display("cycle %0d: mitigation of bank %0d row %0d logged at %0d reported, outcome %0d",
+               cycle, bank, job.row, job.logged, outcome);
+    end
     if (outcome == MIT_UNEXPECTED) mit_other++;
     else mit_matched++;
   endfunction
@@ -148,6 +154,8 @@ module rhm_tb_device
     job.row = int'(entry.row);
     job.count = int'(entry.count);
     job.boundary = boundaries;
+    job.kind = entry.kind;
+    job.logged = cycle;
     job.waiting = '0;
     victims(rhm_model_phys_row(int'(rank_of_bank(bank)), int'(entry.row)), list);
     foreach (list[i]) begin
@@ -288,6 +296,10 @@ module rhm_tb_device
     if (log_valid_i && rst_ni && (log_i.kind == LOG_MIT_VREF || log_i.kind == LOG_MIT_PRO ||
                                   log_i.kind == LOG_MIT_QUAR)) begin
       if (log_i.kind == LOG_MIT_QUAR) quar_jobs++;
+      if (trace_quar) begin
+        $display("cycle %0d: dispatch %s bank %0d row %0d count %0d", cycle, log_i.kind.name(),
+                 log_i.bank, log_i.row, log_i.count);
+      end
       dispatched(log_i);
     end
 
@@ -541,6 +553,16 @@ module rhm_tb_device
   endfunction
 
   // Jobs still waiting for refresh ACTs
+  function automatic void show_open_jobs();
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      foreach (jobs[b][j]) begin
+        $display("  open job: bank %0d row %0d %s logged at cycle %0d, victims waiting %b, %0d injections queued",
+                 b, jobs[b][j].row, jobs[b][j].kind.name(), jobs[b][j].logged, jobs[b][j].waiting,
+                 outstanding_inj[b]);
+      end
+    end
+  endfunction
+
   function automatic int unsigned jobs_open();
     int unsigned total;
     total = 0;

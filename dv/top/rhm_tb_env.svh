@@ -28,6 +28,7 @@ endtask
 task automatic power_up_models();
   int unsigned window;
   void'($value$plusargs("seed=%d", seed));
+  trace_quar = $test$plusargs("trace_quar") != 0;
   if (models_up) rhm_model_free();
   window = knobs.refs_per_epoch;
   if (rhm_model_init(NUM_RANKS, BANK_GROUPS, BANKS_PER_GROUP, ROWS_PER_BANK, GROUP_ROWS,
@@ -260,10 +261,26 @@ task automatic wait_host_empty(input longint unsigned limit);
     while (served_bank[b] < target[b] && cycle <= end_cycle) @(posedge clk);
   end
   if (cycle > end_cycle) begin
+    report_stall();
     fail($sformatf("host traffic not served within %0d cycles (%0d queued)", limit,
                    host_q.size()));
   end
 endtask
+
+// Where the traffic stands when a wait fails
+function automatic void report_stall();
+  string banks;
+  banks = "";
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    banks = {banks, $sformatf(" %0d", u_sched.demand_q[b].size())};
+  end
+  $display("%s: req_ready_o %0b, %0d requests inside the block, act_allow %b, queued per bank:%s",
+           TEST, req_ready, stat_req_in - stat_req_out, act_allow, banks);
+  $display("%s: %0d metadata requests held by the front end, %0d metadata ACTs waiting, %0d copy reads, %0d copy writes, %0d RPT and %0d FPT entries landed, %0d jobs open",
+           TEST, u_meta.held.size(), meta_act_q.size(), u_meta.copy_reads, u_meta.copy_writes,
+           u_meta.rpt_landed, u_meta.fpt_landed, u_device.jobs_open());
+  u_device.show_open_jobs();
+endfunction
 
 // Logical row at a physical distance from another
 function automatic int unsigned neighbor(input int unsigned bank, input int unsigned row,

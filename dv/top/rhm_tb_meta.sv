@@ -135,6 +135,10 @@ module rhm_tb_meta
         continue;
       end
       ptr_entries_written++;
+      if (trace_quar && value != '0) begin
+        $display("cycle %0d: %s entry %0d of line %h landed: %h", cycle,
+                 kind < 2 ? "FPT" : "RPT", k, req.addr, value);
+      end
       if (kind < 2) fpt_landed++;
       else rpt_landed++;
       if (kind < 2) begin
@@ -304,6 +308,10 @@ module rhm_tb_meta
       if (meta_req_i.burst == BURST_FIRST && !is_table_row(meta_req_i.addr.row)) begin
         if (meta_req_i.op == META_RD) copy_reads++;
         else copy_writes++;
+        if (trace_quar) begin
+          $display("cycle %0d: copy %s of bank %0d row %0d", cycle,
+                   meta_req_i.op == META_RD ? "read" : "write", bank, meta_req_i.addr.row);
+        end
       end
       e.req = meta_req_i;
       e.accepted = now;

@@ -311,4 +311,8 @@ package rhm_tb_pkg;
   longint unsigned stat_mitigations;
   longint unsigned stat_lost_in_reset;
 
+  // +trace_quar prints the dispatches, the move steps the front end sees and
+  // the mitigations reported, for debugging
+  bit trace_quar = 1'b0;
+
 endpackage
