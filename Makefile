@@ -27,15 +27,14 @@ help:
 	@echo "targets: lint test elab mutants model synth format ci clean"
 	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
 
-# Every step runs even after one fails. The tests run before the mutants, which
-# take their passes as the unchanged tree's and share their compiler cache, and
-# the test summary comes last so that its closing line ends the log.
+# Lint, elaboration and the tests run side by side, and every step runs even
+# after one fails. The mutants come after the tests, whose passes they take as
+# the unchanged tree's, and the test summary comes last so that its closing
+# line ends the log.
 ci: check-tools
 	@status=0; \
-	for step in lint elab; do \
-	  $(MAKE) --no-print-directory $$step || { echo "error: make $$step failed"; status=1; }; \
-	done; \
-	$(MAKE) --no-print-directory -j$(JOBS) test-run; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) lint elab test-run || \
+	  { echo "error: make lint or make elab failed"; status=1; }; \
 	$(MAKE) --no-print-directory mutants || { echo "error: make mutants failed"; status=1; }; \
 	dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES) || status=1; \
 	exit $$status
@@ -45,29 +44,30 @@ check-tools:
 	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
 	done
 
-lint:
+# One target per shipped build for lint and elaboration, so that -j runs them
+# side by side
+BUILD_NAMES := $(basename $(notdir $(SHIPPED_BUILDS)))
+
+lint: $(BUILD_NAMES:%=lint-%)
+
+lint-%: FORCE
 	@mkdir -p $(BUILD)/lint
-	@for build in $(SHIPPED_BUILDS); do \
-	  echo "lint $$build"; \
-	  verilator --lint-only --quiet -Wall --top-module $(TOP) dv/lint/verilator.vlt -f $$build || exit 1; \
-	  slang -q -f dv/lint/slang.f --top $(TOP) -f $$build || exit 1; \
-	done
+	@echo "lint rtl/$*.f"
+	@verilator --lint-only --quiet -Wall --top-module $(TOP) dv/lint/verilator.vlt -f rtl/$*.f
+	@slang -q -f dv/lint/slang.f --top $(TOP) -f rtl/$*.f
 
 # A read that can pass the end of an array fails the build, because its value
 # in the netlist is left free
-elab:
+elab: $(BUILD_NAMES:%=elab-%)
+
+elab-%: FORCE
 	@mkdir -p $(BUILD)/elab
-	@status=0; \
-	for build in $(SHIPPED_BUILDS); do \
-	  log=$(BUILD)/elab/$$(basename $$build .f).log; \
-	  echo "elab $$build"; \
-	  $(call elab_cmd,$$build,$(TOP),$$log) || { cat $$log; exit 1; }; \
-	  grep -i '^warning' $$log || true; \
-	  if grep -q -e '$(elab_overrun_pattern)' $$log; then \
-	    echo "error: $$build has reads past the end of an array"; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@echo "elab rtl/$*.f"
+	@$(call elab_cmd,rtl/$*.f,$(TOP),$(BUILD)/elab/$*.log) || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@grep -i '^warning' $(BUILD)/elab/$*.log || true
+	@if grep -q -e '$(elab_overrun_pattern)' $(BUILD)/elab/$*.log; then \
+	  echo "error: rtl/$*.f has reads past the end of an array"; exit 1; \
+	fi
 
 # One result file per test, so that -j runs them side by side
 test: test-run

@@ -411,17 +411,27 @@ Running
 -------
 
 Each test is a line of ``dv/top/tests.list`` and runs with
-``dv/scripts/run_test.sh NAME``, which builds it in Verilator and runs it on
-its seeds, and on the second simulator where the line says so. A test that
-fails stays in the list.
+``dv/scripts/run_test.sh NAME`` on its seeds, in the simulators that the line
+names: ``second`` (the second simulator alone), ``verilator`` or ``both``. A
+test that fails stays in the list.
+
+The top-level tests run in the second simulator, which compiles the testbench
+and the block in about 10 seconds and then runs them about four times as fast
+as the Verilator model (``top_epoch_edge``: 277,000 cycles in 85 seconds in
+Verilator, about 20 seconds with the compile in the second simulator).
+``top_uniform`` (base build, seeds 1 and 2) and ``top_uniform_full`` (default
+build) run in Verilator too, so that both simulators see every build option
+that CI ships with both features on and off. ``make test ALL_SIMS=1`` runs
+every ``second`` line in Verilator as well. That run is not part of CI.
 
 Tests with the same top, file list and defines share one Verilator model,
 and the plusargs of a line pick the sequence at run time. The top-level
 testbench inlines every test task into its initial process, which Verilator
 turns into one coroutine of several hundred thousand lines. That function
 alone took most of an -O2 build (over 25 minutes), so the runner compiles
-the files that hold it at -O0 and the rest at -O2. A top-level model then
-builds in about three minutes on an idle machine with eight jobs.
+the files that hold it at -O0 and the rest at -O2. A top-level Verilator
+model then takes about 9 CPU-minutes to build. The runner writes the seconds
+spent on the build and on the runs of each test to ``BUILD/NAME/seconds``.
 
 Continuous integration
 ----------------------
@@ -433,15 +443,12 @@ Continuous integration
 
    * - Step
      - What runs
-   * - ``make lint``
-     - Verilator ``-Wall`` and slang on the four shipped builds
-   * - ``make elab``
-     - the elaboration check on the four shipped builds; a read that can pass
-       the end of an array fails it
-   * - tests
-     - every line of every ``tests.list``: unit tests in Verilator, the
-       top-level tests of the build without both features in both simulators,
-       the quarantine, PRAC and full-build tests in Verilator only
+   * - ``make lint``, ``make elab`` and the tests, side by side
+     - Verilator ``-Wall`` and slang on the four shipped builds, the
+       elaboration check on the four builds (a read that can pass the end of
+       an array fails it), and every line of every ``tests.list``: unit tests
+       in Verilator, top-level tests in the second simulator, and the two
+       ``top_uniform`` lines in Verilator too
    * - ``make mutants``
      - each row of ``dv/mutants/mutants.tsv`` on a copy of ``rtl/``, against
        its test; the test's pass from the step before is the baseline, and
@@ -449,14 +456,10 @@ Continuous integration
    * - test summary
      - the known failures of ``dv/known_issues.list`` and the closing line
 
-``make model``, ``make synth`` and ``make coverage`` run outside CI. There
-are no formal proofs and no layout flow yet.
-
-``.ci/run`` on a clean clone took 56 minutes on a machine with 8 cores that
-other runs shared, against the aim of ten minutes: about 4 minutes of lint
-and elaboration, 48 of tests (four top-level models, 63 top-level tests, most
-of them up to 2 minutes each, and ``rcc_parity``'s 300-second time-out) and
-4 of mutants. It was not measured on 2 cores.
+CI does not run the top-level tests in Verilator beyond the two
+``top_uniform`` lines, the extra seeds of any test, ``make model``,
+``make synth`` or ``make coverage``. There are no formal proofs and no layout
+flow yet.
 
 Results on the design
 ---------------------

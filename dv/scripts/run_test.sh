@@ -4,8 +4,9 @@
 #   dv/scripts/run_test.sh NAME [SEED...]
 #
 # A tests.list line holds: name, top module, file list, defines (A=1,B or -),
-# seeds (1,2,3), simulators (verilator, both, or the second simulator alone as
-# tools/README.rst names it), time-out in seconds per run, and a comment. An
+# seeds (1,2,3), simulators (verilator, second or both), time-out in seconds
+# per run, and a comment. The second simulator is the one tools/simulate.sh
+# runs. ALL_SIMS=1 runs the lines marked second in Verilator too. An
 # entry of the defines column that starts with + (+test=queue) is a run-time
 # plusarg, not a define, so that tests differing only in those share one
 # Verilator model. A run passes when it exits 0 and prints "PASS <top>",
@@ -31,11 +32,16 @@ out=$build/$name
 mkdir -p "$out"
 rm -f "$out/result"
 
+# The wall-clock seconds of the build and of the runs go to BUILD/NAME/seconds,
+# so that the slow tests of a CI run can be found
+started=$SECONDS
+built=$SECONDS
 finish() {
   local code=$1 reason=$2
+  echo "build $((built - started)) run $((SECONDS - built))" >"$out/seconds"
   if ((code == 0)); then
     echo "pass" >"$out/result"
-    echo "ok    $name"
+    echo "ok    $name ($((SECONDS - started)) s)"
   else
     echo "fail $code $reason" >"$out/result"
     echo "FAIL  $name: $reason"
@@ -65,8 +71,10 @@ fi
 case $sims in
   verilator) run_verilator=1 run_other=0 ;;
   both) run_verilator=1 run_other=1 ;;
-  *) run_verilator=0 run_other=1 ;;
+  second) run_verilator=${ALL_SIMS:-0} run_other=1 ;;
+  *) finish 5 "bad simulators column $sims" ;;
 esac
+[[ $run_verilator == [01] ]] || finish 5 "ALL_SIMS must be 0 or 1"
 
 # Verilate into $1 and compile at -O2, except the files that hold the
 # testbench's initial process. Every test task is inlined into that one
@@ -118,6 +126,7 @@ if ((run_verilator)); then
   flock -u 9
   exec 9>&-
 fi
+built=$SECONDS
 
 # Each seed on each simulator; pass needs exit 0 and the PASS line
 for seed in ${seeds//,/ }; do
