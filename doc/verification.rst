@@ -415,22 +415,26 @@ Each test is a line of ``dv/top/tests.list`` and runs with
 names: ``second`` (the second simulator alone), ``verilator`` or ``both``. A
 test that fails stays in the list.
 
-The top-level tests run in the second simulator, which compiles the testbench
-and the block in about 10 seconds and then runs them about four times as fast
-as the Verilator model (``top_epoch_edge``: 277,000 cycles in 85 seconds in
-Verilator, about 20 seconds with the compile in the second simulator).
-``top_uniform`` (base build, seeds 1 and 2) and ``top_uniform_full`` (default
-build) run in Verilator too, so that both simulators see every build option
-that CI ships with both features on and off. ``make test ALL_SIMS=1`` runs
-every ``second`` line in Verilator as well. That run is not part of CI.
+The top-level and unit tests run in the second simulator, which compiles a
+testbench with the block in about 10 seconds and then runs it about four
+times as fast as the Verilator model (``top_epoch_edge``: 277,000 cycles in
+85 seconds in Verilator, about 20 seconds with the compile in the second
+simulator). A Verilator model of the top takes about 9 CPU-minutes to build
+and one of a unit one to several. A subset runs in Verilator too:
+``top_uniform`` (base build, seeds 1 and 2), ``top_uniform_full`` (default
+build), one test of each unit testbench (``epoch_ref_mix``,
+``gct_cold_count``, ``meta_random``, ``mitq_queue``, ``quar_cold_start``,
+``rcc_random_mix``, ``rcc_smoke``, ``regs_random``, ``vref_random_r2``) and
+the primitive tests. ``make test ALL_SIMS=1`` runs every ``second`` line in
+Verilator as well. That run is not part of CI, and line coverage
+(``make coverage``) comes from Verilator alone.
 
 Tests with the same top, file list and defines share one Verilator model,
 and the plusargs of a line pick the sequence at run time. The top-level
 testbench inlines every test task into its initial process, which Verilator
 turns into one coroutine of several hundred thousand lines. That function
 alone took most of an -O2 build (over 25 minutes), so the runner compiles
-the files that hold it at -O0 and the rest at -O2. A top-level Verilator
-model then takes about 9 CPU-minutes to build. The runner writes the seconds
+the files that hold it at -O0 and the rest at -O2. The runner writes the seconds
 spent on the build and on the runs of each test to ``BUILD/NAME/seconds``.
 
 Continuous integration
@@ -446,9 +450,9 @@ Continuous integration
    * - ``make lint``, ``make elab`` and the tests, side by side
      - Verilator ``-Wall`` and slang on the four shipped builds, the
        elaboration check on the four builds (a read that can pass the end of
-       an array fails it), and every line of every ``tests.list``: unit tests
-       in Verilator, top-level tests in the second simulator, and the two
-       ``top_uniform`` lines in Verilator too
+       an array fails it), and every line of every ``tests.list`` in the
+       simulators it names: the second simulator for the unit and top-level
+       tests, Verilator for the subset above
    * - ``make mutants``
      - each row of ``dv/mutants/mutants.tsv`` on a copy of ``rtl/``, against
        its test; the test's pass from the step before is the baseline, and
@@ -456,8 +460,7 @@ Continuous integration
    * - test summary
      - the known failures of ``dv/known_issues.list`` and the closing line
 
-CI does not run the top-level tests in Verilator beyond the two
-``top_uniform`` lines, the extra seeds of any test, ``make model``,
+CI does not run the ``second`` lines in Verilator, ``make model``,
 ``make synth`` or ``make coverage``. There are no formal proofs and no layout
 flow yet.
 
