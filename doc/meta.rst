@@ -84,9 +84,6 @@ Ports
    * - ``due_hit_i``
      - in
      - answer to the query of the previous cycle
-   * - ``due_wait_o``, ``due_wait_bank_o``
-     - out
-     - the cache's head waits on a due table row, and that row's bank
    * - ``err_o``, ``stat_o``
      - out
      - one-cycle report pulses, one cycle after the event
@@ -154,42 +151,21 @@ granted. A head in a due table row waits, while heads of other clients to
 other rows go ahead. Requests to rows outside the table rows never wait for
 a due row, because the copy engine must read a due home row to migrate it.
 
-The hold is safe only if the job of a held table row can always finish while
-the cache waits here, since the cache stops taking operations from the tracker
-once its misses back up behind the held request. Left alone, the following
-cycle of waits can form:
+The hold is safe only if the mitigation of a table row never waits for the
+row-count cache, since the cache itself waits here. The current design does
+not meet this. A job's injections need injection credits, and every injected
+ACT to a hot group holds its credit in the tracker's RCC queue until the
+cache takes it. So the following cycle can form (seen in ``top_meta_errors``
+after poisoned RCT reads):
 
 1. The cache's head request is to table row X, whose job is in flight, so it
    waits here and holds back every later request of the cache.
-2. The cache takes no operation from the tracker, and every injected ACT to a
-   hot group keeps its injection credit in the tracker's RCC queue until the
-   cache takes it. Those ACTs can hold all ``INJ_CREDITS`` of X's rank.
+2. The cache stops taking operations from the tracker, and the injected ACTs
+   queued there keep all ``INJ_CREDITS`` of both ranks.
 3. X's job cannot issue its last victim and never retires, so X stays due.
 
-We break it with two rules.
-
-- The tracker judges a decrement by its table queue alone, so a full RCC queue
-  never keeps the mitigation queue's decrement register busy, and X's job (or
-  the job of X's bank ahead of it) can always be dispatched.
-- While the cache's head waits on a due table row, we raise ``due_wait_o``
-  and show the row's bank on ``due_wait_bank_o``. Jobs in that bank may then
-  take ``INJ_RESERVE`` more injection credits of the rank, and the tracker's
-  queues have that many more entries for them. A bank has one job in flight
-  at a time, so the reserve of two jobs' victims lets X's job issue every
-  victim even when ACTs waiting for the cache hold all ordinary credits. The
-  job retires, X is no longer due, and the cache's head is granted.
-
-``due_wait_o`` is registered. It rises in the cycle after a due answer of 1
-for the cache's head to a table row, and falls in the cycle after the head is
-granted or refused or an answer of 0 arrives. Only the cache's head counts,
-because the other clients do not hold back the tracker.
-
-Note that the reserve covers two jobs. If more than one job of X's bank is
-dispatched ahead of X while the cache waits, or if ACTs on reserve credits
-from an earlier wait are still queued when the next one begins, the reserve
-can run out and the cycle can form again. The cycle would end for good only
-if the cache kept taking tracker operations while one of its requests waits
-here.
+The decrement path can close the same cycle, because the tracker refuses
+decrements once its queues near the watermark.
 
 Row bursts
 ----------

@@ -350,17 +350,6 @@ issued, and its first such victim is loaded into the injection register as
 
 ``(injections of rank r loaded and not yet seen) + fifo_inj_i[r] < INJ_CREDITS``.
 
-A job in the bank named by ``due_wait_bank_i`` while ``due_wait_i`` is high
-(both registered here) may also be chosen while the same sum is below
-``INJ_CREDITS + INJ_RESERVE``. rhm_meta raises ``due_wait`` while the
-row-count cache's head request waits on a due table row of that bank, and the
-cache then takes no tracker operation behind it, so the injected ACTs queued
-in the tracker can keep every ordinary credit. The reserve lets the row's job,
-and the job of its bank in flight ahead of it, issue all their victims anyway
-(see the metadata port's section on due table rows). ``INJ_RESERVE`` is two
-jobs' victims, ``4 * BLAST_MAX``, and the tracker's queues are that much
-deeper.
-
 The check is registered. It is formed one cycle ahead from our next count and
 the tracker's count of this cycle, for both outcomes of this cycle's issue.
 An injection is counted from the cycle it is loaded, which is no later than

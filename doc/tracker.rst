@@ -203,8 +203,8 @@ becomes max(n - amount, 0), and if that changes it, a count event is queued.
 Otherwise the decrement is dropped without an event. A decrement is accepted
 into a one-entry buffer (``dec_ready_o`` is low while it is full) and enters
 the pipeline in a later free cycle. A decrement is ordered after every ACT
-seen up to the cycle of its handshake. It is only issued while the table
-queue has room for it without reaching the watermark (see below).
+seen up to the cycle of its handshake. It is only issued while the event
+queues have room for it without reaching the watermark.
 
 Epoch bit and scrub
 ~~~~~~~~~~~~~~~~~~~
@@ -280,8 +280,7 @@ epoch 0, ``failsafe`` high and both levels of every rank low.
 Event queues and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each rank has two FIFOs of ``EVT_FIFO_DEPTH + INJ_RESERVE`` entries (40 with
-the defaults): the RCC queue for
+Each rank has two FIFOs of ``EVT_FIFO_DEPTH`` entries: the RCC queue for
 hot-group ACTs and the table queue for count events. A careful group ACT
 takes one RCC queue entry and is sent as ``RCC_INIT`` then ``RCC_INC``.
 Table-row ACTs go through their own queue, so a stalled ``rcc_ready_i`` never
@@ -295,23 +294,10 @@ most 18 in cycle h-2, which includes ACTs seen up to cycle h-3. The scheduler
 can still send demand ACTs seen in cycles h-2 to h+4 (our report, the
 act_allow register, L_ALLOW and the input register), which is at most four
 ACTs to one rank. The credits keep at most ``META_CREDITS`` metadata ACTs and
-``INJ_CREDITS`` injected ACTs in our custody. The worst case is 18 + 4 + 4 +
-4 = 30 of ``EVT_FIFO_DEPTH`` (32) entries. On top of that, the victim refresh
-may hold ``INJ_RESERVE`` (8) more injected ACTs on reserve credits while the
-row-count cache waits on a due table row, and the FIFOs have exactly that many
-extra entries for them, so neither FIFO can overflow. ``rhm_top`` passes the
-same ``INJ_RESERVE`` to ``rhm_gct`` and ``rhm_vref``. An overflow would drop
-the operation and raise ``ERR_EVT_OVERFLOW`` and ``LOSS_GCT``, and it is
-asserted never to happen.
-
-A decrement adds at most one entry, and only to the table queue, so it is
-judged by that queue alone: it is refused while the table queue and the
-operations in the pipeline, as registered in the cycle before, are at or
-above two below the watermark. That keeps the table queue within the same 30
-entries. The RCC queue therefore never holds decrements back. This matters
-when the row-count cache waits on a due table row, because the queue
-dispatches the job of a table row only once its decrement register is free
-(see the metadata port's section on due table rows).
+``INJ_CREDITS`` injected ACTs in our custody, and decrements are refused from
+two below the watermark. The worst case is 18 + 4 + 4 + 4 = 30 of 32 entries,
+so neither FIFO can overflow. An overflow would drop the operation and raise
+``ERR_EVT_OVERFLOW`` and ``LOSS_GCT``, and it is asserted never to happen.
 
 ``fifo_meta_o`` and ``fifo_inj_o`` count the ACTs of source ``SRC_META`` and
 ``SRC_INJECT`` from the cycle they are on ``obs_i`` until they are resolved.

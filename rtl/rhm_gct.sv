@@ -10,10 +10,7 @@
 module rhm_gct
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
-#(
-    // Reserve injection credits of rhm_vref, held as extra queue entries
-    parameter int unsigned INJ_RESERVE = 4 * BLAST_MAX
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -142,8 +139,7 @@ module rhm_gct
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
     rhm_gct_rank #(
-        .RANK       (rank),
-        .INJ_RESERVE(INJ_RESERVE)
+        .RANK(rank)
     ) u_rank (
         .clk_i,
         .rst_ni,
@@ -312,7 +308,7 @@ module rhm_gct
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank_check
     `RHM_ASSERT(MetaCreditsHeld, 32'(fifo_meta_o[rank]) <= META_CREDITS)
-    `RHM_ASSERT(InjCreditsHeld, 32'(fifo_inj_o[rank]) <= INJ_CREDITS + INJ_RESERVE)
+    `RHM_ASSERT(InjCreditsHeld, 32'(fifo_inj_o[rank]) <= INJ_CREDITS)
   end
 
 endmodule

@@ -13,9 +13,7 @@ module rhm_gct_rank
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
 #(
-    parameter int unsigned RANK = 0,
-    // Entries for injections on reserve credits, on top of EVT_FIFO_DEPTH
-    parameter int unsigned INJ_RESERVE = 4 * BLAST_MAX
+    parameter int unsigned RANK = 0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -72,8 +70,7 @@ module rhm_gct_rank
   localparam int unsigned SEEN_SHIFT = $clog2(SEEN_BITS);
   localparam int unsigned SEEN_WORDS = (ENTRIES + SEEN_BITS - 1) / SEEN_BITS;
   localparam int unsigned SEEN_ADDR_W = clog2_min1(SEEN_WORDS);
-  localparam int unsigned FIFO_DEPTH = EVT_FIFO_DEPTH + INJ_RESERVE;
-  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FIFO_COUNT_W = $clog2(EVT_FIFO_DEPTH + 1);
   localparam int unsigned HELD_W = FIFO_COUNT_W + 2;
 
   typedef logic [INDEX_W-1:0] index_t;
@@ -179,7 +176,7 @@ module rhm_gct_rank
   index_t scrub_ptr_q;
   logic dec_turn_q;
   logic hold_q;
-  held_t table_held_q;
+  held_t held_q;
   logic dec_room;
   logic take_dec;
   logic take_scrub;
@@ -187,9 +184,7 @@ module rhm_gct_rank
   op_t issue_op;
   logic issue_valid;
 
-  // A decrement only ever adds to the table queue, so it is judged by that
-  // queue alone, and a stalled RCC stream never holds it back.
-  assign dec_room = 32'(table_held_q) + 2 < EVT_FIFO_WATERMARK;
+  assign dec_room = !hold_q && (32'(held_q) + 2 < EVT_FIFO_WATERMARK);
   assign dec_is_table = is_table_row(dec_i.row, table_base_i, table_end_i);
 
   always_comb begin
@@ -608,7 +603,7 @@ module rhm_gct_rank
 
   rhm_fifo #(
       .WIDTH($bits(rcc_entry_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(EVT_FIFO_DEPTH)
   ) u_rcc_fifo (
       .clk_i,
       .rst_ni,
@@ -624,7 +619,7 @@ module rhm_gct_rank
 
   rhm_fifo #(
       .WIDTH($bits(table_entry_t)),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(EVT_FIFO_DEPTH)
   ) u_table_fifo (
       .clk_i,
       .rst_ni,
@@ -676,22 +671,20 @@ module rhm_gct_rank
   // Occupancy for the hold: every ACT or decrement in the pipeline counts as
   // if it were already in a FIFO.
   held_t held;
-  held_t table_held;
 
   always_comb begin
-    table_held = held_t'(table_count);
-    table_held = table_held + held_t'(read_valid_q && (read_op_q.op != OP_SCRUB));
-    table_held = table_held + held_t'(update_valid_q && (update_op_q.op != OP_SCRUB));
-    table_held = table_held + held_t'(write_valid_q && (write_q.op != OP_SCRUB));
-    held = table_held + held_t'(rcc_count);
+    held = held_t'(rcc_count) + held_t'(table_count);
+    held = held + held_t'(read_valid_q && (read_op_q.op != OP_SCRUB));
+    held = held + held_t'(update_valid_q && (update_op_q.op != OP_SCRUB));
+    held = held + held_t'(write_valid_q && (write_q.op != OP_SCRUB));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_held_q <= '0;
+      held_q <= '0;
       hold_q <= 1'b0;
     end else begin
-      table_held_q <= table_held;
+      held_q <= held;
       hold_q <= 32'(held) >= EVT_FIFO_WATERMARK;
     end
   end
@@ -726,8 +719,7 @@ module rhm_gct_rank
   `RHM_ASSERT(ActSpacing, !(act_valid_i && read_valid_q && (read_op_q.op == OP_ACT)))
   `RHM_ASSERT(NoRccOverflow, !rcc_lost)
   `RHM_ASSERT(NoTableOverflow, !table_lost)
-  `RHM_ASSERT(TableHeldInRange, 32'(table_held) <= FIFO_DEPTH)
-  `RHM_ASSERT(RccHeldInRange, 32'(held) - 32'(table_count) <= FIFO_DEPTH)
+  `RHM_ASSERT(HeldInRange, 32'(held) <= EVT_FIFO_DEPTH)
   `RHM_ASSERT_IMPLY(DecOnlyTableRows, dec_valid_i && dec_ready_o, dec_is_table)
   `RHM_ASSERT_HANDSHAKE(RccHandshake, rcc_valid_o, rcc_ready_i, rcc_op_o)
   `RHM_ASSERT_HANDSHAKE(CntHandshake, cnt_valid_o, cnt_ready_i, cnt_o)

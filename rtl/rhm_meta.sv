@@ -43,8 +43,6 @@ module rhm_meta
     output logic                      due_query_valid_o,
     output row_addr_t                 due_query_o,
     input  logic                      due_hit_i,
-    output logic                      due_wait_o,
-    output bank_t                     due_wait_bank_o,
 
     output err_vec_t  err_o,
     output stat_vec_t stat_o
@@ -354,28 +352,6 @@ module rhm_meta
       end
     end
   end
-
-  // The cache's head waits on a due table row. The cache stops taking tracker
-  // operations behind it, so the victim refresh lets the jobs of that bank
-  // issue on reserve credits until the row's job retires.
-  localparam int unsigned RCC = int'(CLIENT_RCC);
-
-  logic due_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      due_wait_q <= 1'b0;
-    end else if (!head_valid_q[RCC] || head_pop[RCC]) begin
-      due_wait_q <= 1'b0;
-    end else if (due_answer[RCC]) begin
-      due_wait_q <= due_hit_i && table_row_q[RCC] && !continues[RCC];
-    end
-  end
-
-  assign due_wait_o = due_wait_q;
-  assign due_wait_bank_o = bank_of_line(
-      head_q[RCC].addr.rank, head_q[RCC].addr.bg, head_q[RCC].addr.ba
-  );
 
   // Grant and refusal
   assign can_issue = run_q && !startup && free_avail && issue_ready;

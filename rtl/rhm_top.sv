@@ -167,15 +167,10 @@ module rhm_top
   logic [NUM_META_CLIENTS-1:0] crsp_ready;
   meta_crsp_t [NUM_META_CLIENTS-1:0] crsp;
 
-  // Due table-row query, and the bank of a due row the cache waits on
+  // Due table-row query
   logic due_query_valid;
   row_addr_t due_query;
   logic due_hit;
-  logic due_wait;
-  bank_t due_wait_bank;
-
-  // Reserve injection credits, two jobs' victims
-  localparam int unsigned INJ_RESERVE = 4 * BLAST_MAX;
 
   // Jobs
   logic vref_job_valid;
@@ -220,9 +215,7 @@ module rhm_top
   );
 
   // Group counters and table counters
-  rhm_gct #(
-    .INJ_RESERVE(INJ_RESERVE)
-  ) u_gct (
+  rhm_gct u_gct (
     .clk_i,
     .rst_ni,
     .obs_valid_i  (obs_valid_q),
@@ -300,8 +293,6 @@ module rhm_top
     .due_query_valid_o (due_query_valid),
     .due_query_o       (due_query),
     .due_hit_i         (due_hit),
-    .due_wait_o        (due_wait),
-    .due_wait_bank_o   (due_wait_bank),
     .err_o             (err_meta),
     .stat_o            (stat_meta)
   );
@@ -350,9 +341,7 @@ module rhm_top
   );
 
   // Victim refresh
-  rhm_vref #(
-    .INJ_RESERVE(INJ_RESERVE)
-  ) u_vref (
+  rhm_vref u_vref (
     .clk_i,
     .rst_ni,
     .obs_valid_i (obs_valid_q),
@@ -368,8 +357,6 @@ module rhm_top
     .inj_ready_i (vref_inj_ready),
     .inj_o       (vref_inj),
     .fifo_inj_i  (fifo_inj),
-    .due_wait_i  (due_wait),
-    .due_wait_bank_i (due_wait_bank),
     .stat_o      (stat_vref)
   );
 

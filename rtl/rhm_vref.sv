@@ -11,12 +11,7 @@
 module rhm_vref
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
-#(
-    // Credits beyond INJ_CREDITS that only jobs in the bank of a due table row
-    // that the row-count cache waits on may take; the tracker queues hold as
-    // many more entries
-    parameter int unsigned INJ_RESERVE = 4 * BLAST_MAX
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -43,10 +38,6 @@ module rhm_vref
     // Injection ACTs still held by the tracker, per rank
     input evt_cnt_t [NUM_RANKS-1:0] fifo_inj_i,
 
-    // Bank of a due table row that the row-count cache waits on
-    input logic  due_wait_i,
-    input bank_t due_wait_bank_i,
-
     output stat_vec_t stat_o
 );
 
@@ -54,7 +45,7 @@ module rhm_vref
   localparam int unsigned VIC_W = $clog2(VICTIMS);
   localparam int unsigned MATCHES = JOB_SLOTS * VICTIMS;
   localparam int unsigned MATCH_W = $clog2(MATCHES);
-  localparam int unsigned CREDIT_W = $clog2(INJ_CREDITS + INJ_RESERVE + 1) + 1;
+  localparam int unsigned CREDIT_W = $clog2(INJ_CREDITS + 1) + 1;
   localparam int unsigned SUM_W = EVT_CNT_W + 2;
 
   typedef logic [CREDIT_W-1:0] credit_t;
@@ -185,28 +176,6 @@ module rhm_vref
   credit_t [NUM_RANKS-1:0] inflight_d, inflight_q;
   logic [NUM_RANKS-1:0] inject_seen_q;
   logic [NUM_RANKS-1:0] credit_ok_d, credit_ok_q;
-  logic [NUM_RANKS-1:0] reserve_ok_d, reserve_ok_q;
-
-  // Bank whose jobs may take the reserve
-  logic wait_valid_q;
-  bank_addr_t wait_bank_q;
-  logic [JOB_SLOTS-1:0] reserve_slot;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_valid_q <= 1'b0;
-      wait_bank_q  <= '0;
-    end else begin
-      wait_valid_q <= due_wait_i;
-      wait_bank_q  <= bank_addr_t'(due_wait_bank_i);
-    end
-  end
-
-  always_comb begin
-    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
-      reserve_slot[slot] = wait_valid_q && (table_q[slot].bank == wait_bank_q);
-    end
-  end
 
   // Issue choice: next victim of each job, round robin over jobs
   logic inj_valid_q;
@@ -237,8 +206,7 @@ module rhm_vref
         end
       end
       issue_ready[slot] = issue_ready[slot] && table_q[slot].valid &&
-          (credit_ok_q[table_q[slot].bank.rank] ||
-           (reserve_ok_q[table_q[slot].bank.rank] && reserve_slot[slot]));
+          credit_ok_q[table_q[slot].bank.rank];
       issue_upper[slot] = issue_ready[slot] && (job_id_t'(slot) >= issue_pointer_q);
     end
 
@@ -429,8 +397,6 @@ module rhm_vref
       used = credit_sum_t'(kept) + credit_sum_t'(fifo_inj_i[rank]);
       credit_ok_d[rank] = issued ? (used < credit_sum_t'(INJ_CREDITS - 1)) :
           (used < credit_sum_t'(INJ_CREDITS));
-      reserve_ok_d[rank] = issued ? (used < credit_sum_t'(INJ_CREDITS + INJ_RESERVE - 1)) :
-          (used < credit_sum_t'(INJ_CREDITS + INJ_RESERVE));
     end
   end
 
@@ -439,11 +405,9 @@ module rhm_vref
       inflight_q    <= '0;
       inject_seen_q <= '0;
       credit_ok_q   <= '0;
-      reserve_ok_q  <= '0;
     end else begin
-      inflight_q   <= inflight_d;
-      credit_ok_q  <= credit_ok_d;
-      reserve_ok_q <= reserve_ok_d;
+      inflight_q  <= inflight_d;
+      credit_ok_q <= credit_ok_d;
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
         inject_seen_q[rank] <= obs_inject_q && obs_q.rank == rank_t'(rank);
       end
@@ -466,7 +430,7 @@ module rhm_vref
       !table_q[job_i.id].valid && !(intake_valid_q && intake_q.id == job_i.id) && !(physical_valid_q && physical_id_q == job_i.id) && !(neighbor_valid_q && neighbor_id_q == job_i.id))
   `RHM_ASSERT_IMPLY(job_is_vref, job_valid_i && job_ready_o, job_i.kind == MIT_VREF)
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit_check
-    `RHM_ASSERT(credit_bound, inflight_q[rank] <= credit_t'(INJ_CREDITS + INJ_RESERVE))
+    `RHM_ASSERT(credit_bound, inflight_q[rank] <= credit_t'(INJ_CREDITS))
   end
 
 endmodule

@@ -72,8 +72,6 @@ module tb_rhm_meta;
   logic due_query_valid;
   row_addr_t due_query;
   logic due_hit;
-  logic due_wait;
-  bank_t due_wait_bank;
   err_vec_t err;
   stat_vec_t stat;
 
@@ -100,8 +98,6 @@ module tb_rhm_meta;
       .due_query_valid_o(due_query_valid),
       .due_query_o      (due_query),
       .due_hit_i        (due_hit),
-      .due_wait_o       (due_wait),
-      .due_wait_bank_o  (due_wait_bank),
       .err_o            (err),
       .stat_o           (stat)
   );
@@ -633,29 +629,9 @@ module tb_rhm_meta;
                       due_rows[index].row);
         value = chance(p_due);
         if (value && !(due_now.exists(key) && due_now[key])) due_since[key] = cycle;
-        if (!due_now.exists(key) || due_now[key] != value) due_changed = cycle;
         due_now[key] = value;
       end
     end
-  endtask
-
-  // A wait names the bank of a due table row, once the answers have caught up
-  // with the last change of the due rows
-  int unsigned due_wait_cycles;
-  longint unsigned due_changed;
-
-  task automatic check_due_wait();
-    bit found;
-    if (!due_wait) return;
-    due_wait_cycles++;
-    if (cycle < due_changed + 2 * NC + 4) return;
-    found = 1'b0;
-    foreach (due_now[key]) begin
-      row_addr_t addr;
-      addr = row_addr_t'(key);
-      if (due_now[key] && bank_of(addr.rank, addr.bg, addr.ba) == due_wait_bank) found = 1'b1;
-    end
-    if (!found) fail($sformatf("due_wait_o names bank %0d, which has no due row", due_wait_bank));
   endtask
 
   task automatic update_credits();
@@ -687,7 +663,6 @@ module tb_rhm_meta;
       check_client_responses();
       front_end();
       update_idle();
-      check_due_wait();
       update_due();
       update_credits();
       generate_traffic();
@@ -945,7 +920,6 @@ module tb_rhm_meta;
     meta_creq_t req;
     longint unsigned key;
     int unsigned held_serial;
-    bank_t held_bank;
     gen_enable = 1'b0;
     p_due = 0;
     random_fifo = 1'b0;
@@ -956,11 +930,9 @@ module tb_rhm_meta;
     key = row_key(req.addr.rank, req.addr.bg, req.addr.ba, req.addr.row);
     due_now[key] = 1'b1;
     due_since[key] = cycle;
-    due_changed = cycle;
     p_due = 0;
     held_serial = next_serial;
     enqueue(CLIENT_RCC, req);
-    held_bank = bank_of(req.addr.rank, req.addr.bg, req.addr.ba);
     req = make_req(CLIENT_COPY, 1'b1);
     req.addr.row = 2;
     enqueue(CLIENT_COPY, req);
@@ -969,9 +941,7 @@ module tb_rhm_meta;
       fail("request to a due row left before the row was mitigated");
     end
     if (recs.size() != 1) fail("request of another client waited behind the due row");
-    if (!due_wait || due_wait_bank != held_bank) fail("due_wait_o does not name the held bank");
     due_now[key] = 1'b0;
-    due_changed  = cycle;
     wait_quiet(4000);
   endtask
 
@@ -1124,7 +1094,6 @@ module tb_rhm_meta;
     if (issued_count == 0 || (test_name != "directed" && answered_count == 0)) begin
       fail("no traffic");
     end
-    if (test_name == "random" && due_wait_cycles == 0) fail("due_wait_o never rose");
     if (errors != 0) $fatal(1, "tb_rhm_meta %s: %0d errors", test_name, errors);
     $display("tb_rhm_meta %s seed %0d", test_name, seed);
     $display("PASS tb_rhm_meta");

@@ -20,8 +20,6 @@ module tb_rhm_vref;
   import rhm_pkg::*;
 
   localparam int unsigned VICTIMS = 2 * BLAST_MAX;
-  localparam int unsigned RESERVE = 2 * VICTIMS;
-  localparam int unsigned WAIT_WINDOW = 8;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned HANG_CYCLES = 2 * WATCHDOG_CYCLES;
 
@@ -40,33 +38,27 @@ module tb_rhm_vref;
   logic inj_ready;
   inj_t inj;
   evt_cnt_t [NUM_RANKS-1:0] fifo_inj;
-  logic due_wait;
-  bank_t due_wait_bank;
   stat_vec_t stat;
 
   always #5 clk = ~clk;
 
-  rhm_vref #(
-      .INJ_RESERVE(RESERVE)
-  ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_ni),
-      .obs_valid_i    (obs_valid),
-      .obs_i          (obs),
-      .thr_i          (thr),
-      .cfg_i          (cfg),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (job_ready),
-      .job_i          (job),
-      .done_valid_o   (done_valid),
-      .done_id_o      (done_id),
-      .inj_valid_o    (inj_valid),
-      .inj_ready_i    (inj_ready),
-      .inj_o          (inj),
-      .fifo_inj_i     (fifo_inj),
-      .due_wait_i     (due_wait),
-      .due_wait_bank_i(due_wait_bank),
-      .stat_o         (stat)
+  rhm_vref dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .obs_valid_i (obs_valid),
+      .obs_i       (obs),
+      .thr_i       (thr),
+      .cfg_i       (cfg),
+      .job_valid_i (job_valid),
+      .job_ready_o (job_ready),
+      .job_i       (job),
+      .done_valid_o(done_valid),
+      .done_id_o   (done_id),
+      .inj_valid_o (inj_valid),
+      .inj_ready_i (inj_ready),
+      .inj_o       (inj),
+      .fifo_inj_i  (fifo_inj),
+      .stat_o      (stat)
   );
 
   // Test options
@@ -140,8 +132,6 @@ module tb_rhm_vref;
   longint unsigned last_act_at[NUM_RANKS];
   int unsigned inj_ready_pct;
   int unsigned fifo_hold_max;
-  int wait_hist[$];
-  int unsigned reserve_taken;
 
   task automatic random_swizzles();
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
@@ -238,26 +228,6 @@ module tb_rhm_vref;
       end
       sched_q.push_back(inj);
       accepted_not_seen[inj.rank]++;
-
-      // Past INJ_CREDITS only a job in a bank named by the wait input
-      begin
-        int unsigned used;
-        bit waited;
-        used   = accepted_not_seen[inj.rank] + fifo_inj[inj.rank];
-        waited = 1'b0;
-        foreach (wait_hist[i]) waited |= wait_hist[i] == int'(bank_of(inj.rank, inj.bg, inj.ba));
-        if (used > INJ_CREDITS + RESERVE) begin
-          $error("rank %0d reserve exceeded: %0d injections held", inj.rank, used);
-          errors++;
-        end else if (used > INJ_CREDITS) begin
-          if (!waited) begin
-            $error("rank %0d credits exceeded by a job outside the waited bank: %0d held",
-                   inj.rank, used);
-            errors++;
-          end
-          reserve_taken++;
-        end
-      end
     end
     if (dut.issue_fire) begin
       int unsigned id = dut.issue_id;
@@ -302,29 +272,12 @@ module tb_rhm_vref;
 
     // Credit rule, with the tracker count as the specification defines it
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
-      if (accepted_not_seen[rank] + fifo_inj[rank] > INJ_CREDITS + RESERVE) begin
+      if (accepted_not_seen[rank] + fifo_inj[rank] > INJ_CREDITS) begin
         $error("rank %0d credits exceeded: %0d accepted and unseen, %0d in the tracker", rank,
                accepted_not_seen[rank], fifo_inj[rank]);
         errors++;
       end
       if (fifo_inj[rank] > fifo_hold_max) fifo_hold_max = fifo_inj[rank];
-    end
-
-    // Wait input: in the credit test, the bank of a live job for a while
-    wait_hist.push_front(due_wait ? int'(due_wait_bank) : -1);
-    if (wait_hist.size() > WAIT_WINDOW) void'(wait_hist.pop_back());
-    if (test_name == "credits" && cycle % 400 == 0) begin
-      int unsigned live[$];
-      foreach (jobs[id]) if (jobs[id].active) live.push_back(id);
-      if (live.size() > 0 && $urandom_range(2, 0) != 0) begin
-        int unsigned id;
-        id = live[$urandom_range(live.size()-1, 0)];
-        due_wait <= 1'b1;
-        due_wait_bank <= bank_of(rank_t'(jobs[id].rank), bg_t'(jobs[id].bg), ba_t'(jobs[id].ba));
-      end else begin
-        due_wait <= 1'b0;
-        due_wait_bank <= bank_t'($urandom);
-      end
     end
 
     // Drive the next cycle
@@ -457,8 +410,6 @@ module tb_rhm_vref;
     obs = '0;
     inj_ready = 1'b0;
     fifo_inj = '0;
-    due_wait = 1'b0;
-    due_wait_bank = '0;
     job = '0;
     repeat (4) @(negedge clk);
     rst_ni   = 1'b1;
@@ -486,10 +437,6 @@ module tb_rhm_vref;
         $error("refresh ACTs of %s not claimed by any job: %0d", k, credit_left[k]);
         errors++;
       end
-    end
-    if (test_name == "credits" && reserve_taken == 0) begin
-      $error("credit test never took a reserve credit");
-      errors++;
     end
     if (test_name == "credits" && fifo_hold_max < INJ_CREDITS - 1) begin
       $error("credit test never filled the tracker (%0d)", fifo_hold_max);
