@@ -155,8 +155,7 @@ The hold is safe only if the mitigation of a table row never waits for the
 row-count cache, since the cache itself waits here. The current design does
 not meet this. A job's injections need injection credits, and every injected
 ACT to a hot group holds its credit in the tracker's RCC queue until the
-cache takes it. So the following cycle can form (seen in ``top_meta_errors``
-after poisoned RCT reads):
+cache takes it. So the following cycle can form:
 
 1. The cache's head request is to table row X, whose job is in flight, so it
    waits here and holds back every later request of the cache.
