@@ -92,7 +92,7 @@ First review
      - critical
      - After reset rhm_meta issues nothing and discards responses until
        ``meta_idle_i`` reports that the front end holds none of its requests.
-     - ``meta_reset``, and ``top_dr08``, which fails (known issue)
+     - ``meta_reset`` and ``top_dr08``
    * - DR-09
      - V has 478 activations from A over two epochs when the block is reset.
        In fail-safe mode only demand ACTs make rows due, so 22 victim

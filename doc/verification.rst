@@ -467,85 +467,43 @@ flow yet.
 Results on the design
 ---------------------
 
-These results come from Verilator, seed 1 (``top_uniform`` seeds 1 and 2,
-also in the second simulator), on the build without quarantine and PRAC
-(``rtl/rhm_base.f``). Failing tests are listed in ``dv/known_issues.list``.
-With the device data and the metadata port rules added, ``top_uniform``
-(seeds 1 and 2), ``top_epoch_edge``, ``top_wave`` and ``top_dr05`` were run
-again and pass in both simulators (8,000 to 14,500 reads each checked
-against the device data in the last three). The other
-rows below are from the testbench before that change.
-
-On the build with the quarantine (``rtl/rhm_noprac.f``), every quarantine
-test fails, and of the base tests run again with migrations on only
-``top_uniform_quar``, ``top_refresh_modes_quar``, ``top_fgr_quar``,
-``top_dr03_quar`` and ``top_reset_cold_quar`` pass. Rows take 10 to
-12 ACTs after becoming due at slack 10, host traffic stops being served in
-the move tests, and the victim-refresh ACTs that end a migration belong to no
-job of the hot-row log, so the model reports those rows as never mitigated.
-No oracle violation or device flip was seen in any top-level test that
-reached its summary (44 of the 63). The latency checks of
-``top_q_latency`` hold (604 Bloom-negative requests at 1 cycle, 750
-pointer-cache hits at 2 to 3 cycles), but the test fails on 8 rows left due.
-Each failure is listed in ``dv/known_issues.list``.
-
-On the build with PRAC (``rtl/rhm_noquar.f``), ``top_prac_alert_1``,
-``top_prac_alert_2``, ``top_prac_alert_4``, ``top_prac_alert_again``,
-``top_prac_stuck``, ``top_prac_wave``, ``top_prac_fixed`` and
-``top_prac_pro`` pass, and ``top_prac_raammt``, ``top_prac_thresholds``,
-``top_prac_reset`` and ``top_prac_burst`` fail. On the default build
-(``rtl/rhm.f``), ``top_uniform_full`` and ``top_prac_alert_2_full`` pass and
-``top_q_migration_full`` fails as on the quarantine build.
+These results come from one run of every ``tests.list`` line in the
+simulators it names (``make test``), seed 1 unless the line gives more.
+Every failing test is listed in ``dv/known_issues.list`` with its first
+failure. No oracle violation or device flip was seen in any top-level test
+that reached its summary (59 of the 63).
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 12 58
+   :widths: 22 14 64
 
-   * - Test
-     - Result
-     - Figures and failure
-   * - ``top_uniform``
-     - passes
-     - act_allow low on 0.000% of cycles on every bank, at 0.470 demand
-       ACTs per cycle over 279,000 cycles
-   * - ``top_epoch_edge``, ``top_half_double_r1``, ``top_half_double_r2``,
-       ``top_many_sided``, ``top_wave``, ``top_thresholds``,
-       ``top_refresh_modes``, ``top_fgr``, ``top_dr03``, ``top_dr05``,
-       ``top_dr10``
-     - pass
+   * - Build
+     - Top-level tests
+     - Failing
+   * - Without both (``rtl/rhm_base.f``)
+     - 17 of 18 pass
+     - ``top_meta_errors`` (the cache's metadata traffic stops after the
+       poisoned RCT reads)
+   * - Without PRAC (``rtl/rhm_noprac.f``)
+     - 22 of 30 pass
+     - ``top_q_half_double``, ``top_q_ptr_errors`` and ``top_q_dr12`` (no
+       row hammered back to back is moved, because its move is abandoned at
+       the hold time-out, and moves are too slow to fill a half),
+       ``top_q_reset_cold``, ``top_thresholds_quar`` and ``top_dr09_quar``
+       (host traffic stops), ``top_dr11_quar`` (act_allow low on 13.4% of
+       cycles), ``top_meta_errors_quar``
+   * - Without the quarantine (``rtl/rhm_noquar.f``)
+     - 11 of 11 pass
      -
-   * - ``top_meta_errors``
-     - fails
-     - The row-count cache's metadata traffic stops before every fault class
-       is injected (no RCT read takes class 5), because a table row stays due
-       while the jobs dispatched for it never retire.
-   * - ``top_reset_warm``, ``top_dr09``
-     - fail
-     - Rows that the fail-safe chains bring to T_H shortly before a boundary
-       are never mitigated (2 and 28 rows), because the row-count cache drops
-       increments of the old epoch at the boundary.
-   * - ``top_reset_cold``
-     - fails
-     - 96 rows of one bank that the fail-safe chain after the cold reset
-       makes due are never mitigated. It passes with this testbench on the
-       RTL before the latest timing changes.
-   * - ``top_dr08``
-     - fails
-     - 22 rows due in the epochs after the last reset of the block alone are
-       never mitigated.
-   * - ``top_dr11``
-     - fails
-     - Uniform traffic runs at 0.842 demand ACTs per cycle with act_allow
-       never low, but traffic that hits in the row-count cache reaches only
-       0.596, with act_allow low on 36.7% of cycles on the worst bank.
+   * - Everything (``rtl/rhm.f``)
+     - 4 of 4 pass
+     -
 
-Planned tests
--------------
-
-PRAC handling is not built yet. When it is, victim-refresh and metadata ACTs
-to a bank at RAAMMT and during alert back-off, which ``act_stop_o`` must
-stop, and an RFM that arrives while a row burst is open (review case R2-3)
-become top-level tests.
+``top_uniform`` holds act_allow low on 0.000% of cycles on every bank at
+0.470 demand ACTs per cycle over 279,000 cycles, and ``top_dr11`` reaches
+0.848 demand ACTs per cycle on row-count cache hits. ``top_q_latency``
+measured 644 Bloom-negative requests at 1 cycle and 750 pointer-cache hits
+at 2 to 3 cycles.
 
 Testbench of the quarantine
 ---------------------------
