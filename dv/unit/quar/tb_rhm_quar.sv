@@ -336,6 +336,7 @@ module tb_rhm_quar;
   logic [LINE_BITS-1:0] mem[int];
   bit line_poison[int];
   bit line_bad[int];
+  bit line_read_bad[int];
   held_t held[$];
   bit fe_rsp_valid;
   int unsigned meta_accepted;

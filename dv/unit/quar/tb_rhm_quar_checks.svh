@@ -224,6 +224,7 @@ task automatic meta_accept();
   entry.status = chance(p_corrected) ? RSP_CORRECTED : RSP_OK;
   entry.due = cycle + 6 + $urandom_range(max_latency);
   if (meta_req.op == META_RD && line_bad.exists(key) && line_bad[key]) begin
+    line_read_bad[key] = 1'b1;
     case (bad_kind)
       BAD_UNCORR:   entry.status = RSP_UNCORR;
       BAD_POISONED: entry.status = RSP_POISONED;
@@ -947,8 +948,9 @@ task automatic watch_control();
     key = line_key(repair.bad_line);
     repairs_seen++;
     repair_lines[key] = 1'b1;
-    if (!(line_bad.exists(key) && line_bad[key])) begin
-      fail($sformatf("repair names line %h, which reads good", repair.bad_line));
+    // Two walks can read one bad line before the first repair lands, and both report
+    if (!line_read_bad.exists(key)) begin
+      fail($sformatf("repair names line %h, which never read bad", repair.bad_line));
     end
     if (repair.good_line.col != repair.bad_line.col || repair.good_line.row == repair.bad_line.row &&
         repair.good_line.rank == repair.bad_line.rank) begin

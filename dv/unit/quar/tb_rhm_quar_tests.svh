@@ -284,6 +284,9 @@ endtask
 task automatic test_ptr_errors(bit both);
   failsafe_boundaries = 0;
   refs_enable = 1'b0;
+  // Random jobs stay off from here, because one queued for Y ahead of X's job
+  // would move Y first and leave X in the cache
+  job_enable = 1'b0;
   pick_alias_rows(2);
   wait_open(200000);
   next_epoch();
