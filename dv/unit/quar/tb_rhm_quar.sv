@@ -79,6 +79,8 @@ module tb_rhm_quar;
     bit refuse;
     bit holds;
     bit boundary_seen;
+    bit taken;
+    int unsigned holds_at_take;
   } qjob_t;
 
   logic clk = 1'b0;
@@ -423,6 +425,8 @@ module tb_rhm_quar;
 
   // Jobs
   qjob_t qjobs[int];
+  int register_job = -1;
+  int unsigned holds_started;
   mit_job_t pass_jobs[int];
   mit_job_t job_queue[$];
   int unsigned jobs_sent;

@@ -422,6 +422,16 @@ endtask
 
 task automatic job_drive();
   row_addr_t home;
+  // The job register empties when the engine takes its job, and only then
+  // can a hold belong to that job. A return may run while a job waits there.
+  if (register_job >= 0 && job_ready) begin
+    if (qjobs.exists(register_job)) begin
+      qjobs[register_job].taken = 1'b1;
+      qjobs[register_job].holds_at_take = holds_started;
+    end
+    register_job = -1;
+  end
+
   // Transfers of the previous cycle
   if (job_valid) begin
     qjob_t entry;
@@ -433,7 +443,10 @@ task automatic job_drive();
     entry.refuse = refuse_sure();
     entry.holds = holds_data(make_row(job.bank, job.row), home);
     entry.boundary_seen = 1'b0;
+    entry.taken = 1'b0;
+    entry.holds_at_take = 0;
     qjobs[int'(job.id)] = entry;
+    register_job = int'(job.id);
     void'(job_queue.pop_front());
     jobs_sent++;
     job_pending <= 1'b0;
@@ -682,13 +695,18 @@ task automatic check_target();
     fail($sformatf("move of %h into half %0d, which was not free when its epoch began", mv_row, half
          ));
   end
+  // A move chosen before a boundary took its slot then, so its half was in use
+  // at that boundary and drains from it, even when the first write comes later
+  if (half != half_of_epoch(epoch.epoch) && half_state[half] == HALF_FREE) begin
+    half_state[half] = HALF_DRAIN;
+  end
   // A move chosen before a boundary may still go into the half that began to drain there
   if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE &&
       !(half_state[half] == HALF_DRAIN && mv_job >= 0 && qjobs[mv_job].boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in state %s", mv_row, half, half_state[half].name()));
   end
   if (occ.exists(mv_to_slot)) fail($sformatf("slot %0d taken while occupied", mv_to_slot));
-  half_state[half] = HALF_USE;
+  if (half_state[half] != HALF_DRAIN) half_state[half] = HALF_USE;
   alloc_next[half] = (mv_to_slot % SLOTS_PER_HALF) + 1;
   alloc_skip[half] = 0;
 endtask
@@ -787,13 +805,16 @@ task automatic start_move();
   mv_step = 0;
   mv_job = -1;
   found = -1;
+  // Only a job taken from the register since the last hold can own this one
   foreach (qjobs[id]) begin
-    if (found < 0 && !qjobs[id].moved && make_row(
+    if (found < 0 && !qjobs[id].moved && qjobs[id].taken &&
+        qjobs[id].holds_at_take == holds_started && make_row(
             qjobs[id].job.bank, qjobs[id].job.row
         ) == mv_from) begin
       found = id;
     end
   end
+  holds_started++;
   if (reserved_row(hold_row.row)) fail($sformatf("move of reserved row %h", hold_row));
   if (found >= 0) begin
     mv_job = found;

@@ -68,6 +68,7 @@ task automatic block_reset(bit warm);
   job_queue.delete();
   mitq_vref_valid = 1'b0;
   qjobs.delete();
+  register_job = -1;
   pass_jobs.delete();
   copy_busy = '{default: 1'b0};
   init_busy = '{default: 1'b0};
