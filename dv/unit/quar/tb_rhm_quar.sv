@@ -79,6 +79,8 @@ module tb_rhm_quar;
     bit refuse;
     bit holds;
     bit boundary_seen;
+    bit taken;
+    int unsigned holds_at_take;
   } qjob_t;
 
   logic clk = 1'b0;
@@ -336,6 +338,7 @@ module tb_rhm_quar;
   logic [LINE_BITS-1:0] mem[int];
   bit line_poison[int];
   bit line_bad[int];
+  bit line_read_bad[int];
   held_t held[$];
   bit fe_rsp_valid;
   int unsigned meta_accepted;
@@ -422,6 +425,8 @@ module tb_rhm_quar;
 
   // Jobs
   qjob_t qjobs[int];
+  int register_job = -1;
+  int unsigned holds_started;
   mit_job_t pass_jobs[int];
   mit_job_t job_queue[$];
   int unsigned jobs_sent;

@@ -68,6 +68,7 @@ task automatic block_reset(bit warm);
   job_queue.delete();
   mitq_vref_valid = 1'b0;
   qjobs.delete();
+  register_job = -1;
   pass_jobs.delete();
   copy_busy = '{default: 1'b0};
   init_busy = '{default: 1'b0};
@@ -284,6 +285,9 @@ endtask
 task automatic test_ptr_errors(bit both);
   failsafe_boundaries = 0;
   refs_enable = 1'b0;
+  // Random jobs stay off from here, because one queued for Y ahead of X's job
+  // would move Y first and leave X in the cache
+  job_enable = 1'b0;
   pick_alias_rows(2);
   wait_open(200000);
   next_epoch();
