@@ -404,6 +404,22 @@ module tb_rhm_rcc_smoke;
     inc(0, 1, 256);
     inc(0, 1, 300);
     drain("init and hits");
+
+    // Misses on the other line of the group after its initializing write is
+    // done. Each one reads the line, because the read before it was answered.
+    // These reads do not depend on response timing, unlike those above.
+    begin
+      int reads_before;
+      reads_before = reads;
+      for (int i = 0; i < 8; i++) begin
+        inc(0, 1, 320 + i);
+        drain("read of an initialized line");
+      end
+      if (reads - reads_before != 8) begin
+        fail($sformatf("%0d reads for 8 misses on an initialized line", reads - reads_before));
+      end
+    end
+
     for (int i = 0; i < 4; i++) begin
       inc(0, 1, 256 + i);
     end
