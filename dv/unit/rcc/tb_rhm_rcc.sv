@@ -142,6 +142,16 @@ module tb_rhm_rcc;
   dec_t dec_queue[$];
 
   // Model
+  // A decrement is judged against the epoch when it reaches S2, two cycles
+  // after it is taken, so a boundary in between drops it. The model applies
+  // it at that cycle, still ahead of any op of its line, because S0 holds
+  // such an op back while the decrement is in S1.
+  localparam int DEC_S2_CYCLES = 2;
+  typedef struct {
+    dec_t   value;
+    longint taken;
+  } dec_flight_t;
+  dec_flight_t dec_flight[$];
   int cur_epoch;
   int prev_epoch;
   bit prev_valid;
@@ -400,7 +410,7 @@ module tb_rhm_rcc;
     end
   endfunction
 
-  function automatic void model_dec(dec_t value);
+  function automatic void model_dec(dec_t value, longint taken);
     longint key;
     tb_row  row;
     key = row_key(int'(value.bank) / BANKS_PER_RANK, int'(value.bank) % BANKS_PER_RANK,
@@ -414,7 +424,7 @@ module tb_rhm_rcc;
     end
     row = rows[key];
     push_step(row, H_DEC, int'(value.amount), 1'b1, sat_sub(last_true(row), int'(value.amount)),
-              cycle);
+              taken);
     add_merged_dec(row);
   endfunction
 
@@ -622,6 +632,7 @@ module tb_rhm_rcc;
       careful_queue[r].delete();
     end
     dec_queue.delete();
+    dec_flight.delete();
   endfunction
 
   // Stand-in GCT: INIT on the first ACT of a cold group, then INC
@@ -1037,6 +1048,12 @@ module tb_rhm_rcc;
 
       if (epoch_info.boundary) model_flip();
 
+      // Decrements reaching S2
+      while (dec_flight.size() > 0 && dec_flight[0].taken + DEC_S2_CYCLES <= cycle) begin
+        model_dec(dec_flight[0].value, dec_flight[0].taken);
+        void'(dec_flight.pop_front());
+      end
+
       // Count events first: they cannot include operations taken at this edge
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (cnt_valid[r] && cnt_ready[r]) model_event(r, cnt[r]);
@@ -1054,7 +1071,7 @@ module tb_rhm_rcc;
         end
       end
       if (dec_valid && dec_ready) begin
-        model_dec(dec);
+        dec_flight.push_back('{value: dec, taken: cycle});
         void'(dec_queue.pop_front());
       end
       if (trace_from >= 0 && cycle >= trace_from) begin
