@@ -204,8 +204,9 @@ earlier epoch and dispatches it with its own epoch):
   its value is ``t_g`` or ``t_h - 1`` of that epoch, below t_h', so it makes
   no row due. Its ACT is taken off ``unres_o``.
 * A decrement of the previous epoch is dropped, as below. Its ``dec.epoch`` is
-  compared with ``epoch`` in S2 as well, so a decrement taken in the two cycles
-  before a boundary is dropped too. This only leaves the count high.
+  compared with the epoch in S2, which the cache registers one cycle late, so
+  a decrement taken in the cycle before a boundary is dropped too. This only
+  leaves the count high.
 
 No increment is dropped without an event. The cache never checks that an
 ``RCC_INC`` follows the ``RCC_INIT`` of its group. A row whose count is in no

@@ -142,11 +142,12 @@ module tb_rhm_rcc;
   dec_t dec_queue[$];
 
   // Model
-  // A decrement is judged against the epoch when it reaches S2, two cycles
-  // after it is taken, so a boundary in between drops it. The model applies
-  // it at that cycle, still ahead of any op of its line, because S0 holds
-  // such an op back while the decrement is in S1.
-  localparam int DEC_S2_CYCLES = 2;
+  // A decrement is judged in S2, two cycles after it is taken, against the
+  // epoch the cache registered one cycle late. A boundary in the cycle after
+  // it is taken therefore drops it. The model applies it in that cycle, still
+  // ahead of any op of its line, because S0 holds such an op back while the
+  // decrement is in S1.
+  localparam int DEC_JUDGED_CYCLES = 1;
   typedef struct {
     dec_t   value;
     longint taken;
@@ -1049,7 +1050,7 @@ module tb_rhm_rcc;
       if (epoch_info.boundary) model_flip();
 
       // Decrements reaching S2
-      while (dec_flight.size() > 0 && dec_flight[0].taken + DEC_S2_CYCLES <= cycle) begin
+      while (dec_flight.size() > 0 && dec_flight[0].taken + DEC_JUDGED_CYCLES <= cycle) begin
         model_dec(dec_flight[0].value, dec_flight[0].taken);
         void'(dec_flight.pop_front());
       end
