@@ -63,8 +63,11 @@ def skip(line):
 
 
 def unit_of(name):
-    """Top-level instance that holds a pin, or rhm_top for its own logic and ports."""
-    match = re.match(r"^\\?(u_[^/.\s]+)[/.]", name)
+    """Top-level instance that holds a pin, or rhm_top for its own logic and ports.
+
+    A unit inside a generate block (g_quar.u_quar) goes by its instance name.
+    """
+    match = re.match(r"^\\?(?:g_\w+\.)?(u_[^/.\s]+)[/.]", name)
     return match.group(1) if match else "rhm_top"
 
 
@@ -197,7 +200,7 @@ def instance_modules(netlist, top):
             elif inside and line.startswith("endmodule"):
                 break
             elif inside:
-                match = re.match(r"^\s+(rhm_\w+)\s+(u_\w+)\s+\($", line)
+                match = re.match(r"^\s+(rhm_\w+)\s+\\?(?:g_\w+\.)?(u_\w+)\s+\($", line)
                 if match:
                     instances[match.group(2)] = match.group(1)
     if not instances and top == "rhm_top":

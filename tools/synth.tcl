@@ -84,10 +84,10 @@ report_checks -path_count 1000000 -format end -digits 1 > $out_dir/endpoints.rpt
 # Worst paths into each unit
 set units {}
 foreach cell [get_cells *] {
-  if {[regexp {^(u_[^/]+)/} [get_full_name $cell] -> unit]} {
-    dict set units $unit 1
+  if {[regexp {^((?:g_[^/.]+\.)?(u_[^/]+))/} [get_full_name $cell] -> instance unit]} {
+    dict set units $unit $instance
   }
 }
-foreach unit [dict keys $units] {
-  report_checks -path_count 5 -digits 1 -to [get_pins $unit/*/*] > $out_dir/paths_$unit.rpt
+dict for {unit instance} $units {
+  report_checks -path_count 5 -digits 1 -to [get_pins $instance/*/*] > $out_dir/paths_$unit.rpt
 }
