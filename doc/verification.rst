@@ -464,6 +464,15 @@ CI does not run the ``second`` lines in Verilator, ``make model``,
 ``make synth`` or ``make coverage``. There are no formal proofs and no layout
 flow yet.
 
+``.ci/run`` on a clean clone took 15 minutes (908 seconds, with the package
+installation) on a machine with 8 cores, against the aim of ten minutes.
+Lint and elaboration take 16 seconds side by side. Most unit and top-level
+tests take seconds to two minutes in the second simulator. The critical path
+is the Verilator subset at the top: ``top_uniform`` (629 seconds with the
+build of its model and two seeds in both simulators) and
+``top_uniform_full`` (530 seconds), followed by the 30 mutants. CI was not
+measured on 2 cores.
+
 Results on the design
 ---------------------
 
