@@ -109,16 +109,19 @@ module rhm_rcc_issue
         2'(s2_valid_i && may_event(s2_kind_i));
   end
 
-  function automatic logic credits_ok(
-      input pipe_kind_e kind, input logic [1:0] na, input logic [1:0] nw, input logic [1:0] ne,
-      input logic [MISS_CNT_W-1:0] miss_room, input logic [WB_CNT_W-1:0] slot_room,
-      input logic [RCC_EVT_USED_W-1:0] evt_taken, input logic repair_wait);
-    logic ok;
-    ok = 1'b1;
-    if (may_alloc(kind) && (32'(miss_room) <= 32'(na))) ok = 1'b0;
-    if (may_write(kind) && (32'(slot_room) <= 32'(nw) + 32'(repair_wait))) ok = 1'b0;
-    if (may_event(kind) && (RCC_EVT_DEPTH - 32'(evt_taken) <= 32'(ne))) ok = 1'b0;
-    return ok;
+  // Room for one more op of each class behind the ops in S1 and S2
+  logic alloc_room;
+  logic write_room;
+  logic event_room;
+
+  assign alloc_room = 32'(miss_free_i) > 32'(inflight_alloc);
+  assign write_room = 32'(slot_free_i) > 32'(inflight_write) + 32'(repair_wait_i);
+  assign event_room = RCC_EVT_DEPTH - 32'(evt_used_i) > 32'(inflight_event);
+
+  function automatic logic credits_ok(input pipe_kind_e kind, input logic alloc_ok,
+                                      input logic write_ok, input logic event_ok);
+    return (!may_alloc(kind) || alloc_ok) && (!may_write(kind) || write_ok) &&
+        (!may_event(kind) || event_ok);
   endfunction
 
   // Ops to one line stay two cycles apart
@@ -184,51 +187,23 @@ module rhm_rcc_issue
   assign gct_ok = !hold_i && op_valid_i && !late_valid_i && !stall(
       gct_cand.kind, gct_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
-      gct_cand.kind,
-      inflight_alloc,
-      inflight_write,
-      inflight_event,
-      miss_free_i,
-      slot_free_i,
-      evt_used_i,
-      repair_wait_i
+      gct_cand.kind, alloc_room, write_room, event_room
   );
   assign fill_ok = !hold_i && fill_valid_i && !stall(
       fill_cand.kind, fill_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
-      PK_FILL,
-      inflight_alloc,
-      inflight_write,
-      inflight_event,
-      miss_free_i,
-      slot_free_i,
-      evt_used_i,
-      repair_wait_i
+      PK_FILL, alloc_room, write_room, event_room
   );
   assign dec_ok = !hold_i && dec_valid_i && !stall(
       dec_cand.kind, dec_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
-      PK_DEC,
-      inflight_alloc,
-      inflight_write,
-      inflight_event,
-      miss_free_i,
-      slot_free_i,
-      evt_used_i,
-      repair_wait_i
+      PK_DEC, alloc_room, write_room, event_room
   );
   assign scrub_ok = !hold_i && scrub_valid_i;
   assign late_ok = !hold_i && late_valid_i && !stall(
       late_cand.kind, late_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
-      PK_LATE,
-      inflight_alloc,
-      inflight_write,
-      inflight_event,
-      miss_free_i,
-      slot_free_i,
-      evt_used_i,
-      repair_wait_i
+      PK_LATE, alloc_room, write_room, event_room
   );
 
   // The GCT and the other sources take turns when both are ready. The other

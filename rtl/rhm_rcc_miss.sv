@@ -269,6 +269,8 @@ module rhm_rcc_miss
     fill_idx_o   = '0;
     read_valid_o = |read_req;
     read_idx_o   = '0;
+    late_valid_o = |late_ready;
+    late_idx_o   = '0;
     for (int i = RANK_MISS - 1; i >= 0; i--) begin
       if (fill_ready[i]) begin
         fill_idx_o = miss_idx_t'(i);
@@ -276,10 +278,6 @@ module rhm_rcc_miss
       if (read_req[i]) begin
         read_idx_o = miss_idx_t'(i);
       end
-    end
-    late_valid_o = |late_ready;
-    late_idx_o   = '0;
-    for (int i = RANK_MISS - 1; i >= 0; i--) begin
       if (late_ready[i]) begin
         late_idx_o = miss_idx_t'(i);
       end
@@ -437,7 +435,6 @@ module rhm_rcc_miss
       owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
       if (share_ok) begin
         state_d[alloc_idx] = MS_WAIT_RSP;
-
       end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i & ~slot_free_i) != '0)
           begin
         state_d[alloc_idx] = MS_WAIT_LINE;
