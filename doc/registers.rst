@@ -117,7 +117,8 @@ their fields. Reset values are those of the full configuration.
      - ``RAM_INJECT``
      - W pulse
      - 0
-     - [5:0], one bit per ``ram_class_e``, see "Error injection" below
+     - ``MULTI`` [6:0] and ``SINGLE`` [14:8], one bit per ``ram_class_e``,
+       ``BIT`` [23:16], see "Error injection" below
    * - 0x040
      - ``REFS_PER_EPOCH``
      - static
@@ -228,7 +229,7 @@ their fields. Reset values are those of the full configuration.
      - ``STAT``
      - RC
      - 0
-     - counter of ``stat_e`` value ``s`` (0 to 27); a write clears it
+     - counter of ``stat_e`` value ``s`` (0 to 29); a write clears it
    * - 0x300
      - ``LOG_POP``
      - RO pop
@@ -290,14 +291,27 @@ keep ``t_h >= 2`` and ``t_g < t_h`` at all times.
 Error injection
 ---------------
 
-A write to ``RAM_INJECT`` drives the written bits on ``ram_inject_o`` for
-exactly one cycle. Each unit passes the bit of its RAM class to its RAM
-wrappers, and every wrapper that sees the pulse holds the request until its
-next write, which stores that word with a bad parity bit. The write may come
-in the pulse cycle or any later cycle, so an idle RAM takes the injection as
-soon as it is next written. A reset of the wrapper drops a request that is
-still held. A wrapper whose reset input is left open keeps no request and
-takes the injection only with a write in the pulse cycle.
+A write to ``RAM_INJECT`` drives the written fields on ``ram_inject_o`` for
+exactly one cycle. Each unit passes the ``MULTI`` and ``SINGLE`` bits of its
+RAM class, with ``BIT``, to its RAM wrappers, and every wrapper that sees the
+pulse holds the request until its next write. That write stores its word with
+bit ``BIT`` flipped (``SINGLE``), or with bits ``BIT`` and ``BIT + 1`` flipped
+(``MULTI``). Positions count the data bits first and then the check bits, and
+are taken modulo the stored width. If both bits of a class are set, ``MULTI``
+applies.
+
+A wrapper with SECDED corrects the single flip on every read of the word and
+detects the double flip as an uncorrectable word. A wrapper with parity stores
+a bad parity bit for either kind, so ``SINGLE`` is also a detected error there.
+The bits of classes 0 to 5 in ``MULTI`` are the bits of the earlier parity-only
+register and keep their effect.
+
+The write may come in the pulse cycle or any later cycle, so an idle RAM
+takes the injection as soon as it is next written. A later request replaces
+one that is still held, whatever the kinds of the two. A reset of the wrapper
+drops a request that is still held. A wrapper whose reset input is left open
+keeps no request and takes the injection only with a write in the pulse
+cycle.
 
 For example, a write of 1 to bit ``RAMI_RCC`` while the RCC is idle marks
 the next word written in each of the RCC's way RAMs, whenever that write

@@ -10,6 +10,7 @@
 module rhm_gct
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
+  import rhm_ram_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -137,6 +138,27 @@ module rhm_gct
   logic   [NUM_RANKS-1:0] rank_flush;
   logic   [NUM_RANKS-1:0] hot_group;
 
+  // Error injection of the three arrays
+  ram_err_inject_t inject_group;
+  ram_err_inject_t inject_table;
+  ram_err_inject_t inject_seen;
+
+  assign inject_group = '{
+          multi: ram_inject_i.multi[RAMI_GCT],
+          single: ram_inject_i.single[RAMI_GCT],
+          bit_pos: ram_inject_i.bit_pos
+      };
+  assign inject_table = '{
+          multi: ram_inject_i.multi[RAMI_TABLE],
+          single: ram_inject_i.single[RAMI_TABLE],
+          bit_pos: ram_inject_i.bit_pos
+      };
+  assign inject_seen = '{
+          multi: ram_inject_i.multi[RAMI_SEEN],
+          single: ram_inject_i.single[RAMI_SEEN],
+          bit_pos: ram_inject_i.bit_pos
+      };
+
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
     rhm_gct_rank #(
         .RANK(rank)
@@ -155,8 +177,9 @@ module rhm_gct
         .table_base_i  (table_base_q),
         .table_end_i   (table_end_q),
         .seen_flush_i  (seen_flush),
-        .inject_group_i(ram_inject_i[RAMI_GCT]),
-        .inject_table_i(ram_inject_i[RAMI_TABLE]),
+        .inject_group_i(inject_group),
+        .inject_table_i(inject_table),
+        .inject_seen_i (inject_seen),
         .rcc_valid_o   (rcc_valid_o[rank]),
         .rcc_ready_i   (rcc_ready_i[rank]),
         .rcc_op_o      (rcc_op_o[rank]),

@@ -12,6 +12,7 @@
 module rhm_gct_rank
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
+  import rhm_ram_pkg::*;
 #(
     parameter int unsigned RANK = 0
 ) (
@@ -34,8 +35,9 @@ module rhm_gct_rank
     input row_t table_base_i,
     input logic [ROW_W:0] table_end_i,
     input logic seen_flush_i,
-    input logic inject_group_i,
-    input logic inject_table_i,
+    input ram_err_inject_t inject_group_i,
+    input ram_err_inject_t inject_table_i,
+    input ram_err_inject_t inject_seen_i,
 
     output logic     rcc_valid_o,
     input  logic     rcc_ready_i,
@@ -335,8 +337,10 @@ module rhm_gct_rank
 
   // Arrays
   entry_t entry_rdata;
+  logic entry_rcorr;
   logic entry_rerr;
   seen_word_t seen_rdata;
+  logic seen_rcorr;
   logic seen_rerr;
 
   rhm_ram_1r1w #(
@@ -348,6 +352,7 @@ module rhm_gct_rank
       .re_i        (read_valid_q),
       .raddr_i     (read_op_q.index),
       .rdata_o     (entry_rdata),
+      .rcorr_o     (entry_rcorr),
       .rerr_o      (entry_rerr),
       .we_i        (write_valid_q && write_q.we),
       .waddr_i     (write_q.index),
@@ -364,11 +369,12 @@ module rhm_gct_rank
       .re_i        (read_valid_q),
       .raddr_i     (seen_addr(read_op_q.index)),
       .rdata_o     (seen_rdata),
+      .rcorr_o     (seen_rcorr),
       .rerr_o      (seen_rerr),
       .we_i        (write_valid_q && write_q.seen_we),
       .waddr_i     (seen_addr(write_q.index)),
       .wdata_i     (write_q.seen_wdata),
-      .err_inject_i(1'b0)
+      .err_inject_i(inject_seen_i)
   );
 
   // Update stage
@@ -708,6 +714,9 @@ module rhm_gct_rank
   assign loss_o = overflow_o || scrub_late || (write_valid_q && write_q.seen_err);
   assign flush_o = overflow_o || (write_valid_q && write_q.seen_err);
   assign hot_group_o = rcc_push && (write_q.rcc_entry.kind != EVT_INC);
+
+  logic unused_corrected;
+  assign unused_corrected = entry_rcorr ^ seen_rcorr;
 
   logic unused_dec;
   assign unused_dec = ^{dec_i.bank, epoch_i.self_refresh, epoch_i.failsafe_entry,

@@ -187,6 +187,7 @@ module rhm_mitq_slots
   // One RAM per rank
   word_t [NUM_RANKS-1:0] read_word;
   logic  [NUM_RANKS-1:0] read_error;
+  logic  [NUM_RANKS-1:0] read_corrected;
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
     rhm_ram_1r1w #(
@@ -198,13 +199,17 @@ module rhm_mitq_slots
         .re_i        (read_i && rank_of(read_bank_i) == rank_index_t'(rank)),
         .raddr_i     (rbank_index_t'(read_bank_i[RBANK_W-1:0])),
         .rdata_o     (read_word[rank]),
+        .rcorr_o     (read_corrected[rank]),
         .rerr_o      (read_error[rank]),
         .we_i        (write_valid_q && rank_of(write_bank_q) == rank_index_t'(rank)),
         .waddr_i     (rbank_index_t'(write_bank_q[RBANK_W-1:0])),
         .wdata_i     (write_word_q),
-        .err_inject_i(1'b0)
+        .err_inject_i('0)
     );
   end
+
+  logic unused_corrected;
+  assign unused_corrected = ^read_corrected;
 
   // Forwarding. The update of the previous cycle is still in the write
   // register, and the one before was written in the cycle of the read. The

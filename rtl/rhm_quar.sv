@@ -252,10 +252,18 @@ module rhm_quar
       .rsp_i      (copy_rsp_i)
   );
 
+  rhm_ram_pkg::ram_err_inject_t copy_inject;
+
+  assign copy_inject = '{
+          multi: ram_inject_i.multi[RAMI_COPY],
+          single: ram_inject_i.single[RAMI_COPY],
+          bit_pos: ram_inject_i.bit_pos
+      };
+
   rhm_quar_copy u_copy (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ram_inject_i(ram_inject_i[RAMI_COPY]),
+      .ram_inject_i(copy_inject),
       .start_i     (copy_start),
       .op_i        (copy_op),
       .row_i       (copy_row),

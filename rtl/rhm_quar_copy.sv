@@ -18,7 +18,7 @@ module rhm_quar_copy
 (
     input logic clk_i,
     input logic rst_ni,
-    input logic ram_inject_i,
+    input rhm_ram_pkg::ram_err_inject_t ram_inject_i,
 
     // Command: read a row into the buffer or write the buffer to a row
     input  logic      start_i,
@@ -54,6 +54,7 @@ module rhm_quar_copy
   logic ram_re;
   col_t ram_raddr;
   line_t ram_rdata;
+  logic ram_rcorr;
   logic ram_rerr;
   logic ram_we;
   col_t ram_waddr;
@@ -68,12 +69,16 @@ module rhm_quar_copy
       .re_i        (ram_re),
       .raddr_i     (ram_raddr),
       .rdata_o     (ram_rdata),
+      .rcorr_o     (ram_rcorr),
       .rerr_o      (ram_rerr),
       .we_i        (ram_we),
       .waddr_i     (ram_waddr),
       .wdata_i     (ram_wdata),
       .err_inject_i(ram_inject_i)
   );
+
+  logic unused_rcorr;
+  assign unused_rcorr = ram_rcorr;
 
   // Response register
   logic rsp_valid_q;

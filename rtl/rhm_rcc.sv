@@ -200,6 +200,14 @@ module rhm_rcc
   end
 
   // Rank pipelines
+  rhm_ram_pkg::ram_err_inject_t rank_inject;
+
+  assign rank_inject = '{
+          multi: ram_inject_i.multi[RAMI_RCC],
+          single: ram_inject_i.single[RAMI_RCC],
+          bit_pos: ram_inject_i.bit_pos
+      };
+
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     rhm_rcc_rank #(
         .RANK(r)
@@ -208,7 +216,7 @@ module rhm_rcc
         .rst_ni,
         .epoch_i     (epoch_q),
         .thr_i       (thr_q),
-        .ram_inject_i(ram_inject_i[RAMI_RCC]),
+        .ram_inject_i(rank_inject),
         .op_valid_i  (op_valid_i[r]),
         .op_ready_o  (op_ready_o[r]),
         .op_i        (op_i[r]),

@@ -18,9 +18,9 @@ module rhm_rcc_rank
     input logic clk_i,
     input logic rst_ni,
 
-    input epoch_info_t epoch_i,
-    input thr_t        thr_i,
-    input logic        ram_inject_i,
+    input epoch_info_t                  epoch_i,
+    input thr_t                         thr_i,
+    input rhm_ram_pkg::ram_err_inject_t ram_inject_i,
 
     // GCT ops
     input  logic    op_valid_i,
@@ -110,6 +110,7 @@ module rhm_rcc_rank
   set_t ram_waddr;
   rcc_entry_t [RCC_WAYS-1:0] ram_wdata;
   rcc_entry_t [RCC_WAYS-1:0] ram_rdata;
+  logic [RCC_WAYS-1:0] ram_rcorr;
   logic [RCC_WAYS-1:0] ram_rerr;
 
   for (genvar w = 0; w < RCC_WAYS; w++) begin : g_way
@@ -122,6 +123,7 @@ module rhm_rcc_rank
         .re_i        (ram_re),
         .raddr_i     (ram_raddr),
         .rdata_o     (ram_rdata[w]),
+        .rcorr_o     (ram_rcorr[w]),
         .rerr_o      (ram_rerr[w]),
         .we_i        (ram_we[w]),
         .waddr_i     (ram_waddr),
@@ -129,6 +131,9 @@ module rhm_rcc_rank
         .err_inject_i(ram_inject_i)
     );
   end
+
+  logic unused_rcorr;
+  assign unused_rcorr = ^ram_rcorr;
 
   // ---------------------------------------------------------------------------
   // Stage registers

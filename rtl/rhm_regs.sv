@@ -484,7 +484,12 @@ module rhm_regs
       end
     end else begin
       cold_pulse_q <= write_cold && !cold_done_q;
-      inject_q <= (commit && (addr_q == A_RAM_INJECT)) ? merged_wdata[NUM_RAM_CLASS-1:0] : '0;
+      inject_q <= '0;
+      if (commit && (addr_q == A_RAM_INJECT)) begin
+        inject_q.multi   <= merged_wdata[NUM_RAM_CLASS-1:0];
+        inject_q.single  <= merged_wdata[8+:NUM_RAM_CLASS];
+        inject_q.bit_pos <= merged_wdata[23:16];
+      end
       if (write_ctrl) enable_q <= merged_wdata[0];
       if (write_cold) cold_done_q <= 1'b1;
 

@@ -165,12 +165,20 @@ module rhm_remap
   logic inst_half;
   logic inst_sets_bit;
 
+  rhm_ram_pkg::ram_err_inject_t bloom_inject;
+
+  assign bloom_inject = '{
+          multi: ram_inject_i.multi[RAMI_BLOOM],
+          single: ram_inject_i.single[RAMI_BLOOM],
+          bit_pos: ram_inject_i.bit_pos
+      };
+
   rhm_remap_filter u_filter (
       .clk_i,
       .rst_ni,
       .key_seed_i   (quar_cfg_i.key_seed),
       .freeze_i     ((install_valid_i && install_ready_o) || open_i),
-      .err_inject_i (ram_inject_i[RAMI_BLOOM]),
+      .err_inject_i (bloom_inject),
       .read_i       (accept),
       .read_row_i   (in_row_id),
       .positive_o   (bloom_positive),
@@ -253,6 +261,7 @@ module rhm_remap
   pc_index_t pc_read_index;
   pc_entry_t pc_read_word;
   logic pc_read_error;
+  logic pc_read_corrected;
 
   always_comb begin
     pc_write = 1'b1;
@@ -281,6 +290,14 @@ module rhm_remap
 
   assign pc_read_index = pc_index(in_row_id);
 
+  rhm_ram_pkg::ram_err_inject_t pcache_inject;
+
+  assign pcache_inject = '{
+          multi: ram_inject_i.multi[RAMI_PCACHE],
+          single: ram_inject_i.single[RAMI_PCACHE],
+          bit_pos: ram_inject_i.bit_pos
+      };
+
   rhm_ram_1r1w #(
       .WIDTH($bits(pc_entry_t)),
       .DEPTH(PC_DEPTH)
@@ -290,12 +307,16 @@ module rhm_remap
       .re_i        (accept),
       .raddr_i     (pc_read_index),
       .rdata_o     (pc_read_word),
+      .rcorr_o     (pc_read_corrected),
       .rerr_o      (pc_read_error),
       .we_i        (pc_write),
       .waddr_i     (pc_write_index),
       .wdata_i     (pc_write_word),
-      .err_inject_i(ram_inject_i[RAMI_PCACHE])
+      .err_inject_i(pcache_inject)
   );
+
+  logic unused_pc_corrected;
+  assign unused_pc_corrected = pc_read_corrected;
 
   // Install: reads the filter words of its row while S1 is empty and no
   // request is accepted, then writes them and the cache entry once no fill

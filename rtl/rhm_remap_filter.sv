@@ -20,11 +20,11 @@ module rhm_remap_filter
     localparam int unsigned ADDR_W  = INDEX_W - BIT_W,
     localparam int unsigned DEPTH   = 1 << ADDR_W
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [31:0] key_seed_i,
-    input logic        freeze_i,
-    input logic        err_inject_i,
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                         [31:0] key_seed_i,
+    input logic                                freeze_i,
+    input rhm_ram_pkg::ram_err_inject_t        err_inject_i,
 
     // Lookup, answered in the next cycle
     input  logic            read_i,
@@ -189,6 +189,7 @@ module rhm_remap_filter
       word_t  write_data;
       word_t  read_data;
       logic   read_error;
+      logic   read_corrected;
       bit_t   read_bit_q;
       word_t  forward_word_q;
       logic   forward_q;
@@ -210,12 +211,16 @@ module rhm_remap_filter
           .re_i   (read_i || set_read_i),
           .raddr_i(read_addr),
           .rdata_o(read_data),
+          .rcorr_o(read_corrected),
           .rerr_o (read_error),
           .we_i   (write),
           .waddr_i(write_addr),
           .wdata_i(write_data),
           .err_inject_i
       );
+
+      logic unused_corrected;
+      assign unused_corrected = read_corrected;
 
       // A read of the word being written takes the written word, because the
       // RAM returns an undefined word for a read and write of one address

@@ -54,7 +54,8 @@
 #define RHM_THR_RH_ACTIVE_SLACK_SHIFT 16u
 #define RHM_THR_RH_ACTIVE_RESET   0x000A01F4u
 
-/* RAM parity error injection: the next write to each RAM of a class stores bad parity */
+/* RAM error injection: the class bits (0 to 6) flip two bits of the next word
+   written, or with RHM_RAM_INJECT_SINGLE one bit, at position RHM_RAM_INJECT_BIT */
 #define RHM_RAM_INJECT            0x02Cu
 #define RHM_RAM_INJECT_GCT        (1u << 0)
 #define RHM_RAM_INJECT_TABLE      (1u << 1)
@@ -62,6 +63,9 @@
 #define RHM_RAM_INJECT_BLOOM      (1u << 3)
 #define RHM_RAM_INJECT_PCACHE     (1u << 4)
 #define RHM_RAM_INJECT_COPY       (1u << 5)
+#define RHM_RAM_INJECT_SEEN       (1u << 6)
+#define RHM_RAM_INJECT_SINGLE(m)  (((m) & 0x7Fu) << 8)
+#define RHM_RAM_INJECT_BIT(b)     (((b) & 0xFFu) << 16)
 
 /* Static registers, writable only while CTRL.ENABLE is 0 */
 #define RHM_REFS_PER_EPOCH        0x040u
@@ -178,7 +182,9 @@
 #define RHM_STAT_BLOOM_POS        25u
 #define RHM_STAT_PTR_REPAIR       26u
 #define RHM_STAT_QUAR_REFUSED     27u
-#define RHM_NUM_STAT              28u
+#define RHM_STAT_RAM_CORRECTED    28u
+#define RHM_STAT_LOSS_LOCAL       29u
+#define RHM_NUM_STAT              30u
 
 /* Hot-row event log */
 #define RHM_LOG_POP               0x300u

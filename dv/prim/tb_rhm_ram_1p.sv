@@ -1,5 +1,5 @@
-// rhm_ram_1p against an array model: random reads and writes, and parity errors injected
-// with or ahead of a write
+// rhm_ram_1p against an array model: random reads and writes, and parity
+// errors of either injection kind, injected with or ahead of a write
 
 module tb_rhm_ram_1p;
 
@@ -25,7 +25,11 @@ module tb_rhm_ram_1p;
   logic [WIDTH-1:0] write_data;
   logic [WIDTH-1:0] read_data;
   logic read_err;
+  logic read_corrected;
   logic err_inject;
+  logic inject_multi;
+  logic [7:0] inject_position;
+  rhm_ram_pkg::ram_err_inject_t err_inject_word;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -41,9 +45,20 @@ module tb_rhm_ram_1p;
       .addr_i      (addr),
       .wdata_i     (write_data),
       .rdata_o     (read_data),
+      .rcorr_o     (read_corrected),
       .rerr_o      (read_err),
-      .err_inject_i(err_inject)
+      .err_inject_i(err_inject_word)
   );
+
+  // Either kind of injection stores a bad parity bit
+  always_comb begin
+    err_inject_word = '0;
+    err_inject_word.bit_pos = inject_position;
+    if (err_inject) begin
+      err_inject_word.multi  = inject_multi;
+      err_inject_word.single = !inject_multi;
+    end
+  end
 
 `ifdef RHM_ASAP7_MACROS
   // Macro layout, which only elaborates when the array maps to macros
@@ -96,6 +111,8 @@ module tb_rhm_ram_1p;
     addr = '0;
     write_data = '0;
     err_inject = 1'b0;
+    inject_multi = 1'b0;
+    inject_position = '0;
     read_last = 1'b0;
     last_write_addr = '0;
     model_inject = 1'b0;
@@ -108,9 +125,9 @@ module tb_rhm_ram_1p;
 
       // Result of the read issued one cycle ago, or the held word
       if (expect_valid) begin
-        if (read_data !== expect_data || read_err !== expect_err) begin
-          $fatal(1, "read data %h error %b, expected %h error %b", read_data, read_err,
-                 expect_data, expect_err);
+        if (read_data !== expect_data || read_err !== expect_err || read_corrected !== 1'b0) begin
+          $fatal(1, "read data %h error %b corrected %b, expected %h error %b", read_data,
+                 read_err, read_corrected, expect_data, expect_err);
         end
         if (read_last) begin
           reads_checked++;
@@ -126,6 +143,8 @@ module tb_rhm_ram_1p;
       addr = chance(40) ? last_write_addr : ADDR_W'($urandom_range(DEPTH - 1));
       write_data = WIDTH'($urandom);
       err_inject = chance(5);
+      inject_multi = chance(50);
+      inject_position = 8'($urandom);
 
       // A reset now and then drops an injection still waiting for its write
       if (!rst_n) begin

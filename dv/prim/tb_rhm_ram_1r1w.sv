@@ -1,5 +1,5 @@
 // rhm_ram_1r1w against an array model: random reads and writes, collisions, and parity
-// errors injected with or ahead of a write
+// errors of either injection kind, injected with or ahead of a write
 
 module tb_rhm_ram_1r1w;
 
@@ -23,10 +23,14 @@ module tb_rhm_ram_1r1w;
   logic [ADDR_W-1:0] read_addr;
   logic [WIDTH-1:0] read_data;
   logic read_err;
+  logic read_corrected;
   logic write_en;
   logic [ADDR_W-1:0] write_addr;
   logic [WIDTH-1:0] write_data;
   logic err_inject;
+  logic inject_multi;
+  logic [7:0] inject_position;
+  rhm_ram_pkg::ram_err_inject_t err_inject_word;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -40,16 +44,27 @@ module tb_rhm_ram_1r1w;
       .re_i        (read_en),
       .raddr_i     (read_addr),
       .rdata_o     (read_data),
+      .rcorr_o     (read_corrected),
       .rerr_o      (read_err),
       .we_i        (write_en),
       .waddr_i     (write_addr),
       .wdata_i     (write_data),
-      .err_inject_i(err_inject)
+      .err_inject_i(err_inject_word)
   );
+
+  // Either kind of injection stores a bad parity bit
+  always_comb begin
+    err_inject_word = '0;
+    err_inject_word.bit_pos = inject_position;
+    if (err_inject) begin
+      err_inject_word.multi  = inject_multi;
+      err_inject_word.single = !inject_multi;
+    end
+  end
 
 `ifdef RHM_ASAP7_MACROS
 `ifndef TB_MACRO_LANES
-`define TB_MACRO_LANES 1
+  `define TB_MACRO_LANES 1
 `endif
   // Macro layout, which only elaborates when the array maps to macros
   initial begin
@@ -119,6 +134,8 @@ module tb_rhm_ram_1r1w;
     write_addr = '0;
     write_data = '0;
     err_inject = 1'b0;
+    inject_multi = 1'b0;
+    inject_position = '0;
     read_last = 1'b0;
     model_inject = 1'b0;
     rst_n = 1'b0;
@@ -135,9 +152,9 @@ module tb_rhm_ram_1r1w;
             $fatal(1, "collided read returned known data %h", read_data);
           end
         end else begin
-          if (read_data !== expect_data || read_err !== expect_err) begin
-            $fatal(1, "read data %h error %b, expected %h error %b", read_data, read_err,
-                   expect_data, expect_err);
+          if (read_data !== expect_data || read_err !== expect_err || read_corrected !== 1'b0) begin
+            $fatal(1, "read data %h error %b corrected %b, expected %h error %b", read_data,
+                   read_err, read_corrected, expect_data, expect_err);
           end
           if (read_last) begin
             reads_checked++;
@@ -155,6 +172,8 @@ module tb_rhm_ram_1r1w;
       write_addr = pick_addr(read_addr);
       write_data = WIDTH'($urandom);
       err_inject = chance(5);
+      inject_multi = chance(50);
+      inject_position = 8'($urandom);
 
       // A reset now and then drops an injection still waiting for its write
       if (!rst_n) begin

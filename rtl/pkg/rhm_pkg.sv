@@ -389,9 +389,11 @@ package rhm_pkg;
     STAT_WALK = 5'd24,
     STAT_BLOOM_POS = 5'd25,
     STAT_PTR_REPAIR = 5'd26,
-    STAT_QUAR_REFUSED = 5'd27
+    STAT_QUAR_REFUSED = 5'd27,
+    STAT_RAM_CORRECTED = 5'd28,
+    STAT_LOSS_LOCAL = 5'd29
   } stat_e;
-  localparam int unsigned NUM_STAT = 28;
+  localparam int unsigned NUM_STAT = 30;
   typedef logic [NUM_STAT-1:0] stat_vec_t;
 
   // Hot-row event log
@@ -410,17 +412,24 @@ package rhm_pkg;
     count_t count;
   } log_evt_t;
 
-  // RAM parity error injection, one class bit each, set through the registers
+  // RAM error injection through the registers. A unit hands its wrappers
+  // {multi[class], single[class], bit_pos} of its own class.
   typedef enum logic [2:0] {
     RAMI_GCT = 3'd0,
     RAMI_TABLE = 3'd1,
     RAMI_RCC = 3'd2,
     RAMI_BLOOM = 3'd3,
     RAMI_PCACHE = 3'd4,
-    RAMI_COPY = 3'd5
+    RAMI_COPY = 3'd5,
+    RAMI_SEEN = 3'd6
   } ram_class_e;
-  localparam int unsigned NUM_RAM_CLASS = 6;
-  typedef logic [NUM_RAM_CLASS-1:0] ram_inject_t;
+  localparam int unsigned NUM_RAM_CLASS = 7;
+
+  typedef struct packed {
+    logic [7:0]               bit_pos;
+    logic [NUM_RAM_CLASS-1:0] single;
+    logic [NUM_RAM_CLASS-1:0] multi;
+  } ram_inject_t;
 
   // Count-event sources of rhm_mitq: per rank, the table counters then the RCC
   localparam int unsigned NUM_CNT_SRC = 2 * NUM_RANKS;

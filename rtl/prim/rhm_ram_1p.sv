@@ -1,9 +1,10 @@
-// Single-port RAM with a parity bit per word
+// Single-port RAM with a parity bit or SECDED per word
 //
-// A read (req_i without we_i) returns its word one cycle later. rdata_o and
-// rerr_o hold until the next read. The contents are not reset, so a word read
-// before its first write can report a parity error. err_inject_i makes the
-// next write, in its own cycle or later, store a bad parity bit. Arrays past
+// A read (req_i without we_i) returns its word one cycle later. rdata_o,
+// rcorr_o and rerr_o hold until the next read. Under ECC a corrected word is
+// not written back here, the caller does that. The contents are not reset, so
+// a word read before its first write can report an error. err_inject_i makes
+// the next write, in its own cycle or later, store flipped bits. Arrays past
 // 4,096 bits are built from the PDK's single-port macros when
 // RHM_ASAP7_MACROS is set, tiled in width and depth. The macros have no write
 // mask, so each word fills whole macro rows.
@@ -14,44 +15,47 @@ module rhm_ram_1p
 #(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
+    parameter  bit          ECC    = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              req_i,
-    input  logic              we_i,
-    input  logic [ADDR_W-1:0] addr_i,
-    input  logic [ WIDTH-1:0] wdata_i,
-    output logic [ WIDTH-1:0] rdata_o,
-    output logic              rerr_o,
-    input  logic              err_inject_i
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         req_i,
+    input  logic                         we_i,
+    input  logic            [ADDR_W-1:0] addr_i,
+    input  logic            [ WIDTH-1:0] wdata_i,
+    output logic            [ WIDTH-1:0] rdata_o,
+    output logic                         rcorr_o,
+    output logic                         rerr_o,
+    input  ram_err_inject_t              err_inject_i
 );
 
-  localparam int unsigned WORD_W = WIDTH + 1;
+  localparam int unsigned WORD_W = WIDTH + (ECC ? secded_check_w(WIDTH) : 1);
 
-  // Error injection, held until a write stores it
-  logic inject_pending_q;
-  logic inject;
+  logic [WORD_W-1:0] write_word;
+  logic [WORD_W-1:0] read_word;
 
-  assign inject = err_inject_i || inject_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_pending_q <= 1'b0;
-    end else if (req_i && we_i) begin
-      inject_pending_q <= 1'b0;
-    end else if (err_inject_i) begin
-      inject_pending_q <= 1'b1;
-    end
-  end
+  rhm_ram_ecc #(
+      .WIDTH(WIDTH),
+      .ECC  (ECC)
+  ) u_ecc (
+      .clk_i,
+      .rst_ni,
+      .write_i     (req_i && we_i),
+      .wdata_i,
+      .err_inject_i,
+      .write_word_o(write_word),
+      .read_word_i (read_word),
+      .rdata_o,
+      .rcorr_o,
+      .rerr_o
+  );
 
 `ifdef RHM_ASAP7_MACROS
   localparam bit USE_MACRO = (DEPTH * WORD_W) > 4096;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
-
-  logic [WORD_W-1:0] read_word;
 
   if (USE_MACRO) begin : gen_macro
     localparam int unsigned KIND = best_macro(MACRO_RAM, WORD_W, DEPTH);
@@ -84,8 +88,7 @@ module rhm_ram_1p
     assign row         = addr_full[ROW_W-1:0];
     assign bank_sel    = addr_full[ROW_W+:BANK_SEL_W];
 
-    // Write word with parity in the top bit
-    assign macro_wdata = MACRO_WORD_W'({(^wdata_i) ^ inject, wdata_i});
+    assign macro_wdata = MACRO_WORD_W'(write_word);
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
       logic bank_ce;
@@ -204,10 +207,9 @@ module rhm_ram_1p
     logic [WORD_W-1:0] mem_q[DEPTH];
     logic [WORD_W-1:0] read_word_q;
 
-    // Write with parity in the top bit, or read
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
-        mem_q[addr_i] <= {(^wdata_i) ^ inject, wdata_i};
+        mem_q[addr_i] <= write_word;
       end
     end
 
@@ -219,9 +221,6 @@ module rhm_ram_1p
 
     assign read_word = read_word_q;
   end
-
-  assign rdata_o = read_word[WIDTH-1:0];
-  assign rerr_o  = ^read_word;
 
   // Parameter and address checks
   `RHM_ASSERT_INIT(WidthCheck, WIDTH >= 1)

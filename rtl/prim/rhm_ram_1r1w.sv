@@ -1,11 +1,12 @@
-// One-read one-write RAM with a parity bit per word
+// One-read one-write RAM with a parity bit or SECDED per word
 //
 // A read returns its word one cycle after re_i. A read and a write of the same
 // address in one cycle return an undefined word, so callers must forward the
-// written data themselves. rdata_o and rerr_o hold until the next read. The
-// contents are not reset, so a word read before its first write can report a
-// parity error. err_inject_i makes the next write, in its own cycle or later,
-// store a bad parity bit. Arrays past 4,096 bits are built from the PDK's
+// written data themselves. rdata_o, rcorr_o and rerr_o hold until the next
+// read. Under ECC a corrected word is not written back here, the caller does
+// that. The contents are not reset, so a word read before its first write can
+// report an error. err_inject_i makes the next write, in its own cycle or
+// later, store flipped bits. Arrays past 4,096 bits are built from the PDK's
 // two-port register-file macros when RHM_ASAP7_MACROS is set. Narrow words
 // are then packed several to a macro row and written through the bit mask,
 // and wide words span several macros side by side.
@@ -16,45 +17,48 @@ module rhm_ram_1r1w
 #(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 16,
+    parameter  bit          ECC    = 1'b0,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              re_i,
-    input  logic [ADDR_W-1:0] raddr_i,
-    output logic [ WIDTH-1:0] rdata_o,
-    output logic              rerr_o,
-    input  logic              we_i,
-    input  logic [ADDR_W-1:0] waddr_i,
-    input  logic [ WIDTH-1:0] wdata_i,
-    input  logic              err_inject_i
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         re_i,
+    input  logic            [ADDR_W-1:0] raddr_i,
+    output logic            [ WIDTH-1:0] rdata_o,
+    output logic                         rcorr_o,
+    output logic                         rerr_o,
+    input  logic                         we_i,
+    input  logic            [ADDR_W-1:0] waddr_i,
+    input  logic            [ WIDTH-1:0] wdata_i,
+    input  ram_err_inject_t              err_inject_i
 );
 
-  localparam int unsigned WORD_W = WIDTH + 1;
+  localparam int unsigned WORD_W = WIDTH + (ECC ? secded_check_w(WIDTH) : 1);
 
-  // Error injection, held until a write stores it
-  logic inject_pending_q;
-  logic inject;
+  logic [WORD_W-1:0] write_word;
+  logic [WORD_W-1:0] read_word;
 
-  assign inject = err_inject_i || inject_pending_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_pending_q <= 1'b0;
-    end else if (we_i) begin
-      inject_pending_q <= 1'b0;
-    end else if (err_inject_i) begin
-      inject_pending_q <= 1'b1;
-    end
-  end
+  rhm_ram_ecc #(
+      .WIDTH(WIDTH),
+      .ECC  (ECC)
+  ) u_ecc (
+      .clk_i,
+      .rst_ni,
+      .write_i     (we_i),
+      .wdata_i,
+      .err_inject_i,
+      .write_word_o(write_word),
+      .read_word_i (read_word),
+      .rdata_o,
+      .rcorr_o,
+      .rerr_o
+  );
 
 `ifdef RHM_ASAP7_MACROS
   localparam bit USE_MACRO = (DEPTH * WORD_W) > 4096;
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
-
-  logic [WORD_W-1:0] read_word;
 
   if (USE_MACRO) begin : gen_macro
     localparam int unsigned KIND = best_macro(MACRO_REGFILE, WORD_W, DEPTH);
@@ -92,7 +96,6 @@ module rhm_ram_1r1w
     logic [ROW_W-1:0] wrow;
     logic [BANK_SEL_W-1:0] rbank;
     logic [BANK_SEL_W-1:0] wbank;
-    logic [WORD_W-1:0] write_word;
     macro_word_t macro_wdata;
     macro_word_t macro_wmask;
     logic [BANKS-1:0] rbank_hit;
@@ -110,15 +113,12 @@ module rhm_ram_1r1w
 
     assign rlane = (LANES > 1) ? raddr_full[LANE_SEL_W-1:0] : '0;
     assign wlane = (LANES > 1) ? waddr_full[LANE_SEL_W-1:0] : '0;
-    assign rrow = raddr_full[LANE_W+:ROW_W];
-    assign wrow = waddr_full[LANE_W+:ROW_W];
+    assign rrow  = raddr_full[LANE_W+:ROW_W];
+    assign wrow  = waddr_full[LANE_W+:ROW_W];
     assign rbank = raddr_full[LANE_W+ROW_W+:BANK_SEL_W];
     assign wbank = waddr_full[LANE_W+ROW_W+:BANK_SEL_W];
 
-    // Write word with parity in the top bit, copied to every lane and masked
-    // to the addressed one
-    assign write_word = {(^wdata_i) ^ inject, wdata_i};
-
+    // Write word copied to every lane and masked to the addressed one
     always_comb begin
       macro_wdata = '0;
       macro_wmask = '0;
@@ -206,21 +206,21 @@ module rhm_ram_1r1w
     logic [WORD_W-1:0] mem_q[DEPTH];
     logic [WORD_W-1:0] read_word_q;
 
-    // Write with parity in the top bit
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        mem_q[waddr_i] <= {(^wdata_i) ^ inject, wdata_i};
+        mem_q[waddr_i] <= write_word;
       end
     end
 
-    // An address past the end reads as a parity error rather than an
-    // undefined word, because DEPTH need not be a power of two.
+    // An address past the end reads as an uncorrectable word rather than an
+    // undefined one, because DEPTH need not be a power of two. Check bits of 3
+    // read as a parity error, or as a double error under SECDED.
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         if (32'(raddr_i) < DEPTH) begin
           read_word_q <= mem_q[raddr_i];
         end else begin
-          read_word_q <= {1'b1, WIDTH'(0)};
+          read_word_q <= {(WORD_W - WIDTH)'(3), WIDTH'(0)};
         end
 `ifndef SYNTHESIS
         // Same-address read and write returns X in simulation to expose any
@@ -234,9 +234,6 @@ module rhm_ram_1r1w
 
     assign read_word = read_word_q;
   end
-
-  assign rdata_o = read_word[WIDTH-1:0];
-  assign rerr_o  = ^read_word;
 
   // Parameter and address checks
   `RHM_ASSERT_INIT(WidthCheck, WIDTH >= 1)

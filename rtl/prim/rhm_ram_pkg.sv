@@ -1,5 +1,42 @@
-// Macro catalogue of the RAM wrappers and the choice of macro for an array
+// Macro catalogue of the RAM wrappers, the choice of macro for an array, and
+// the SECDED code of the words
 package rhm_ram_pkg;
+
+  // Error injection into the next word written. Under parity either kind
+  // stores a bad parity bit.
+  typedef struct packed {
+    logic       multi;    // bits bit_pos and bit_pos+1
+    logic       single;   // bit bit_pos
+    logic [7:0] bit_pos;  // data bits, then check bits, modulo the stored width
+  } ram_err_inject_t;
+
+  // Hsiao code: a check bit has a column of weight one, a data bit a distinct
+  // column of odd weight three or more. A single error leaves the syndrome of
+  // its column, and a double error an even, nonzero syndrome.
+  function automatic int unsigned secded_check_w(input int unsigned width);
+    int unsigned check_w = 3;
+    while ((1 << (check_w - 1)) - check_w < width) begin
+      check_w++;
+    end
+    return check_w;
+  endfunction
+
+  // Columns by weight, then by value
+  function automatic int unsigned secded_column(input int unsigned check_w,
+                                                input int unsigned index);
+    int unsigned found = 0;
+    for (int unsigned weight = 3; weight <= check_w; weight += 2) begin
+      for (int unsigned value = 0; value < (1 << check_w); value++) begin
+        if ($countones(value) == weight) begin
+          if (found == index) begin
+            return value;
+          end
+          found++;
+        end
+      end
+    end
+    return 0;
+  endfunction
 
   // Two-port register files with a bit mask, and single-port RAMs without one
   typedef enum logic {

@@ -855,7 +855,7 @@ module tb_rhm_gct;
       @(negedge clk);
       obs_valid = 1'b0;
       repeat (2) @(negedge clk);
-      ram_inject[table_row?RAMI_TABLE : RAMI_GCT] = 1'b1;
+      ram_inject.multi[table_row?RAMI_TABLE : RAMI_GCT] = 1'b1;
       @(negedge clk);
       ram_inject = '0;
       repeat (3) @(negedge clk);

@@ -3,6 +3,7 @@ rtl/pkg/rhm_cfg_pkg.sv
 rtl/pkg/rhm_pkg.sv
 rtl/rhm_rcc_pkg.sv
 rtl/prim/rhm_ram_pkg.sv
+rtl/prim/rhm_ram_ecc.sv
 rtl/prim/rhm_ram_macro_read.sv
 rtl/prim/rhm_ram_1r1w.sv
 rtl/prim/rhm_fifo.sv

@@ -2251,10 +2251,10 @@ module tb_rhm_rcc;
     run(3000);
     for (int i = 0; i < 6; i++) begin
       @(negedge clk);
-      ram_inject[RAMI_RCC] = 1'b1;
+      ram_inject.multi[RAMI_RCC] = 1'b1;
       ram_inject_used++;
       @(negedge clk);
-      ram_inject[RAMI_RCC] = 1'b0;
+      ram_inject.multi[RAMI_RCC] = 1'b0;
       run(3000);
     end
   endtask

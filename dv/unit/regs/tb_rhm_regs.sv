@@ -152,6 +152,15 @@ module tb_rhm_regs;
     return (width >= 32) ? '1 : (32'd1 << width) - 1;
   endfunction
 
+  // RAM_INJECT: MULTI [6:0], SINGLE [14:8], BIT [23:16]
+  function automatic ram_inject_t inject_fields(logic [31:0] value);
+    ram_inject_t fields;
+    fields.multi   = value[NUM_RAM_CLASS-1:0];
+    fields.single  = value[8+:NUM_RAM_CLASS];
+    fields.bit_pos = value[23:16];
+    return fields;
+  endfunction
+
   task automatic build_map();
     add_reg('h000, K_RO, '1, 32'h5248_0100, "ID");
     add_reg('h004, K_RO, '1,
@@ -166,7 +175,8 @@ module tb_rhm_regs;
     add_reg('h020, K_RW, 32'h3, 2, "BLAST");
     add_reg('h024, K_RO, '1, 0, "THR_ACTIVE");
     add_reg('h028, K_RO, '1, 0, "THR_RH_ACTIVE");
-    add_reg('h02C, K_PULSE, field_mask(NUM_RAM_CLASS), 0, "RAM_INJECT");
+    add_reg('h02C, K_PULSE, 32'h00FF_0000 | (field_mask(NUM_RAM_CLASS) << 8) | field_mask(
+            NUM_RAM_CLASS), 0, "RAM_INJECT");
     add_reg('h040, K_STATIC, field_mask(REF_CNT_W), 8192, "REFS_PER_EPOCH");
     add_reg('h044, K_STATIC, 32'h1, 0, "FGR");
     add_reg('h048, K_STATIC, field_mask(TREFI_W), 2340, "TREFI");
@@ -422,8 +432,8 @@ module tb_rhm_regs;
       if (HAS_PRAC && prac_cfg != expected_prac_cfg())
         fail("prac_cfg_o differs from the registers");
       if (cold_boot_exit != m_cold_pulse) fail("cold_boot_exit_o");
-      if (ram_inject != ram_inject_t'(m_inject)) begin
-        fail($sformatf("ram_inject_o %b, expected %b", ram_inject, m_inject));
+      if (ram_inject != inject_fields(m_inject)) begin
+        fail($sformatf("ram_inject_o %p, expected %p", ram_inject, inject_fields(m_inject)));
       end
       if (irq != m_irq) fail($sformatf("irq_o %b, expected %b", irq, m_irq));
       if (pready !== (psel && penable && m_phase == 2)) begin
