@@ -70,6 +70,42 @@ a loss does not count). ``cold_boot_exit_i`` in cycle c clears it from c+1
 only if no loss has been seen since reset, so it ends the reset fail-safe and
 never one caused by a loss.
 
+Fail-safe mode is the answer to a loss whose rows we cannot name. A loss that
+names its rows stays local to them (see "Errors in the arrays" below for the
+tracker, and the row-count cache's document for the cache). The global mode
+is entered in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Report
+     - Why the loss is global
+   * - reset, unless ``COLD_BOOT`` is written
+     - (reset)
+     - the arrays hold arbitrary values after power-up, and after a warm reset
+       the counts of the last epoch are gone for every row
+   * - a tracker scrub pass not finished by the next boundary
+     - ``LOSS_GCT``
+     - entries the pass did not reach may alias the new epoch anywhere in the
+       rank
+   * - an operation dropped at a full tracker event FIFO
+     - ``LOSS_GCT``
+     - asserted never to happen (see "Event queues and credits"), so it is
+       given no local treatment
+   * - a row-count cache scrub pass not finished by the next boundary
+     - ``LOSS_RCC``
+     - cached counts of any row may alias the new epoch
+   * - a mitigation slot word with a parity error
+     - ``LOSS_MITQ``
+     - the word no longer names the due rows of its bank
+   * - a pointer line bad in both copies
+     - ``LOSS_PTR``
+     - the location of the rows it maps is not known
+
+Errors that name their rows are counted in ``STAT_LOSS_LOCAL`` instead, and
+``STAT_FAILSAFE`` counts the entries to the global mode.
+
 Ports
 ~~~~~
 
@@ -108,9 +144,12 @@ Each rank has its own pipeline and its own 1R1W arrays. The entry array holds
 one word per group of the rank (``GROUPS_PER_RANK``), followed by one word per
 table row of every bank of the rank (``TABLE_ROWS x BANKS_PER_RANK``). A word
 is an epoch bit, a hot flag and a ``COUNT_W``-bit count. A second array holds
-one "seen" bit per entry, packed 64 to a word, and a flop per seen word says
-whether that word is valid. In the full size a rank has 40,960 entries and
-640 seen words, in the reduced size 768 entries and 12 seen words.
+one "seen" bit per entry, packed 64 to a word, with a careful flag and the low
+two bits of an epoch number beside them (see "Errors in the arrays"). A flop
+per seen word says whether that word is valid. In the full size a rank has
+40,960 entries and 640 seen words, in the reduced size 768 entries and 12 seen
+words. Both arrays are SECDED-protected (the wrappers' ``ECC`` option), which
+adds 5 check bits to an entry and 8 to a seen word.
 
 A row is a table row when ``table_base <= row < table_base + TABLE_ROWS``.
 Its entry is ``GROUPS_PER_RANK + bank x TABLE_ROWS + (row - table_base)``,
@@ -121,19 +160,22 @@ Pipeline and timing
 ~~~~~~~~~~~~~~~~~~~
 
 The pipeline has a fixed latency and never stalls. An ACT seen on ``obs_i``
-in cycle t is issued at once, reads its entry and seen word in cycle t+1, is
-counted in cycle t+2, and writes and queues its result in cycle t+3. It is
-counted with the ``epoch`` and thresholds (``thr_i``) of cycle t+2, and in
-fail-safe mode when ``failsafe`` is high in cycle t or in cycle t+2. The level
-of cycle t travels with the ACT, so an ACT seen in fail-safe mode is counted
-in it even when a cold-boot exit ends the mode while the ACT is in the
-pipeline. The level of cycle t+2 still counts, so an ACT that meets a
+in cycle t is issued at once, reads its entry and seen word in cycle t+1, has
+both words corrected and registered in cycle t+2, is counted in cycle t+3, and
+writes and queues its result in cycle t+4. The check stage of cycle t+2 is
+there because the SECDED decode after the array read takes about as long as
+an add, which would leave no room for the count logic in the same cycle. An
+ACT is counted with the ``epoch`` and thresholds (``thr_i``) of cycle t+3, and
+in fail-safe mode when ``failsafe`` is high in cycle t or in cycle t+3. The
+level of cycle t travels with the ACT, so an ACT seen in fail-safe mode is
+counted in it even when a cold-boot exit ends the mode while the ACT is in the
+pipeline. The level of cycle t+3 still counts, so an ACT that meets a
 fail-safe entry in its counting cycle takes the careful case as well. ACTs to one rank are at least two cycles apart, so at least every other
 cycle of a rank is free, and a free cycle goes to a waiting decrement or to
 the scrub. The two take turns while both wait. An operation in its counting
-cycle sees the results of the two operations ahead of it through forwarding,
-so ACTs, decrements and scrub writes to one entry in consecutive slots act
-in issue order.
+cycle sees the results of the three operations ahead of it through
+forwarding, so ACTs, decrements and scrub writes to one entry in consecutive
+slots act in issue order.
 
 .. list-table:: Timing of an ACT seen in cycle t
    :header-rows: 1
@@ -147,13 +189,15 @@ in issue order.
    * - ``unres_o`` includes it
      - from t+1
    * - counted, with the epoch and thresholds of this cycle
-     - t+2
-   * - RCC operation or count event queued, ``STAT_HOT_GROUP``, ``ERR_GCT_PARITY``
-     - t+3, pulses in t+4
+     - t+3
+   * - RCC operation or count event queued, and the reports of its counting
+       (``STAT_HOT_GROUP``, ``ERR_GCT_PARITY``, ``STAT_RAM_CORRECTED``,
+       ``STAT_LOSS_LOCAL``)
+     - t+4, pulses in t+5
    * - ``rcc_valid_o`` or ``cnt_valid_o`` at the earliest
-     - t+4
+     - t+5
    * - a cold ACT leaves ``unres_o`` and the credit counts
-     - from t+4
+     - from t+5
    * - a queued ACT leaves them
      - from the cycle after its last handshake
 
@@ -162,12 +206,14 @@ While ``cfg.enable`` is 0, ACTs are ignored.
 Counting rules
 ~~~~~~~~~~~~~~
 
-An entry is trusted when its seen bit is set, it has no parity error, and its
-epoch bit equals ``epoch[0]``. An entry that is not trusted reads as count 0,
-not hot, except in the careful case below. The careful case applies to an ACT
-when the entry is seen but has a parity error, when its seen word has a parity
-error, or when the ACT is counted in fail-safe mode (see above) and the entry
-is not seen. Let n be the trusted count and ``near_due`` be t_h - 1.
+An entry is trusted when its seen bit is set, it has no uncorrectable error,
+its seen word has none either, and its epoch bit equals ``epoch[0]``. An entry
+that is not trusted reads as count 0, not hot, except in the careful case
+below. The careful case applies to an ACT when the entry is seen but has an
+uncorrectable error, when its seen word has one, or when the entry is not seen
+and either the ACT is counted in fail-safe mode (see above) or its seen word
+is careful (see "Errors in the arrays"). Let n be the trusted count and
+``near_due`` be t_h - 1.
 
 .. list-table:: ACT to a group row
    :header-rows: 1
@@ -213,8 +259,8 @@ An entry whose epoch bit differs from ``epoch[0]`` reads as zero, so a
 boundary resets every counter at once. The scrub keeps a bit from two epochs
 ago from looking current: from each boundary, and from reset, it walks every
 entry of the rank once and rewrites an entry that is stale or not seen as
-count 0 in the current epoch. A seen entry with a parity error is left for
-its next ACT.
+count 0 in the current epoch. A seen entry with an uncorrectable error is left
+for its next ACT.
 
 The scrub takes every free cycle of its rank, and at least every other one
 while a decrement waits. ACTs leave at least every other cycle free, so a
@@ -239,8 +285,8 @@ seen bit of its entry with a read-modify-write of the seen word. The valid
 flops of all seen words are cleared at once in every cycle in which
 ``failsafe_entry`` is high (rhm_epoch pulses it on each entry to fail-safe,
 and again on every loss reported while fail-safe is already on), and in the
-cycle after we report an overflow or a seen-word parity error. A late scrub pass clears them for its
-own rank only, as described above. An invalid word reads as all zero, and the next ACT
+cycle after we report an overflow. A late scrub pass clears them for its own
+rank only, as described above. An invalid word reads as all zero, and the next ACT
 to it writes it with only its own bit set. The operation counted in the
 clearing cycle already sees the cleared state, and its own bit stands.
 
@@ -267,9 +313,9 @@ Reset
 The arrays are not reset and hold any value after power-up. The seen valid
 flops are reset, so every entry starts unseen, and the block starts in
 fail-safe mode, so the first ACT to every entry takes the careful case and
-the stored epoch bit and count are never used. Parity errors in entries that
-are not seen are ignored, and the scrub pass that starts at reset rewrites
-those entries without reporting them. After a cold-boot exit, unseen entries
+the stored epoch bit and count are never used. Errors in entries that are not
+seen, corrected or not, are ignored, and the scrub pass that starts at reset
+rewrites those entries without reporting them. After a cold-boot exit, unseen entries
 read as zero, which is the count of a group not activated since power-up.
 
 While ``rst_ni`` is low, ``dec_ready_o``, ``rcc_valid_o`` and ``cnt_valid_o`` are
@@ -305,6 +351,49 @@ so neither FIFO can overflow. An overflow would drop the operation and raise
 are resolved: a cold ACT after counting, a table ACT when its count event is
 taken, a hot-group ACT when its last RCC operation is taken.
 
+Errors in the arrays
+~~~~~~~~~~~~~~~~~~~~
+
+A single-bit error in an entry or a seen word is corrected in the read data,
+and the operation that read the word writes it back corrected. An ACT writes
+both words anyway. A decrement or the scrub writes a corrected word back as it
+was read, unless it writes a new value there. ``STAT_RAM_CORRECTED`` pulses
+once per operation. Words that the operation does not use are left alone:
+an entry that is not seen, because the scrub rewrites it, and a seen word that
+is not valid. Words taken from the forwarding registers carry no error.
+
+A double-bit error is detected, not corrected, and only the entries that the
+word covers are put in the careful case. In the careful case a group is
+treated as hot with every row at t_h - 1: its ACT is sent as ``RCC_INIT`` with
+t_h - 1 followed by ``RCC_INC``, so the ACT's row reaches t_h and is due, and
+every other row of the group starts at t_h - 1. A table row is counted from
+t_h - 1 and this ACT brings it to t_h. No row can hold more than t_h - 1
+counted ACTs in an epoch without being due, so t_h - 1 covers whatever the lost
+word held, and the estimate never falls below the true count. A row that was
+already due keeps its pending mitigation.
+
+* An uncorrectable entry that is seen takes the careful case at its next ACT,
+  which writes it anew. Until then a decrement of it is dropped, which only
+  leaves the count high, and the scrub leaves it alone.
+* An uncorrectable seen word no longer says which of its 64 entries are seen.
+  The operation that reads it writes it back empty, with the careful flag set
+  and the low two bits of ``epoch`` stored beside it, and an ACT sets its own
+  bit in the same write and takes the careful case. Until the second boundary
+  after that epoch, every entry of the word that is not seen takes the careful
+  case at its next ACT, as in fail-safe mode. The window ends where fail-safe
+  mode would end, for the same reason: from then on an entry that is still not
+  seen had no ACT in the current epoch. The next write of the word after the
+  window (by an ACT, or by the scrub, which writes it back for this) clears
+  the flag, so the stored epoch bits cannot alias an epoch four later.
+
+In both cases ``ERR_GCT_PARITY`` pulses at every read of the bad word,
+``STAT_LOSS_LOCAL`` pulses once when its entries are put in the careful case,
+and ``LOSS_GCT`` stays low. For example, in the full size a seen word covers
+64 groups of one bank, 8,192 rows. After a double-bit error in it, the first
+ACT to each of those groups in the rest of the epoch and in the next one
+starts the group at t_h - 1 in the row-count cache, while the other 32,704
+groups of the rank count on as before.
+
 Ports and reports
 ~~~~~~~~~~~~~~~~~
 
@@ -337,7 +426,8 @@ Ports and reports
      - unresolved ACTs per bank
    * - ``ram_inject_i``
      - in
-     - ``RAMI_GCT`` for group-entry writes, ``RAMI_TABLE`` for table-entry writes
+     - ``RAMI_GCT`` for group-entry writes, ``RAMI_TABLE`` for table-entry
+       writes, ``RAMI_SEEN`` for seen-word writes
 
 .. list-table::
    :header-rows: 1
@@ -349,14 +439,17 @@ Ports and reports
    * - ``STAT_HOT_GROUP``
      - every ``RCC_INIT`` queued
    * - ``ERR_GCT_PARITY``
-     - a seen entry or a seen word read with a parity error by an ACT, a decrement or the scrub
+     - a seen entry or a valid seen word read with an uncorrectable error by an
+       ACT, a decrement or the scrub
+   * - ``STAT_RAM_CORRECTED``
+     - an operation that read a corrected seen entry or valid seen word, once
+       for both
+   * - ``STAT_LOSS_LOCAL``
+     - an ACT that takes the careful case for an uncorrectable error, and a
+       decrement or scrub that empties an uncorrectable seen word
    * - ``ERR_EVT_OVERFLOW``
      - an operation dropped at a full FIFO
    * - ``LOSS_GCT``
-     - an overflow, a seen word with a parity error, or a scrub pass not finished by the next boundary
+     - an overflow, or a scrub pass not finished by the next boundary
 
-Pulses of the two ranks in one cycle merge into one. A seen word that reads
-with bad parity makes its ACT take the careful case, and ``LOSS_GCT`` and the
-seen-state clear follow in the cycle after the write. A parity error in a seen
-word sets the whole word on its next write, so that the entries sharing it are
-trusted until the loss report clears the seen state a few cycles later.
+Pulses of the two ranks in one cycle merge into one.

@@ -133,6 +133,8 @@ module rhm_gct
   rbank_t [NUM_RANKS-1:0] rcc_bank;
   src_e   [NUM_RANKS-1:0] rcc_src;
   logic   [NUM_RANKS-1:0] parity_err;
+  logic   [NUM_RANKS-1:0] corrected;
+  logic   [NUM_RANKS-1:0] loss_local;
   logic   [NUM_RANKS-1:0] overflow;
   logic   [NUM_RANKS-1:0] rank_loss;
   logic   [NUM_RANKS-1:0] rank_flush;
@@ -197,6 +199,8 @@ module rhm_gct
         .rcc_bank_o    (rcc_bank[rank]),
         .rcc_src_o     (rcc_src[rank]),
         .parity_err_o  (parity_err[rank]),
+        .corrected_o   (corrected[rank]),
+        .loss_local_o  (loss_local[rank]),
         .overflow_o    (overflow[rank]),
         .loss_o        (rank_loss[rank]),
         .flush_o       (rank_flush[rank]),
@@ -283,6 +287,8 @@ module rhm_gct
   logic act_q;
   logic hot_group_q;
   logic parity_err_q;
+  logic corrected_q;
+  logic loss_local_q;
   logic overflow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -290,6 +296,8 @@ module rhm_gct
       act_q <= 1'b0;
       hot_group_q <= 1'b0;
       parity_err_q <= 1'b0;
+      corrected_q <= 1'b0;
+      loss_local_q <= 1'b0;
       overflow_q <= 1'b0;
       own_loss_q <= 1'b0;
       own_flush_q <= 1'b0;
@@ -297,6 +305,8 @@ module rhm_gct
       act_q <= act;
       hot_group_q <= |hot_group;
       parity_err_q <= |parity_err;
+      corrected_q <= |corrected;
+      loss_local_q <= |loss_local;
       overflow_q <= |overflow;
       own_loss_q <= |rank_loss;
       own_flush_q <= |rank_flush;
@@ -310,6 +320,8 @@ module rhm_gct
     stat_o = '0;
     stat_o[STAT_ACT] = act_q;
     stat_o[STAT_HOT_GROUP] = hot_group_q;
+    stat_o[STAT_RAM_CORRECTED] = corrected_q;
+    stat_o[STAT_LOSS_LOCAL] = loss_local_q;
     loss_o = '0;
     loss_o[LOSS_GCT] = own_loss_q;
   end

@@ -1,9 +1,9 @@
 // Group and table counters of one rank
 //
-// One fixed-latency pipeline (issue, read, update, write) serves ACTs,
+// One fixed-latency pipeline (issue, read, check, update, write) serves ACTs,
 // table-row decrements and the epoch scrub, and never stalls, because ACTs
 // to a rank are at least two cycles apart and the other slots go to
-// decrements and the scrub. The two writes that can race a read are
+// decrements and the scrub. The three writes that can race a read are
 // forwarded, so back-to-back operations on one entry see each other. Hot-group
 // ACTs wait in the RCC event FIFO, table counts in their own FIFO, so table
 // rows never queue behind a head stalled on the RCC.
@@ -59,6 +59,8 @@ module rhm_gct_rank
     output src_e   rcc_src_o,
 
     output logic parity_err_o,
+    output logic corrected_o,
+    output logic loss_local_o,
     output logic overflow_o,
     output logic loss_o,
     output logic flush_o,
@@ -78,6 +80,7 @@ module rhm_gct_rank
   typedef logic [INDEX_W-1:0] index_t;
   typedef logic [SEEN_ADDR_W-1:0] seen_addr_t;
   typedef logic [SEEN_BITS-1:0] seen_word_t;
+  typedef logic [1:0] epoch_low_t;
   typedef logic [HELD_W-1:0] held_t;
 
   typedef struct packed {
@@ -85,6 +88,15 @@ module rhm_gct_rank
     logic   hot;
     count_t count;
   } entry_t;
+
+  // A seen line lost to an uncorrectable error comes back empty and careful:
+  // its entries that are not seen take the careful case until the second
+  // boundary after the loss, as in fail-safe mode.
+  typedef struct packed {
+    logic       careful;
+    epoch_low_t careful_epoch;
+    seen_word_t bits;
+  } seen_line_t;
 
   typedef enum logic [1:0] {
     OP_ACT   = 2'd0,
@@ -135,14 +147,15 @@ module rhm_gct_rank
     entry_t wdata;
     logic seen_we;
     logic seen_set;
-    seen_word_t seen_wdata;
+    seen_line_t seen_wdata;
     logic rcc_push;
     rcc_entry_t rcc_entry;
     logic table_push;
     table_entry_t table_entry;
     logic cold_done;
     logic parity_err;
-    logic seen_err;
+    logic corrected;
+    logic loss_local;
   } result_t;
 
   typedef struct packed {
@@ -150,7 +163,7 @@ module rhm_gct_rank
     entry_t wdata;
     logic seen_we;
     logic seen_set;
-    seen_word_t seen_wdata;
+    seen_line_t seen_wdata;
   } written_t;
 
   function automatic seen_addr_t seen_addr(input index_t index);
@@ -281,71 +294,28 @@ module rhm_gct_rank
     end
   end
 
-  // Seen-word valid flags, cleared at once when the seen state is lost
-  logic [SEEN_WORDS-1:0] seen_valid_q;
-  seen_addr_t read_seen_addr;
-  logic read_seen_valid;
-
-  // A word past the end reads as invalid, since SEEN_WORDS need not be 2^n
-  assign read_seen_addr  = seen_addr(read_op_q.index);
-  assign read_seen_valid = (32'(read_seen_addr) < SEEN_WORDS) && seen_valid_q[read_seen_addr];
-
-  // Address matches against the two operations ahead
+  // Arrays
+  logic check_valid_q;
+  op_t check_op_q;
   logic update_valid_q;
   op_t update_op_q;
   logic write_valid_q;
   result_t write_q;
+  logic last_valid_q;
   written_t last_q;
-  logic match_write_d, match_write_q;
-  logic match_last_d, match_last_q;
-  logic seen_match_write_d, seen_match_write_q;
-  logic seen_match_last_d, seen_match_last_q;
-  logic seen_valid_d, seen_valid_flag_q;
-
-  assign match_write_d = update_valid_q && (update_op_q.index == read_op_q.index);
-  assign match_last_d = write_valid_q && (write_q.index == read_op_q.index);
-  assign seen_match_write_d = update_valid_q && (seen_addr(
-      update_op_q.index
-  ) == seen_addr(
-      read_op_q.index
-  ));
-  assign seen_match_last_d = write_valid_q && (seen_addr(
-      write_q.index
-  ) == seen_addr(
-      read_op_q.index
-  ));
-  assign seen_valid_d = read_seen_valid && !seen_flush;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_valid_q <= 1'b0;
-    end else begin
-      update_valid_q <= read_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
-      update_op_q <= read_op_q;
-      match_write_q <= match_write_d;
-      match_last_q <= match_last_d;
-      seen_match_write_q <= seen_match_write_d;
-      seen_match_last_q <= seen_match_last_d;
-      seen_valid_flag_q <= seen_valid_d;
-    end
-  end
-
-  // Arrays
+  index_t last_index_q;
+  written_t older_q;
   entry_t entry_rdata;
   logic entry_rcorr;
   logic entry_rerr;
-  seen_word_t seen_rdata;
+  seen_line_t seen_rdata;
   logic seen_rcorr;
   logic seen_rerr;
 
   rhm_ram_1r1w #(
       .WIDTH($bits(entry_t)),
-      .DEPTH(ENTRIES)
+      .DEPTH(ENTRIES),
+      .ECC  (1'b1)
   ) u_entry_ram (
       .clk_i,
       .rst_ni,
@@ -361,8 +331,9 @@ module rhm_gct_rank
   );
 
   rhm_ram_1r1w #(
-      .WIDTH(SEEN_BITS),
-      .DEPTH(SEEN_WORDS)
+      .WIDTH($bits(seen_line_t)),
+      .DEPTH(SEEN_WORDS),
+      .ECC  (1'b1)
   ) u_seen_ram (
       .clk_i,
       .rst_ni,
@@ -377,58 +348,181 @@ module rhm_gct_rank
       .err_inject_i(inject_seen_i)
   );
 
+  // Check stage: the corrected words are registered here, because the
+  // SECDED decode after the array read leaves no room for the count logic
+  // in the same cycle.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      check_op_q <= read_op_q;
+    end
+  end
+
+  // Seen-word valid flags, cleared at once when the seen state is lost
+  logic [SEEN_WORDS-1:0] seen_valid_q;
+  seen_addr_t check_seen_addr;
+  logic check_seen_valid;
+
+  // A word past the end reads as invalid, since SEEN_WORDS need not be 2^n
+  assign check_seen_addr  = seen_addr(check_op_q.index);
+  assign check_seen_valid = (32'(check_seen_addr) < SEEN_WORDS) && seen_valid_q[check_seen_addr];
+
+  // Address matches against the three operations ahead, whose writes the
+  // array read did not see
+  logic match_write_d, match_write_q;
+  logic match_last_d, match_last_q;
+  logic match_older_d, match_older_q;
+  logic seen_match_write_d, seen_match_write_q;
+  logic seen_match_last_d, seen_match_last_q;
+  logic seen_match_older_d, seen_match_older_q;
+  logic seen_valid_d, seen_valid_flag_q;
+
+  assign match_write_d = update_valid_q && (update_op_q.index == check_op_q.index);
+  assign match_last_d = write_valid_q && (write_q.index == check_op_q.index);
+  assign match_older_d = last_valid_q && (last_index_q == check_op_q.index);
+  assign seen_match_write_d = update_valid_q && (seen_addr(update_op_q.index) == check_seen_addr);
+  assign seen_match_last_d = write_valid_q && (seen_addr(write_q.index) == check_seen_addr);
+  assign seen_match_older_d = last_valid_q && (seen_addr(last_index_q) == check_seen_addr);
+  assign seen_valid_d = check_seen_valid && !seen_flush;
+
+  entry_t entry_word_q;
+  logic entry_corr_q;
+  logic entry_err_q;
+  seen_line_t seen_word_q;
+  logic seen_corr_q;
+  logic seen_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= check_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_valid_q) begin
+      update_op_q <= check_op_q;
+      match_write_q <= match_write_d;
+      match_last_q <= match_last_d;
+      match_older_q <= match_older_d;
+      seen_match_write_q <= seen_match_write_d;
+      seen_match_last_q <= seen_match_last_d;
+      seen_match_older_q <= seen_match_older_d;
+      seen_valid_flag_q <= seen_valid_d;
+      entry_word_q <= entry_rdata;
+      entry_corr_q <= entry_rcorr;
+      entry_err_q <= entry_rerr;
+      seen_word_q <= seen_rdata;
+      seen_corr_q <= seen_rcorr;
+      seen_err_q <= seen_rerr;
+    end
+  end
+
   // Update stage
 
   entry_t entry;
+  logic entry_from_ram;
   logic entry_err;
-  seen_word_t seen_word;
+  seen_line_t seen_line;
+  logic seen_from_ram;
   logic seen_word_err;
   logic seen;
   logic stale;
   logic failsafe;
   logic cur_bit;
+  epoch_low_t epoch_low;
   count_t near_due;
   result_t result;
 
   // An ACT seen in fail-safe mode is counted in it even if a cold-boot exit
   // drops the level before the ACT reaches this stage. The level of this
   // cycle still counts, so a fail-safe entry behind the ACT is not missed.
-  assign cur_bit  = epoch_i.epoch[0];
-  assign failsafe = update_op_q.failsafe || epoch_i.failsafe;
-  assign near_due = (thr_i.t_h == '0) ? '0 : thr_i.t_h - 1'b1;
+  assign cur_bit   = epoch_i.epoch[0];
+  assign epoch_low = epoch_low_t'(epoch_i.epoch);
+  assign failsafe  = update_op_q.failsafe || epoch_i.failsafe;
+  assign near_due  = (thr_i.t_h == '0) ? '0 : thr_i.t_h - 1'b1;
 
-  // Forwarding: the write stage is newer than the last write
+  // Forwarding: the write stage is newer than the last write. Only words
+  // taken from the arrays carry their error flags.
   always_comb begin
-    entry_err = 1'b0;
+    entry_from_ram = 1'b0;
     if (match_write_q && write_q.we) begin
       entry = write_q.wdata;
     end else if (match_last_q && last_q.we) begin
       entry = last_q.wdata;
+    end else if (match_older_q && older_q.we) begin
+      entry = older_q.wdata;
     end else begin
-      entry = entry_rdata;
-      entry_err = entry_rerr;
+      entry = entry_word_q;
+      entry_from_ram = 1'b1;
     end
 
-    seen_word_err = 1'b0;
+    seen_from_ram = 1'b0;
     if (seen_match_write_q && write_q.seen_we) begin
-      seen_word = write_q.seen_set ? write_q.seen_wdata : '0;
+      seen_line = write_q.seen_set ? write_q.seen_wdata : '0;
     end else if (seen_match_last_q && last_q.seen_we) begin
-      seen_word = last_q.seen_set ? last_q.seen_wdata : '0;
+      seen_line = last_q.seen_set ? last_q.seen_wdata : '0;
+    end else if (seen_match_older_q && older_q.seen_we) begin
+      seen_line = older_q.seen_set ? older_q.seen_wdata : '0;
     end else if (seen_valid_flag_q) begin
-      seen_word = seen_rdata;
-      seen_word_err = seen_rerr;
+      seen_line = seen_word_q;
+      seen_from_ram = 1'b1;
     end else begin
-      seen_word = '0;
+      seen_line = '0;
     end
   end
 
+  assign entry_err = entry_from_ram && entry_err_q;
+  assign seen_word_err = seen_from_ram && seen_err_q;
+
   // The operation in the update stage during a flush already sees the
   // cleared state, so its own seen write stands and starts a fresh word.
-  seen_word_t seen_current;
+  seen_line_t seen_current;
+  epoch_low_t careful_age;
+  logic careful_window;
+  logic line_careful;
+  logic line_expired;
 
-  assign seen_current = seen_flush ? '0 : seen_word;
-  assign seen = seen_current[update_op_q.index[SEEN_SHIFT-1:0]];
+  assign seen_current = seen_flush ? '0 : seen_line;
+  assign seen = seen_current.bits[update_op_q.index[SEEN_SHIFT-1:0]];
   assign stale = entry.epoch_bit != cur_bit;
+  assign careful_age = epoch_low - seen_current.careful_epoch;
+  assign careful_window = careful_age <= epoch_low_t'(1);
+  assign line_careful = seen_current.careful && careful_window && !seen_word_err;
+  assign line_expired = seen_current.careful && !careful_window;
+
+  // Corrected words are written back by every operation. An entry that is
+  // not seen is left out, because its contents are never used and the scrub
+  // rewrites it.
+  logic entry_corrected;
+  logic seen_corrected;
+
+  assign entry_corrected = entry_from_ram && entry_corr_q && seen && !seen_word_err;
+  assign seen_corrected  = seen_from_ram && seen_corr_q && !seen_flush;
+
+  // Seen line to write back: emptied and careful after an uncorrectable
+  // error, and without an expired careful flag
+  seen_line_t seen_repaired;
+
+  always_comb begin
+    seen_repaired = seen_current;
+    if (seen_word_err) begin
+      seen_repaired = '0;
+      seen_repaired.careful = 1'b1;
+      seen_repaired.careful_epoch = epoch_low;
+    end else if (line_expired) begin
+      seen_repaired.careful = 1'b0;
+    end
+  end
 
   always_comb begin
     logic careful;
@@ -445,15 +539,19 @@ module rhm_gct_rank
     result.src = update_op_q.src;
     result.bank = update_op_q.bank;
 
-    // A seen entry with bad parity, or any entry without seen state in
-    // fail-safe mode, is taken as hot at t_h - 1.
-    careful = seen_word_err || (seen && entry_err) || (failsafe && !seen);
+    // A seen entry with an uncorrectable error, any entry of a seen line with
+    // one, and an entry that is not seen in fail-safe mode or in a careful
+    // line, is taken as hot at t_h - 1.
+    careful = seen_word_err || (seen && entry_err) || ((failsafe || line_careful) && !seen);
     trusted = seen && !entry_err && !seen_word_err && !stale;
     count = trusted ? entry.count : '0;
     hot = trusted && entry.hot;
     count_next = {1'b0, count} + 1'b1;
     dec_apply = 1'b0;
     dec_count = '0;
+
+    result.parity_err = seen_word_err || (seen && entry_err);
+    result.corrected = entry_corrected || seen_corrected;
 
     result.rcc_entry.bank = update_op_q.bank;
     result.rcc_entry.row = update_op_q.row;
@@ -467,13 +565,12 @@ module rhm_gct_rank
 
     case (update_op_q.op)
       OP_ACT: begin
-        result.parity_err = seen_word_err || (seen && entry_err);
-        result.seen_err = seen_word_err;
+        result.loss_local = seen_word_err || (seen && entry_err);
         result.we = 1'b1;
         result.seen_we = 1'b1;
         result.seen_set = 1'b1;
-        result.seen_wdata = seen_word_err ? '1 : seen_current;
-        result.seen_wdata[update_op_q.index[SEEN_SHIFT-1:0]] = 1'b1;
+        result.seen_wdata = seen_repaired;
+        result.seen_wdata.bits[update_op_q.index[SEEN_SHIFT-1:0]] = 1'b1;
         result.wdata.epoch_bit = cur_bit;
         if (update_op_q.is_table) begin
           if (careful) begin
@@ -513,29 +610,41 @@ module rhm_gct_rank
         // Only a counted entry of the same epoch loses the amount
         dec_apply = update_op_q.is_table && trusted && (update_op_q.dec_epoch == epoch_i.epoch);
         dec_count = (count > update_op_q.amount) ? count - update_op_q.amount : '0;
+        result.wdata = entry;
         if (dec_apply && (dec_count != count)) begin
           result.we = 1'b1;
           result.wdata.epoch_bit = cur_bit;
           result.wdata.count = dec_count;
           result.table_push = 1'b1;
           result.table_entry.evt.count = dec_count;
+        end else if (entry_corrected) begin
+          result.we = 1'b1;
         end
-        result.parity_err = seen_word_err || (seen && entry_err);
-        result.seen_err   = seen_word_err;
       end
 
       default: begin
         // Scrub: an entry never seen since the last loss, or one of an
-        // earlier epoch, restarts at zero. A seen entry with bad parity is
-        // left for its next ACT.
+        // earlier epoch, restarts at zero. A seen entry with an uncorrectable
+        // error is left for its next ACT.
+        result.wdata = entry;
         if ((!seen && !seen_word_err) || (!entry_err && stale)) begin
           result.we = 1'b1;
+          result.wdata = '0;
           result.wdata.epoch_bit = cur_bit;
+        end else if (entry_corrected) begin
+          result.we = 1'b1;
         end
-        result.parity_err = seen_word_err || (seen && entry_err);
-        result.seen_err   = seen_word_err;
       end
     endcase
+
+    // A decrement or the scrub writes its seen line only to mend it
+    if ((update_op_q.op != OP_ACT) && seen_from_ram && !seen_flush &&
+        (seen_word_err || seen_corrected || line_expired)) begin
+      result.seen_we = 1'b1;
+      result.seen_set = 1'b1;
+      result.seen_wdata = seen_repaired;
+      result.loss_local = seen_word_err;
+    end
   end
 
   // Write stage
@@ -543,8 +652,10 @@ module rhm_gct_rank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
     end else begin
       write_valid_q <= update_valid_q;
+      last_valid_q  <= write_valid_q;
     end
   end
 
@@ -565,14 +676,20 @@ module rhm_gct_rank
       write_q.table_entry <= result.table_entry;
       write_q.cold_done <= result.cold_done;
       write_q.parity_err <= result.parity_err;
-      write_q.seen_err <= result.seen_err;
+      write_q.corrected <= result.corrected;
+      write_q.loss_local <= result.loss_local;
     end
     if (write_valid_q) begin
+      last_index_q <= write_q.index;
       last_q.we <= write_q.we;
       last_q.wdata <= write_q.wdata;
       last_q.seen_we <= write_q.seen_we;
       last_q.seen_set <= write_q.seen_set && !seen_flush;
       last_q.seen_wdata <= write_q.seen_wdata;
+    end
+    if (last_valid_q) begin
+      older_q <= last_q;
+      older_q.seen_set <= last_q.seen_set && !seen_flush;
     end
   end
 
@@ -681,6 +798,7 @@ module rhm_gct_rank
   always_comb begin
     held = held_t'(rcc_count) + held_t'(table_count);
     held = held + held_t'(read_valid_q && (read_op_q.op != OP_SCRUB));
+    held = held + held_t'(check_valid_q && (check_op_q.op != OP_SCRUB));
     held = held + held_t'(update_valid_q && (update_op_q.op != OP_SCRUB));
     held = held + held_t'(write_valid_q && (write_q.op != OP_SCRUB));
   end
@@ -710,13 +828,12 @@ module rhm_gct_rank
   assign rcc_src_o = rcc_head.src;
 
   assign parity_err_o = write_valid_q && write_q.parity_err;
+  assign corrected_o = write_valid_q && write_q.corrected;
+  assign loss_local_o = write_valid_q && write_q.loss_local;
   assign overflow_o = rcc_lost || table_lost;
-  assign loss_o = overflow_o || scrub_late || (write_valid_q && write_q.seen_err);
-  assign flush_o = overflow_o || (write_valid_q && write_q.seen_err);
+  assign loss_o = overflow_o || scrub_late;
+  assign flush_o = overflow_o;
   assign hot_group_o = rcc_push && (write_q.rcc_entry.kind != EVT_INC);
-
-  logic unused_corrected;
-  assign unused_corrected = entry_rcorr ^ seen_rcorr;
 
   logic unused_dec;
   assign unused_dec = ^{dec_i.bank, epoch_i.self_refresh, epoch_i.failsafe_entry,

@@ -69,13 +69,19 @@ module rhm_ram_ecc
     logic [CHECK_W-1:0] check_hit;
 
     // Position taken modulo the stored width by matching every value it can
-    // hold, so no divider is built
+    // hold, so no divider is built. The two halves are decoded first to keep
+    // the load on each position bit small.
+    logic [15:0] position_high;
+    logic [15:0] position_low;
+
     always_comb begin
+      position_high = '0;
+      position_low = '0;
+      position_high[inject.bit_pos[7:4]] = 1'b1;
+      position_low[inject.bit_pos[3:0]] = 1'b1;
       flip_single = '0;
       for (int unsigned value = 0; value < 256; value++) begin
-        if (inject.bit_pos == 8'(value)) begin
-          flip_single[value%WORD_W] = 1'b1;
-        end
+        flip_single[value%WORD_W] |= position_high[value/16] && position_low[value%16];
       end
     end
 

@@ -1,10 +1,11 @@
 // rhm_gct against a transaction model of the tracker specification
 //
 // TB_TEST picks the traffic mix, +seed=N the random stream. The model counts
-// every ACT with the epoch and thresholds of the cycle two after it is seen,
+// every ACT with the epoch and thresholds of the cycle three after it is seen,
 // in fail-safe mode if the level was high in either of those two cycles, and
 // predicts the RCC stream per rank, the count events per row, unres_o, the
-// credit counts and the report pulses.
+// credit counts and the report pulses. Errors are injected into the arrays
+// through ram_inject_i and followed as marks on the entries and seen words.
 
 `define TB_STRING(text) `"text`"
 `ifndef TB_TEST
@@ -104,8 +105,6 @@ module tb_rhm_gct;
     int unsigned bank;
     int unsigned row;
     src_e src;
-    bit inject;
-    bit seen_err;
     bit failsafe;
   } act_rec_t;
 
@@ -113,6 +112,13 @@ module tb_rhm_gct;
   entry_t m_entry[string];
   bit m_seen[string];
   bit m_bad[string];
+  bit m_single[string];
+  // Seen words keyed by "rank:word": valid, an uncorrectable or corrected
+  // error stored, and the epoch of a local loss that made the word careful
+  bit m_word_valid[string];
+  bit m_word_bad[string];
+  bit m_word_single[string];
+  int unsigned m_word_careful[string];
   rcc_exp_t m_rcc[NUM_RANKS][$];
   cnt_exp_t m_cnt[string][$];
   int m_unres[NUM_BANKS];
@@ -130,9 +136,13 @@ module tb_rhm_gct;
   int unsigned stat_hot_due[$];
 
   int unsigned exp_parity;
+  int unsigned exp_corrected;
+  int unsigned exp_loss_local;
   int unsigned exp_hot_groups;
   int unsigned exp_acts;
   int unsigned got_parity;
+  int unsigned got_corrected;
+  int unsigned got_loss_local;
   int unsigned got_hot_groups;
   int unsigned got_acts;
   int unsigned got_overflow;
@@ -154,6 +164,9 @@ module tb_rhm_gct;
   int unsigned n_flips;
   int unsigned n_fs_entries;
   int unsigned n_own_losses;
+  int unsigned n_injections;
+  int unsigned n_local_careful;
+  int unsigned n_careful_ended;
   int unsigned n_acts_both;
   int unsigned max_rcc_depth;
 
@@ -166,6 +179,32 @@ module tb_rhm_gct;
     return $sformatf("%0d:g:%0d:%0d", rank, bank, row / GROUP_ROWS);
   endfunction
 
+  // Seen bits are packed 64 to a word over the entry space: the groups of
+  // every bank, then the table rows of every bank
+  function automatic string word_key(string key);
+    int unsigned rank;
+    int unsigned bank;
+    int unsigned index;
+    byte kind;
+    int unsigned entry;
+    void'($sscanf(key, "%d:%c:%d:%d", rank, kind, bank, index));
+    if (kind == "t") entry = BANKS_PER_RANK * GROUPS_PER_BANK_TB + bank * TABLE_ROWS + index;
+    else entry = bank * GROUPS_PER_BANK_TB + index;
+    return $sformatf("%0d:%0d", rank, entry / 64);
+  endfunction
+
+  // A careful word covers its entries that are not seen until the second
+  // boundary after its loss
+  function automatic bit word_careful(string word);
+    return m_word_careful.exists(word) && (epoch_info.epoch - m_word_careful[word] < 2);
+  endfunction
+
+  function automatic void drop_seen_state();
+    m_seen.delete();
+    m_word_valid.delete();
+    m_word_careful.delete();
+  endfunction
+
   function automatic string row_key(int unsigned rank, int unsigned bank, int unsigned row);
     return $sformatf("%0d:%0d:%0d", rank, bank, row);
   endfunction
@@ -176,8 +215,11 @@ module tb_rhm_gct;
 
   function automatic void model_reset();
     m_entry.delete();
-    m_seen.delete();
+    drop_seen_state();
     m_bad.delete();
+    m_single.delete();
+    m_word_bad.delete();
+    m_word_single.delete();
     m_cnt.delete();
     foreach (m_rcc[rank]) m_rcc[rank].delete();
     foreach (m_unres[bank]) m_unres[bank] = 0;
@@ -198,8 +240,10 @@ module tb_rhm_gct;
   endfunction
 
   // One ACT, counted with the state of the current cycle
-  function automatic void model_act(act_rec_t act, bit inject_write);
+  function automatic void model_act(act_rec_t act);
     string key;
+    string word;
+    bit word_err;
     bit seen;
     bit bad;
     bit careful;
@@ -213,9 +257,18 @@ module tb_rhm_gct;
 
     epoch = epoch_info.epoch;
     key = entry_key(act.rank, act.bank, act.row);
+    word = word_key(key);
+    word_err = m_word_valid.exists(word) && m_word_bad.exists(word);
     seen = m_seen.exists(key);
-    bad = (seen && m_bad.exists(key)) || act.seen_err;
-    careful = bad || ((act.failsafe || epoch_info.failsafe) && !seen);
+    bad = (seen && m_bad.exists(key)) || word_err;
+    careful = bad || ((act.failsafe || epoch_info.failsafe || word_careful(word)) && !seen);
+    if (bad) exp_loss_local++;
+    if (!seen && !bad && !(act.failsafe || epoch_info.failsafe)) begin
+      if (word_careful(word)) n_local_careful++;
+      else if (m_word_careful.exists(word)) n_careful_ended++;
+    end
+    if (m_word_valid.exists(word) && m_word_single.exists(word)) exp_corrected++;
+    else if (seen && !word_err && m_single.exists(key)) exp_corrected++;
     trusted = seen && !bad && m_entry.exists(key) && (m_entry[key].epoch == int'(epoch));
     if (seen && !bad && m_entry.exists(key) && !trusted) n_stale_hits++;
     count = trusted ? m_entry[key].count : 0;
@@ -280,10 +333,19 @@ module tb_rhm_gct;
       cold_due_bank.push_back(global_bank(act.rank, act.bank));
       cold_due_src.push_back(act.src);
     end
+    // An uncorrectable seen word comes back with only this entry seen, and
+    // careful for the others
+    if (word_err) begin
+      foreach (m_seen[other]) if (word_key(other) == word) m_seen.delete(other);
+      m_word_careful[word] = epoch;
+    end
     m_entry[key] = entry;
-    m_seen[key]  = 1'b1;
-    if (inject_write) m_bad[key] = 1'b1;
-    else if (m_bad.exists(key)) m_bad.delete(key);
+    m_seen[key] = 1'b1;
+    m_word_valid[word] = 1'b1;
+    if (m_bad.exists(key)) m_bad.delete(key);
+    if (m_single.exists(key)) m_single.delete(key);
+    if (m_word_bad.exists(word)) m_word_bad.delete(word);
+    if (m_word_single.exists(word)) m_word_single.delete(word);
   endfunction
 
   function automatic void model_dec(dec_t request);
@@ -366,8 +428,6 @@ module tb_rhm_gct;
   string recent_table_key[$];
   bit dec_busy;
   int dec_done_cycle;
-  int inject_at;
-  int seen_err_at;
   int last_change;
 
   function automatic bit demand_allowed(int unsigned rank);
@@ -597,6 +657,8 @@ module tb_rhm_gct;
       check("loss_o", loss, (loss_due.size() > 0 && loss_due[0] == cycles) ? (1 << LOSS_GCT) : 0);
       if (loss_due.size() > 0 && loss_due[0] == cycles) void'(loss_due.pop_front());
       if (err[ERR_GCT_PARITY]) got_parity++;
+      if (stat[STAT_RAM_CORRECTED]) got_corrected++;
+      if (stat[STAT_LOSS_LOCAL]) got_loss_local++;
       if (err[ERR_EVT_OVERFLOW]) got_overflow++;
       if (stat[STAT_HOT_GROUP]) got_hot_groups++;
       if (stat[STAT_ACT]) got_acts++;
@@ -606,7 +668,10 @@ module tb_rhm_gct;
             stat_hot_due.size() > 0 && stat_hot_due[0] == cycles);
       if (stat_hot_due.size() > 0 && stat_hot_due[0] == cycles) void'(stat_hot_due.pop_front());
       check("other err bits", err & ~((1 << ERR_GCT_PARITY) | (1 << ERR_EVT_OVERFLOW)), 0);
-      check("other stat bits", stat & ~((1 << STAT_ACT) | (1 << STAT_HOT_GROUP)), 0);
+      check("other stat bits",
+            stat & ~((1 << STAT_ACT) | (1 << STAT_HOT_GROUP) |
+                                        (1 << STAT_RAM_CORRECTED) | (1 << STAT_LOSS_LOCAL)),
+            0);
 
       // Cold ACTs resolved this cycle
       while (cold_due.size() > 0 && cold_due[0] <= cycles) begin
@@ -624,17 +689,17 @@ module tb_rhm_gct;
       // reports its own loss
       if (loss_flush.size() > 0 && loss_flush[0] == cycles) begin
         void'(loss_flush.pop_front());
-        m_seen.delete();
+        drop_seen_state();
         n_own_losses++;
       end
       if (epoch_info.failsafe_entry) begin
-        m_seen.delete();
+        drop_seen_state();
         n_fs_entries++;
       end
 
-      // Count the ACT seen two cycles ago; its write is the next cycle
-      counted = act_hist[1];
-      if (counted.valid) model_act(counted, counted.inject);
+      // Count the ACT seen three cycles ago; its write is the next cycle
+      counted = act_hist[2];
+      if (counted.valid) model_act(counted);
 
       // A decrement follows every ACT seen up to its acceptance, and its row
       // is quiet from then on, so it is modelled after those ACTs.
@@ -644,20 +709,19 @@ module tb_rhm_gct;
       end
       if (dec_valid && dec_ready) begin
         dec_delay.push_back(dec);
-        dec_delay_cycle.push_back(cycles + 2);
+        dec_delay_cycle.push_back(cycles + 3);
         dec_done_cycle = cycles;
         dec_taken = 1'b1;
       end
 
       // ACT accepted this cycle
+      act_hist[2] = act_hist[1];
       act_hist[1] = act_hist[0];
       act_hist[0].valid = obs_valid && obs.cmd == CMD_ACT && cfg.enable;
       act_hist[0].rank = (NUM_RANKS == 1) ? 0 : obs.rank;
       act_hist[0].bank = {obs.bg, obs.ba};
       act_hist[0].row = obs.row;
       act_hist[0].src = obs.src;
-      act_hist[0].inject = (inject_at == int'(cycles) + 3);
-      act_hist[0].seen_err = (seen_err_at == int'(cycles) + 2);
       act_hist[0].failsafe = epoch_info.failsafe;
       if (act_hist[0].valid) begin
         m_unres[global_bank(act_hist[0].rank, act_hist[0].bank)]++;
@@ -812,67 +876,85 @@ module tb_rhm_gct;
     stall_ppm = saved_stall;
   endtask
 
-  // Parity: one ACT whose write stores bad parity, then ACTs to the same entry
-  // With seen_word set, the seen word read for that ACT returns bad parity
-  // instead, which the RAM wrapper offers no injection for.
-  task automatic parity_round(bit table_row, bit seen_word);
-    obs_t cmd;
-    cmd = '0;
-    cmd.cmd = CMD_ACT;
-    cmd.rank = '0;
-    cmd.bg = bg_t'($urandom);
-    cmd.ba = ba_t'($urandom);
-    cmd.row = row_t'(pick_row(table_row));
+  // One ACT driven by the test, with quiet cycles after it, so that the next
+  // read of its words comes from the arrays rather than from forwarding
+  task automatic solo_act(obs_t cmd);
+    obs_valid = 1'b1;
+    obs = cmd;
+    last_act[cmd.rank] = cycles;
+    @(negedge clk);
+    obs_valid = 1'b0;
+    repeat (6) @(negedge clk);
+  endtask
+
+  // Error round: on each rank an ACT whose writes store the injected error,
+  // then ACTs that read it back. The error goes into the ACT's entry, or into
+  // its seen word. Another entry of the same seen word, seen before the
+  // error, is activated afterwards, so a lost seen word shows its careful
+  // entries. The scrub must be idle, so that the ACTs are the only writes.
+  task automatic error_round(input bit double_error, input bit seen_target, input bit table_row,
+                             output obs_t target);
+    obs_t cmd[NUM_RANKS];
+    obs_t other[NUM_RANKS];
+    logic [NUM_RAM_CLASS-1:0] classes;
+
     auto_drive = 1'b0;
     @(negedge clk);
     obs_valid = 1'b0;
     dec_valid = 1'b0;
-    repeat (2) @(negedge clk);
-    if (seen_word) begin
-      // An ACT to the entry first, so that its seen word is valid
-      obs_valid = 1'b1;
-      obs = cmd;
-      @(negedge clk);
-      obs_valid = 1'b0;
-      repeat (4) @(negedge clk);
+    repeat (6) @(negedge clk);
+
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      int unsigned offset;
+      cmd[r] = '0;
+      cmd[r].cmd = CMD_ACT;
+      cmd[r].rank = rank_t'(r);
+      cmd[r].bg = bg_t'($urandom);
+      cmd[r].ba = ba_t'($urandom);
+      cmd[r].row = row_t'(pick_row(table_row));
+      // Another group of the bank, or another of the first table rows; both
+      // share the seen word
+      other[r] = cmd[r];
+      offset = table_row ? 1 : GROUP_ROWS;
+      other[r].row = (cmd[r].row % (4 * offset) + offset) % (4 * offset) + cmd[r].row -
+          cmd[r].row % (4 * offset);
+      solo_act(cmd[r]);
+      solo_act(other[r]);
     end
-    obs_valid = 1'b1;
-    obs = cmd;
-    last_act[0] = cycles;
-    if (seen_word) begin
-      seen_err_at = cycles + 3;
-      loss_due.push_back(cycles + 5);
-      loss_flush.push_back(cycles + 5);
-      @(negedge clk);
-      obs_valid = 1'b0;
-      @(negedge clk);
-      force dut.g_rank[0].u_rank.u_seen_ram.rerr_o = 1'b1;
-      @(negedge clk);
-      release dut.g_rank[0].u_rank.u_seen_ram.rerr_o;
-      repeat (3) @(negedge clk);
-    end else begin
-      inject_at = cycles + 4;
-      @(negedge clk);
-      obs_valid = 1'b0;
-      repeat (2) @(negedge clk);
-      ram_inject.multi[table_row?RAMI_TABLE : RAMI_GCT] = 1'b1;
-      @(negedge clk);
-      ram_inject = '0;
-      repeat (3) @(negedge clk);
+
+    // Every wrapper of the classes holds the request until its next write
+    classes = seen_target ? NUM_RAM_CLASS'(1 << RAMI_SEEN) :
+        NUM_RAM_CLASS'((1 << RAMI_GCT) | (1 << RAMI_TABLE));
+    ram_inject = '0;
+    ram_inject.bit_pos = 8'($urandom);
+    if (double_error) ram_inject.multi = classes;
+    else ram_inject.single = classes;
+    @(negedge clk);
+    ram_inject = '0;
+    for (int r = 0; r < NUM_RANKS; r++) solo_act(cmd[r]);
+
+    // The ACTs are counted by now and nothing read their words since
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      string key;
+      key = entry_key(r, {cmd[r].bg, cmd[r].ba}, cmd[r].row);
+      if (seen_target && double_error) m_word_bad[word_key(key)] = 1'b1;
+      else if (seen_target) m_word_single[word_key(key)] = 1'b1;
+      else if (double_error) m_bad[key] = 1'b1;
+      else m_single[key] = 1'b1;
+      n_injections++;
     end
-    // The same entry again, once or twice
-    repeat ($urandom_range(
-        2, 1
-    )) begin
-      cmd.row = row_t'(table_row ? cmd.row : (cmd.row / GROUP_ROWS) * GROUP_ROWS +
-                       $urandom_range(rows_per_group - 1));
-      obs_valid = 1'b1;
-      obs = cmd;
-      last_act[0] = cycles;
-      @(negedge clk);
-      obs_valid = 1'b0;
-      repeat (2) @(negedge clk);
+
+    // Read back, then the other entry of the word
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!table_row) begin
+        cmd[r].row =
+            row_t'((cmd[r].row / GROUP_ROWS) * GROUP_ROWS + $urandom_range(rows_per_group - 1));
+      end
+      solo_act(cmd[r]);
+      solo_act(other[r]);
+      if ($urandom_range(1) == 0) solo_act(cmd[r]);
     end
+    target = cmd[0];
     auto_drive = 1'b1;
   endtask
 
@@ -883,6 +965,7 @@ module tb_rhm_gct;
 
   string test_name;
   int unsigned seed;
+  obs_t probe;
 
   initial begin
     test_name = `TB_STRING(`TB_TEST);
@@ -903,8 +986,6 @@ module tb_rhm_gct;
     cnt_ready = '0;
     dec = '0;
     obs = '0;
-    inject_at = -100;
-    seen_err_at = -100;
     last_change = 0;
 
     act_pct = 60;
@@ -1020,7 +1101,10 @@ module tb_rhm_gct;
           if (round % 3 == 2) epoch_flip();
         end
       end
-      "parity": begin
+      "parity", "ecc": begin
+        // Double errors are detected and stay local, single ones are
+        // corrected. The last rounds are followed by boundaries that end the
+        // careful state of the lost seen words.
         set_failsafe(1'b0);
         set_thresholds(8, 30);
         hot_groups = 4;
@@ -1030,9 +1114,36 @@ module tb_rhm_gct;
         // Let the scrub finish, so that the rank writes only for its ACTs
         run(8000);
         drain();
-        for (int round = 0; round < 40; round++) begin
-          parity_round(round % 2 == 1, round % 5 == 4);
+        for (int round = 0; round < 30; round++) begin
+          error_round(test_name == "parity", round % 3 == 2, round % 2 == 1, probe);
+          run($urandom_range(300, 50));
           if (round % 10 == 9) set_failsafe(round % 20 == 19);
+        end
+        // Groups outside the traffic, in the seen word of the last round: the
+        // first is activated after one boundary and the second after two
+        set_failsafe(1'b0);
+        for (int round = 0; round < 4; round++) begin
+          error_round(test_name == "parity", 1'b1, 1'b0, probe);
+          run(500);
+          epoch_flip();
+          run(4000);
+          probe.row  = row_t'((10 + 2 * round) * GROUP_ROWS);
+          auto_drive = 1'b0;
+          @(negedge clk);
+          obs_valid = 1'b0;
+          repeat (3) @(negedge clk);
+          solo_act(probe);
+          auto_drive = 1'b1;
+          epoch_flip();
+          run(4000);
+          probe.row  = row_t'((11 + 2 * round) * GROUP_ROWS);
+          auto_drive = 1'b0;
+          @(negedge clk);
+          obs_valid = 1'b0;
+          repeat (3) @(negedge clk);
+          solo_act(probe);
+          auto_drive = 1'b1;
+          run(100);
         end
       end
       "credits": begin
@@ -1098,6 +1209,8 @@ module tb_rhm_gct;
 
     drain();
     check("parity errors", got_parity, exp_parity);
+    check("STAT_RAM_CORRECTED pulses", got_corrected, exp_corrected);
+    check("STAT_LOSS_LOCAL pulses", got_loss_local, exp_loss_local);
     if (n_resets == 0) begin
       check("STAT_HOT_GROUP pulses", got_hot_groups, exp_hot_groups);
       check("STAT_ACT pulses", got_acts, exp_acts);
@@ -1108,6 +1221,10 @@ module tb_rhm_gct;
         test_name, seed, cycles, exp_acts, n_acts_both, n_inc, n_init, n_init_inc, n_table, n_dec,
         n_dec_events, n_stale_hits, got_parity, n_hold_cycles, n_flips, n_fs_entries, n_resets,
         n_first_cycle_acts, max_rcc_depth);
+    $display(
+        "%s seed %0d: %0d errors injected, %0d corrected, %0d local losses, %0d careful by a lost seen word, %0d careful words ended",
+        test_name, seed, n_injections, got_corrected, got_loss_local, n_local_careful,
+        n_careful_ended);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     case (test_name)
       "saturation": if (n_init < 20 || n_inc < 1000) $fatal(1, "FAIL: weak coverage");
@@ -1115,7 +1232,11 @@ module tb_rhm_gct;
       "forward": if (n_dec_events < 20 || n_inc < 1000) $fatal(1, "FAIL: weak coverage");
       "epoch": if (n_flips < 12 || n_stale_hits < 50) $fatal(1, "FAIL: weak coverage");
       "failsafe": if (n_init_inc < 50 || n_fs_entries < 10) $fatal(1, "FAIL: weak coverage");
-      "parity": if (got_parity < 20 || n_own_losses < 8) $fatal(1, "FAIL: weak coverage");
+      "parity":
+      if (got_loss_local < 60 || n_local_careful < 20 || n_careful_ended < 4) begin
+        $fatal(1, "FAIL: weak coverage");
+      end
+      "ecc": if (got_corrected < 60) $fatal(1, "FAIL: weak coverage");
       "credits": if (n_hold_cycles < 100) $fatal(1, "FAIL: the hold was never exercised");
       "scrub_late": if (n_own_losses < 8) $fatal(1, "FAIL: weak coverage");
       "throughput":
