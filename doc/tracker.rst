@@ -160,22 +160,20 @@ Pipeline and timing
 ~~~~~~~~~~~~~~~~~~~
 
 The pipeline has a fixed latency and never stalls. An ACT seen on ``obs_i``
-in cycle t is issued at once, reads its entry and seen word in cycle t+1, has
-both words corrected and registered in cycle t+2, is counted in cycle t+3, and
-writes and queues its result in cycle t+4. The check stage of cycle t+2 is
-there because the SECDED decode after the array read takes about as long as
-an add, which would leave no room for the count logic in the same cycle. An
-ACT is counted with the ``epoch`` and thresholds (``thr_i``) of cycle t+3, and
-in fail-safe mode when ``failsafe`` is high in cycle t or in cycle t+3. The
-level of cycle t travels with the ACT, so an ACT seen in fail-safe mode is
+in cycle t is issued at once, reads its entry and seen word in cycle t+1, is
+counted in cycle t+2, and writes and queues its result in cycle t+3. The
+SECDED correction of both words sits in the counting cycle, after the array
+read. It is counted with the ``epoch`` and thresholds (``thr_i``) of cycle t+2,
+and in fail-safe mode when ``failsafe`` is high in cycle t or in cycle t+2.
+The level of cycle t travels with the ACT, so an ACT seen in fail-safe mode is
 counted in it even when a cold-boot exit ends the mode while the ACT is in the
-pipeline. The level of cycle t+3 still counts, so an ACT that meets a
+pipeline. The level of cycle t+2 still counts, so an ACT that meets a
 fail-safe entry in its counting cycle takes the careful case as well. ACTs to one rank are at least two cycles apart, so at least every other
 cycle of a rank is free, and a free cycle goes to a waiting decrement or to
 the scrub. The two take turns while both wait. An operation in its counting
-cycle sees the results of the three operations ahead of it through
-forwarding, so ACTs, decrements and scrub writes to one entry in consecutive
-slots act in issue order.
+cycle sees the results of the two operations ahead of it through forwarding,
+so ACTs, decrements and scrub writes to one entry in consecutive slots act
+in issue order.
 
 .. list-table:: Timing of an ACT seen in cycle t
    :header-rows: 1
@@ -189,15 +187,15 @@ slots act in issue order.
    * - ``unres_o`` includes it
      - from t+1
    * - counted, with the epoch and thresholds of this cycle
-     - t+3
+     - t+2
    * - RCC operation or count event queued, and the reports of its counting
        (``STAT_HOT_GROUP``, ``ERR_GCT_PARITY``, ``STAT_RAM_CORRECTED``,
        ``STAT_LOSS_LOCAL``)
-     - t+4, pulses in t+5
+     - t+3, pulses in t+4
    * - ``rcc_valid_o`` or ``cnt_valid_o`` at the earliest
-     - t+5
+     - t+4
    * - a cold ACT leaves ``unres_o`` and the credit counts
-     - from t+5
+     - from t+4
    * - a queued ACT leaves them
      - from the cycle after its last handshake
 

@@ -1,9 +1,9 @@
 // Group and table counters of one rank
 //
-// One fixed-latency pipeline (issue, read, check, update, write) serves ACTs,
+// One fixed-latency pipeline (issue, read, update, write) serves ACTs,
 // table-row decrements and the epoch scrub, and never stalls, because ACTs
 // to a rank are at least two cycles apart and the other slots go to
-// decrements and the scrub. The three writes that can race a read are
+// decrements and the scrub. The two writes that can race a read are
 // forwarded, so back-to-back operations on one entry see each other. Hot-group
 // ACTs wait in the RCC event FIFO, table counts in their own FIFO, so table
 // rows never queue behind a head stalled on the RCC.
@@ -294,17 +294,53 @@ module rhm_gct_rank
     end
   end
 
-  // Arrays
-  logic check_valid_q;
-  op_t check_op_q;
+  // Seen-word valid flags, cleared at once when the seen state is lost
+  logic [SEEN_WORDS-1:0] seen_valid_q;
+  seen_addr_t read_seen_addr;
+  logic read_seen_valid;
+
+  // A word past the end reads as invalid, since SEEN_WORDS need not be 2^n
+  assign read_seen_addr  = seen_addr(read_op_q.index);
+  assign read_seen_valid = (32'(read_seen_addr) < SEEN_WORDS) && seen_valid_q[read_seen_addr];
+
+  // Address matches against the two operations ahead
   logic update_valid_q;
   op_t update_op_q;
   logic write_valid_q;
   result_t write_q;
-  logic last_valid_q;
   written_t last_q;
-  index_t last_index_q;
-  written_t older_q;
+  logic match_write_d, match_write_q;
+  logic match_last_d, match_last_q;
+  logic seen_match_write_d, seen_match_write_q;
+  logic seen_match_last_d, seen_match_last_q;
+  logic seen_valid_d, seen_valid_flag_q;
+
+  assign match_write_d = update_valid_q && (update_op_q.index == read_op_q.index);
+  assign match_last_d = write_valid_q && (write_q.index == read_op_q.index);
+  assign seen_match_write_d = update_valid_q && (seen_addr(update_op_q.index) == read_seen_addr);
+  assign seen_match_last_d = write_valid_q && (seen_addr(write_q.index) == read_seen_addr);
+  assign seen_valid_d = read_seen_valid && !seen_flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      update_op_q <= read_op_q;
+      match_write_q <= match_write_d;
+      match_last_q <= match_last_d;
+      seen_match_write_q <= seen_match_write_d;
+      seen_match_last_q <= seen_match_last_d;
+      seen_valid_flag_q <= seen_valid_d;
+    end
+  end
+
+  // Arrays
   entry_t entry_rdata;
   logic entry_rcorr;
   logic entry_rerr;
@@ -348,85 +384,6 @@ module rhm_gct_rank
       .err_inject_i(inject_seen_i)
   );
 
-  // Check stage: the corrected words are registered here, because the
-  // SECDED decode after the array read leaves no room for the count logic
-  // in the same cycle.
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_valid_q <= 1'b0;
-    end else begin
-      check_valid_q <= read_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_valid_q) begin
-      check_op_q <= read_op_q;
-    end
-  end
-
-  // Seen-word valid flags, cleared at once when the seen state is lost
-  logic [SEEN_WORDS-1:0] seen_valid_q;
-  seen_addr_t check_seen_addr;
-  logic check_seen_valid;
-
-  // A word past the end reads as invalid, since SEEN_WORDS need not be 2^n
-  assign check_seen_addr  = seen_addr(check_op_q.index);
-  assign check_seen_valid = (32'(check_seen_addr) < SEEN_WORDS) && seen_valid_q[check_seen_addr];
-
-  // Address matches against the three operations ahead, whose writes the
-  // array read did not see
-  logic match_write_d, match_write_q;
-  logic match_last_d, match_last_q;
-  logic match_older_d, match_older_q;
-  logic seen_match_write_d, seen_match_write_q;
-  logic seen_match_last_d, seen_match_last_q;
-  logic seen_match_older_d, seen_match_older_q;
-  logic seen_valid_d, seen_valid_flag_q;
-
-  assign match_write_d = update_valid_q && (update_op_q.index == check_op_q.index);
-  assign match_last_d = write_valid_q && (write_q.index == check_op_q.index);
-  assign match_older_d = last_valid_q && (last_index_q == check_op_q.index);
-  assign seen_match_write_d = update_valid_q && (seen_addr(update_op_q.index) == check_seen_addr);
-  assign seen_match_last_d = write_valid_q && (seen_addr(write_q.index) == check_seen_addr);
-  assign seen_match_older_d = last_valid_q && (seen_addr(last_index_q) == check_seen_addr);
-  assign seen_valid_d = check_seen_valid && !seen_flush;
-
-  entry_t entry_word_q;
-  logic entry_corr_q;
-  logic entry_err_q;
-  seen_line_t seen_word_q;
-  logic seen_corr_q;
-  logic seen_err_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_valid_q <= 1'b0;
-    end else begin
-      update_valid_q <= check_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (check_valid_q) begin
-      update_op_q <= check_op_q;
-      match_write_q <= match_write_d;
-      match_last_q <= match_last_d;
-      match_older_q <= match_older_d;
-      seen_match_write_q <= seen_match_write_d;
-      seen_match_last_q <= seen_match_last_d;
-      seen_match_older_q <= seen_match_older_d;
-      seen_valid_flag_q <= seen_valid_d;
-      entry_word_q <= entry_rdata;
-      entry_corr_q <= entry_rcorr;
-      entry_err_q <= entry_rerr;
-      seen_word_q <= seen_rdata;
-      seen_corr_q <= seen_rcorr;
-      seen_err_q <= seen_rerr;
-    end
-  end
-
   // Update stage
 
   entry_t entry;
@@ -459,10 +416,8 @@ module rhm_gct_rank
       entry = write_q.wdata;
     end else if (match_last_q && last_q.we) begin
       entry = last_q.wdata;
-    end else if (match_older_q && older_q.we) begin
-      entry = older_q.wdata;
     end else begin
-      entry = entry_word_q;
+      entry = entry_rdata;
       entry_from_ram = 1'b1;
     end
 
@@ -471,18 +426,16 @@ module rhm_gct_rank
       seen_line = write_q.seen_set ? write_q.seen_wdata : '0;
     end else if (seen_match_last_q && last_q.seen_we) begin
       seen_line = last_q.seen_set ? last_q.seen_wdata : '0;
-    end else if (seen_match_older_q && older_q.seen_we) begin
-      seen_line = older_q.seen_set ? older_q.seen_wdata : '0;
     end else if (seen_valid_flag_q) begin
-      seen_line = seen_word_q;
+      seen_line = seen_rdata;
       seen_from_ram = 1'b1;
     end else begin
       seen_line = '0;
     end
   end
 
-  assign entry_err = entry_from_ram && entry_err_q;
-  assign seen_word_err = seen_from_ram && seen_err_q;
+  assign entry_err = entry_from_ram && entry_rerr;
+  assign seen_word_err = seen_from_ram && seen_rerr;
 
   // The operation in the update stage during a flush already sees the
   // cleared state, so its own seen write stands and starts a fresh word.
@@ -506,8 +459,8 @@ module rhm_gct_rank
   logic entry_corrected;
   logic seen_corrected;
 
-  assign entry_corrected = entry_from_ram && entry_corr_q && seen && !seen_word_err;
-  assign seen_corrected  = seen_from_ram && seen_corr_q && !seen_flush;
+  assign entry_corrected = entry_from_ram && entry_rcorr && seen && !seen_word_err;
+  assign seen_corrected  = seen_from_ram && seen_rcorr && !seen_flush;
 
   // Seen line to write back: emptied and careful after an uncorrectable
   // error, and without an expired careful flag
@@ -652,10 +605,8 @@ module rhm_gct_rank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
-      last_valid_q  <= 1'b0;
     end else begin
       write_valid_q <= update_valid_q;
-      last_valid_q  <= write_valid_q;
     end
   end
 
@@ -680,16 +631,11 @@ module rhm_gct_rank
       write_q.loss_local <= result.loss_local;
     end
     if (write_valid_q) begin
-      last_index_q <= write_q.index;
       last_q.we <= write_q.we;
       last_q.wdata <= write_q.wdata;
       last_q.seen_we <= write_q.seen_we;
       last_q.seen_set <= write_q.seen_set && !seen_flush;
       last_q.seen_wdata <= write_q.seen_wdata;
-    end
-    if (last_valid_q) begin
-      older_q <= last_q;
-      older_q.seen_set <= last_q.seen_set && !seen_flush;
     end
   end
 
@@ -798,7 +744,6 @@ module rhm_gct_rank
   always_comb begin
     held = held_t'(rcc_count) + held_t'(table_count);
     held = held + held_t'(read_valid_q && (read_op_q.op != OP_SCRUB));
-    held = held + held_t'(check_valid_q && (check_op_q.op != OP_SCRUB));
     held = held + held_t'(update_valid_q && (update_op_q.op != OP_SCRUB));
     held = held + held_t'(write_valid_q && (write_q.op != OP_SCRUB));
   end

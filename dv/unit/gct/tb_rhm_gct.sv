@@ -1,7 +1,7 @@
 // rhm_gct against a transaction model of the tracker specification
 //
 // TB_TEST picks the traffic mix, +seed=N the random stream. The model counts
-// every ACT with the epoch and thresholds of the cycle three after it is seen,
+// every ACT with the epoch and thresholds of the cycle two after it is seen,
 // in fail-safe mode if the level was high in either of those two cycles, and
 // predicts the RCC stream per rank, the count events per row, unres_o, the
 // credit counts and the report pulses. Errors are injected into the arrays
@@ -697,8 +697,8 @@ module tb_rhm_gct;
         n_fs_entries++;
       end
 
-      // Count the ACT seen three cycles ago; its write is the next cycle
-      counted = act_hist[2];
+      // Count the ACT seen two cycles ago; its write is the next cycle
+      counted = act_hist[1];
       if (counted.valid) model_act(counted);
 
       // A decrement follows every ACT seen up to its acceptance, and its row
@@ -709,13 +709,12 @@ module tb_rhm_gct;
       end
       if (dec_valid && dec_ready) begin
         dec_delay.push_back(dec);
-        dec_delay_cycle.push_back(cycles + 3);
+        dec_delay_cycle.push_back(cycles + 2);
         dec_done_cycle = cycles;
         dec_taken = 1'b1;
       end
 
       // ACT accepted this cycle
-      act_hist[2] = act_hist[1];
       act_hist[1] = act_hist[0];
       act_hist[0].valid = obs_valid && obs.cmd == CMD_ACT && cfg.enable;
       act_hist[0].rank = (NUM_RANKS == 1) ? 0 : obs.rank;
