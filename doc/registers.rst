@@ -85,8 +85,8 @@ their fields. Reset values are those of the full configuration.
      - ``SLACK``
      - shadow
      - 10
-     - [7:0], at least ``SLACK_MIN`` (8), and ``T_RH / 2 - SLACK`` must
-       stay at least 2
+     - [7:0], at least ``SLACK_MIN`` (9 with both the quarantine and PRAC,
+       8 in the other builds), and ``T_RH / 2 - SLACK`` must stay at least 2
    * - 0x018
      - ``T_G``
      - shadow
