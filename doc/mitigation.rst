@@ -113,7 +113,10 @@ single bits only. It then picks among the
 candidates that pass, any due candidate before any proactive one, round robin
 from the group after the last dispatch. The pick is dispatched when a job id
 is free (``JOB_SLOTS``, lowest free id), the job register is free, the
-decrement register of its class is free and no removal is pending.
+decrement register of its class is empty and no removal is pending. The
+decrement's ready is not passed through, because the tracker forms it late in
+its cycle. This costs nothing while the tracker takes a decrement at once,
+because the pending removal already keeps the next dispatch two cycles away.
 
 A dispatch, in one clock edge:
 

@@ -312,6 +312,7 @@ module rhm_mitq
   slot_entry_t [CAPACITY-1:0] written_slot;
   logic [NUM_BANKS-1:0] due_table;
   logic slots_lost;
+  logic bank_full;
 
   rhm_mitq_slots u_slots (
       .clk_i,
@@ -331,6 +332,7 @@ module rhm_mitq
       .written_slot_o(written_slot),
       .slot_due_o    (slot_due),
       .due_table_o   (due_table),
+      .full_o        (bank_full),
       .lost_o        (slots_lost),
       .op_lost_o     (op_lost)
   );
@@ -348,6 +350,7 @@ module rhm_mitq
       .evt_threshold_i(op_q.threshold),
       .evt_floor_i    (op_q.floor),
       .evt_stall_o    (op_stall),
+      .full_i         (bank_full),
       .remove_valid_i (op_valid_q && op_remove),
       .remove_i       (remove_q),
       .boundary_i     (boundary_q),
@@ -532,16 +535,20 @@ module rhm_mitq
       job_d[quar_done_id_q].valid = 1'b0;
     end
 
-    if (dispatch) begin
-      job_d[id_free] = '{
-          valid: 1'b1,
-          proactive: job.proactive,
-          bank: job.bank,
-          row: job.row,
-          count: job.count,
-          epoch: job.epoch,
-          table_row: job.table_row
-      };
+    // Every free entry takes the pick, and only the valid bit of the lowest
+    // one waits for the dispatch
+    for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+      if (!job_q[slot].valid) begin
+        job_d[slot] = '{
+            valid: dispatch && id_free == job_id_t'(slot),
+            proactive: job.proactive,
+            bank: job.bank,
+            row: job.row,
+            count: job.count,
+            epoch: job.epoch,
+            table_row: job.table_row
+        };
+      end
     end
   end
 
@@ -599,17 +606,15 @@ module rhm_mitq
       stat_q      <= '0;
       lost_q      <= 1'b0;
     end else begin
-      lost_q      <= slots_lost;
+      lost_q <= slots_lost;
       log_valid_q <= dispatch;
-      if (dispatch) begin
-        log_q.kind  <= to_quar ? LOG_MIT_QUAR : (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF);
-        log_q.bank  <= job.bank;
-        log_q.row   <= job.row;
-        log_q.count <= job.count;
-      end
-      stat_q                <= '0;
+      log_q.kind <= to_quar ? LOG_MIT_QUAR : (job.proactive ? LOG_MIT_PRO : LOG_MIT_VREF);
+      log_q.bank <= job.bank;
+      log_q.row <= job.row;
+      log_q.count <= job.count;
+      stat_q <= '0;
       stat_q[STAT_MIT_VREF] <= dispatch && !to_quar && !job.proactive;
-      stat_q[STAT_MIT_PRO]  <= dispatch && job.proactive;
+      stat_q[STAT_MIT_PRO] <= dispatch && job.proactive;
       stat_q[STAT_MIT_QUAR] <= dispatch && to_quar;
       stat_q[STAT_THROTTLE] <= !(&allow);
     end

@@ -64,11 +64,9 @@ module rhm_mitq_dispatch
   localparam int unsigned GROUP_BANKS = NUM_BANKS < 8 ? NUM_BANKS : 8;
   localparam int unsigned GROUPS = NUM_BANKS / GROUP_BANKS;
   localparam int unsigned MEMBER_W = clog2_min1(GROUP_BANKS);
-  localparam int unsigned GROUP_SEL_W = clog2_min1(GROUPS);
   localparam int unsigned BANK_INDEX_W = clog2_min1(NUM_BANKS);
 
   typedef logic [BANK_INDEX_W-1:0] bank_index_t;
-  typedef logic [GROUP_SEL_W-1:0] group_t;
 
   logic remove_valid_q;
   logic remove_issued_q;
@@ -153,15 +151,19 @@ module rhm_mitq_dispatch
     assign group_due[group] = group_live[group] && group_q[group].due;
   end
 
-  group_t global_pointer_q;
-  logic pick_any;
+  logic [GROUPS-1:0] global_mask_q;
+  logic [GROUPS-1:0] group_candidates;
+  logic [GROUPS-1:0] after_pointer;
+  logic [GROUPS-1:0] pick_hot;
+  logic [GROUPS-1:0] pick_above;
+  logic [GROUPS-1:0] group_to_quar;
+  logic [GROUPS-1:0] group_ready;
+  logic found;
   logic pick_is_due;
-  group_t pick_group;
   bank_t pick_bank;
   summary_t pick;
   logic vref_free;
   logic quar_free;
-  logic dec_free;
   logic to_quar;
   logic dispatch;
 
@@ -174,39 +176,49 @@ module rhm_mitq_dispatch
   logic dec_gct_valid_q;
   dec_t dec_gct_q;
 
+  // The round-robin pointer is kept as the mask of the groups at or after it,
+  // and the pick is one-hot. Whether the outputs can take each group's
+  // candidate is formed beside the pick, so that the pick only selects it.
   always_comb begin
-    pick_any    = 1'b0;
-    pick_is_due = 1'b0;
-    pick_group  = '0;
-    for (int step = GROUPS - 1; step >= 0; step--) begin
-      group_t member;
-      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_live[member]) begin
-        pick_any   = 1'b1;
-        pick_group = member;
+    pick_is_due = group_due != '0;
+    group_candidates = pick_is_due ? group_due : group_live;
+    after_pointer = group_candidates & global_mask_q;
+    if (after_pointer == '0) begin
+      after_pointer = group_candidates;
+    end
+
+    found = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      pick_hot[group] = after_pointer[group] && !found;
+      found = found || after_pointer[group];
+      pick_above[group] = found;
+    end
+
+    pick = '0;
+    pick_bank = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (pick_hot[group]) begin
+        pick = pick | group_q[group];
+        pick_bank = pick_bank | group_bank[group];
       end
     end
-    // A due candidate anywhere wins over a proactive one
-    for (int step = GROUPS - 1; step >= 0; step--) begin
-      group_t member;
-      member = group_t'((32'(global_pointer_q) + step) % GROUPS);
-      if (group_due[member]) begin
-        pick_group  = member;
-        pick_is_due = 1'b1;
-      end
-    end
-    pick = group_q[pick_group];
-    pick_bank = group_bank[pick_group];
 
     vref_free = !vref_valid_q || vref_job_ready_i;
     quar_free = !quar_valid_q || quar_job_ready_i;
-    dec_free = pick.table_row ? (!dec_gct_valid_q || dec_gct_ready_i) :
-                                (!dec_rcc_valid_q || dec_rcc_ready_i);
-    to_quar = quar_job_ready_i && quar_job_take_i && pick.due && !pick.table_row && !failsafe_i;
+    // The decrement registers do not pass their ready through, because the
+    // tracker forms it late in its own cycle. A dispatch waits two cycles for
+    // the removal of the last one anyway, so this costs a cycle only when the
+    // tracker was not ready at once.
+    for (int group = 0; group < GROUPS; group++) begin
+      group_to_quar[group] = quar_job_ready_i && quar_job_take_i && group_q[group].due &&
+          !group_q[group].table_row && !failsafe_i;
+      group_ready[group] = (group_q[group].table_row ? !dec_gct_valid_q : !dec_rcc_valid_q) &&
+          (group_to_quar[group] ? quar_free : vref_free);
+    end
+    to_quar  = (pick_hot & group_to_quar) != '0;
 
     // One removal is pending at a time
-    dispatch = pick_any && !remove_valid_q && id_free_any_i && dec_free &&
-        (to_quar ? quar_free : vref_free);
+    dispatch = (pick_hot & group_ready) != '0 && !remove_valid_q && id_free_any_i;
   end
 
   // Dispatch registers
@@ -225,21 +237,21 @@ module rhm_mitq_dispatch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      global_pointer_q <= '0;
-      group_pointer_q  <= '0;
-      vref_valid_q     <= 1'b0;
-      vref_q           <= '0;
-      quar_valid_q     <= 1'b0;
-      quar_q           <= '0;
-      dec_rcc_valid_q  <= 1'b0;
-      dec_rcc_q        <= '0;
-      dec_gct_valid_q  <= 1'b0;
-      dec_gct_q        <= '0;
-      remove_valid_q   <= 1'b0;
-      remove_issued_q  <= 1'b0;
-      remove_q         <= '0;
-      dispatch_q       <= 1'b0;
-      start_bank_q     <= '0;
+      global_mask_q   <= '1;
+      group_pointer_q <= '0;
+      vref_valid_q    <= 1'b0;
+      vref_q          <= '0;
+      quar_valid_q    <= 1'b0;
+      quar_q          <= '0;
+      dec_rcc_valid_q <= 1'b0;
+      dec_rcc_q       <= '0;
+      dec_gct_valid_q <= 1'b0;
+      dec_gct_q       <= '0;
+      remove_valid_q  <= 1'b0;
+      remove_issued_q <= 1'b0;
+      remove_q        <= '0;
+      dispatch_q      <= 1'b0;
+      start_bank_q    <= '0;
     end else begin
       if (vref_job_ready_i) begin
         vref_valid_q <= 1'b0;
@@ -267,25 +279,22 @@ module rhm_mitq_dispatch
         start_bank_q[bank] <= pick_bank == bank_t'(bank);
       end
 
-      if (dispatch) begin
-        global_pointer_q <= group_t'((32'(pick_group) + 1) % GROUPS);
-        group_pointer_q[pick_group] <= MEMBER_W'((32'(pick_bank) % GROUP_BANKS + 1) % GROUP_BANKS);
-        if (to_quar) begin
-          quar_valid_q <= 1'b1;
-          quar_q       <= job;
-        end else begin
-          vref_valid_q <= 1'b1;
-          vref_q       <= job;
-        end
-        if (job.table_row) begin
-          dec_gct_valid_q <= 1'b1;
-          dec_gct_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
-        end else begin
-          dec_rcc_valid_q <= 1'b1;
-          dec_rcc_q       <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
-        end
-        remove_valid_q <= 1'b1;
-        remove_issued_q <= 1'b0;
+      // A register that holds nothing takes the pick in every cycle, and only
+      // the valid bits wait for the dispatch, which keeps the dispatch off
+      // some 200 enables
+      if (vref_free) begin
+        vref_q <= job;
+      end
+      if (quar_free) begin
+        quar_q <= job;
+      end
+      if (!dec_gct_valid_q) begin
+        dec_gct_q <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
+      end
+      if (!dec_rcc_valid_q) begin
+        dec_rcc_q <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
+      end
+      if (!remove_valid_q) begin
         remove_q <= '{
             bank: job.bank,
             slot: pick.slot,
@@ -293,6 +302,28 @@ module rhm_mitq_dispatch
             count: job.count,
             epoch: job.epoch
         };
+      end
+
+      if (dispatch) begin
+        // Every group after the pick; none after the last wraps to all
+        global_mask_q <= pick_above << 1;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (pick_hot[group]) begin
+            group_pointer_q[group] <= MEMBER_W'((32'(group_member_q[group]) + 1) % GROUP_BANKS);
+          end
+        end
+        if (to_quar) begin
+          quar_valid_q <= 1'b1;
+        end else begin
+          vref_valid_q <= 1'b1;
+        end
+        if (job.table_row) begin
+          dec_gct_valid_q <= 1'b1;
+        end else begin
+          dec_rcc_valid_q <= 1'b1;
+        end
+        remove_valid_q  <= 1'b1;
+        remove_issued_q <= 1'b0;
       end
     end
   end

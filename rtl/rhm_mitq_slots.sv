@@ -44,6 +44,9 @@ module rhm_mitq_slots
     output logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due_o,
     output logic [NUM_BANKS-1:0]               due_table_o,
 
+    // Every slot of the update's bank is due
+    output logic full_o,
+
     // Slots of a bank lost to a parity error, and an update of that bank in
     // the cycle after, which must be held
     output logic lost_o,
@@ -64,22 +67,26 @@ module rhm_mitq_slots
     return rank_index_t'(bank >> RBANK_W);
   endfunction
 
-  // Bank of the update, decoded from the read, one copy for each flag so that
-  // no bit fans out to every slot of all three. These equal op_hot_i.
+  // Bank of the update, decoded from the read, one copy for each flag and one
+  // for the full check, so that no bit fans out to every slot of all three.
+  // These equal op_hot_i.
   (* keep *)logic [NUM_BANKS-1:0] valid_hot_q;
   (* keep *)logic [NUM_BANKS-1:0] due_hot_q;
   (* keep *)logic [NUM_BANKS-1:0] table_hot_q;
+  (* keep *)logic [NUM_BANKS-1:0] full_hot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_hot_q <= '0;
       due_hot_q   <= '0;
       table_hot_q <= '0;
+      full_hot_q  <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         valid_hot_q[bank] <= read_i && read_bank_i == bank_t'(bank);
         due_hot_q[bank]   <= read_i && read_bank_i == bank_t'(bank);
         table_hot_q[bank] <= read_i && read_bank_i == bank_t'(bank);
+        full_hot_q[bank]  <= read_i && read_bank_i == bank_t'(bank);
       end
     end
   end
@@ -329,6 +336,19 @@ module rhm_mitq_slots
     end
   end
 
+  // Full banks, from the flags of every bank and selected by their own copy
+  // of the decoded bank. The stall of a full bank holds the whole update
+  // pipeline, so it is kept off the read of the update's flags.
+  logic [NUM_BANKS-1:0] bank_full;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_full[bank] = &(valid_q[bank] & due_q[bank]);
+    end
+  end
+
+  assign full_o = (full_hot_q & bank_full) != '0;
+
   // Due slots and due table rows
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -338,6 +358,15 @@ module rhm_mitq_slots
   end
 
   // Invariants
+  logic full_now;
+
+  always_comb begin
+    full_now = 1'b1;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      full_now = full_now && slot_o[slot].valid && slot_o[slot].due;
+    end
+  end
+
   `RHM_ASSERT_ONEHOT0(op_one_bank, op_hot_i)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_i, op_hot_i == NUM_BANKS'(1) << op_bank_i)
   `RHM_ASSERT_IMPLY(write_has_op, write_i, op_valid_i)
@@ -345,7 +374,9 @@ module rhm_mitq_slots
   `RHM_ASSERT_ONEHOT0(lost_one_bank, lost_hot_q)
   `RHM_ASSERT(hot_copies_equal,
               valid_hot_q == op_hot_i && due_hot_q == op_hot_i && table_hot_q == op_hot_i)
+  `RHM_ASSERT(full_hot_equal, full_hot_q == op_hot_i)
   `RHM_ASSERT_IMPLY(lost_bank_not_written, op_lost_o, !write_i)
+  `RHM_ASSERT_IMPLY(full_bank_flagged, op_valid_i, full_o == full_now)
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank_check
     `RHM_ASSERT(overflow_holds_due, (valid_q[bank] & ~due_q[bank]) >> QUEUE_ENTRIES == '0)

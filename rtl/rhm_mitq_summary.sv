@@ -156,8 +156,10 @@ module rhm_mitq_summary
       if (write_i) begin
         part_bank_q <= bank_i;
         part_hot_q  <= hot_i;
-        part_q      <= part_d;
       end
+      // Loaded in every cycle to keep the write strobe off the compares,
+      // part_valid_q qualifies it
+      part_q <= part_d;
     end
   end
 

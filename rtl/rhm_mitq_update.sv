@@ -29,6 +29,9 @@ module rhm_mitq_update
     input  acc_t   evt_floor_i,
     output logic   evt_stall_o,
 
+    // Every slot of the bank is due
+    input logic full_i,
+
     // Dispatched slot of this bank
     input logic     remove_valid_i,
     input removal_t remove_i,
@@ -83,14 +86,22 @@ module rhm_mitq_update
   logic queue_free_any;
   logic overflow_free_any;
   logic lowest_any;
-  count_t lowest_count;
+  logic lowest_below;
   logic [QUEUE_ENTRIES-1:0] unpinned;
   logic [QUEUE_ENTRIES-1:0] lowest;
+  logic [QUEUE_ENTRIES-1:0] below;
+
+  // The removal is folded into the match through the registered rows, so
+  // that the row read from the RAM meets only one compare ahead of the match
+  logic removed_is_event;
+
+  assign removed_is_event = remove_i.row == evt_row_i;
 
   always_comb begin
     for (int slot = 0; slot < CAPACITY; slot++) begin
-      match[slot] = kept[slot].valid && kept[slot].row == evt_row_i;
-      free[slot]  = !kept[slot].valid;
+      match[slot] = slot_i[slot].valid && slot_i[slot].row == evt_row_i &&
+          !(remove_valid_i && remove_i.slot == slot_index_t'(slot) && removed_is_event);
+      free[slot] = !kept[slot].valid;
     end
     match_any = |match;
 
@@ -128,11 +139,14 @@ module rhm_mitq_update
         end
       end
     end
-    lowest_any   = |lowest;
-    lowest_count = '0;
+    // An unpinned slot always has a lowest one, and the lowest is below the
+    // new count exactly when some unpinned slot is. Neither waits for the
+    // search.
     for (int slot = 0; slot < QUEUE_ENTRIES; slot++) begin
-      lowest_count |= lowest[slot] ? kept[slot].count : '0;
+      below[slot] = kept[slot].count < count;
     end
+    lowest_any   = unpinned != '0;
+    lowest_below = (unpinned & below) != '0;
   end
 
   // Fields of the matching slot, from the one-hot match
@@ -160,16 +174,7 @@ module rhm_mitq_update
   // A due event stalls while every slot of the bank is pinned. This is judged
   // on the slots before the removal and the event before its reduction, which
   // only stalls more often. The sizing makes it never happen.
-  logic bank_full;
-
-  always_comb begin
-    bank_full = 1'b1;
-    for (int slot = 0; slot < CAPACITY; slot++) begin
-      bank_full = bank_full && slot_i[slot].valid && slot_i[slot].due;
-    end
-  end
-
-  assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && bank_full;
+  assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && full_i;
 
   // Event placement: which kind of slot is written, then the one-hot slot
   logic current;
@@ -216,7 +221,7 @@ module rhm_mitq_update
       end
     end else if (queue_free_any) begin
       take_queue = 1'b1;
-    end else if (lowest_any && count > lowest_count) begin
+    end else if (lowest_below) begin
       take_lowest = 1'b1;
     end
 
@@ -229,6 +234,17 @@ module rhm_mitq_update
       write_at[slot] = write_at[slot] || (take_lowest && lowest[slot]);
     end
   end
+
+  // The written slot selects more than 40 field bits, which comes last in the
+  // cycle. Each field group gets its own kept copy of the select, so that no
+  // copy drives more than 17 of them.
+  (* keep *)logic [CAPACITY-1:0] write_row_at;
+  (* keep *)logic [CAPACITY-1:0] write_count_at;
+  (* keep *)logic [CAPACITY-1:0] write_flags_at;
+
+  assign write_row_at   = write_at;
+  assign write_count_at = write_at;
+  assign write_flags_at = write_at;
 
   // Next slot state. Counts of an earlier epoch were reset by the tracker, so
   // at a boundary every slot that is not due is freed, the written one too.
@@ -254,12 +270,16 @@ module rhm_mitq_update
         slot_o[slot].age = kept[slot].age + age_t'(1);
       end
 
-      if (write_at[slot]) begin
+      if (write_row_at[slot]) begin
+        slot_o[slot].row = evt_row_i;
+      end
+      if (write_count_at[slot]) begin
+        slot_o[slot].count = count;
+        slot_o[slot].epoch = evt_epoch_i;
+      end
+      if (write_flags_at[slot]) begin
         slot_o[slot].valid     = write_kept;
         slot_o[slot].due       = due;
-        slot_o[slot].row       = evt_row_i;
-        slot_o[slot].count     = count;
-        slot_o[slot].epoch     = evt_epoch_i;
         slot_o[slot].table_row = evt_table_i;
         if (!match_any || due_arrival) begin
           slot_o[slot].age = age_t'(due_arrival);
