@@ -235,17 +235,6 @@ module rhm_mitq_update
     end
   end
 
-  // The written slot selects more than 40 field bits, which comes last in the
-  // cycle. Each field group gets its own kept copy of the select, so that no
-  // copy drives more than 17 of them.
-  (* keep *)logic [CAPACITY-1:0] write_row_at;
-  (* keep *)logic [CAPACITY-1:0] write_count_at;
-  (* keep *)logic [CAPACITY-1:0] write_flags_at;
-
-  assign write_row_at   = write_at;
-  assign write_count_at = write_at;
-  assign write_flags_at = write_at;
-
   // Next slot state. Counts of an earlier epoch were reset by the tracker, so
   // at a boundary every slot that is not due is freed, the written one too.
   logic due_arrival;
@@ -270,16 +259,12 @@ module rhm_mitq_update
         slot_o[slot].age = kept[slot].age + age_t'(1);
       end
 
-      if (write_row_at[slot]) begin
-        slot_o[slot].row = evt_row_i;
-      end
-      if (write_count_at[slot]) begin
-        slot_o[slot].count = count;
-        slot_o[slot].epoch = evt_epoch_i;
-      end
-      if (write_flags_at[slot]) begin
+      if (write_at[slot]) begin
         slot_o[slot].valid     = write_kept;
         slot_o[slot].due       = due;
+        slot_o[slot].row       = evt_row_i;
+        slot_o[slot].count     = count;
+        slot_o[slot].epoch     = evt_epoch_i;
         slot_o[slot].table_row = evt_table_i;
         if (!match_any || due_arrival) begin
           slot_o[slot].age = age_t'(due_arrival);
