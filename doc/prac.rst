@@ -169,8 +169,9 @@ Ports
    * - Port
      - Timing and use
    * - ``cfg_i``, ``prac_cfg_i``
-     - static while the block is enabled; the mode bits and the stop level
-       pass one register
+     - static while the block is enabled; the mode bits pass one register,
+       and the levels that every bank compares with (``RAAIMT``, the stop
+       level and ``PRO_LEVEL``) pass two
    * - ``alert_i``
      - asynchronous level, synchronized inside
    * - ``obs_valid_i``, ``obs_i``

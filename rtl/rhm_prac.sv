@@ -152,6 +152,25 @@ module rhm_prac
 
   assign window_done = (alert_state_q == ALERT_WINDOW) && (window_q == prac_cfg_i.alert_window);
 
+  // Both outcomes of an injection in this cycle are formed ahead, because
+  // the take follows inj_ready_i, which arrives late from the scheduler
+  alert_rfm_t [NUM_RANKS-1:0] owed_next;
+  alert_rfm_t [NUM_RANKS-1:0] inject_kept;
+  alert_rfm_t [NUM_RANKS-1:0] inject_taken;
+
+  always_comb begin
+    for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
+      alert_rfm_t left_taken;
+      owed_next[rank] = owed_q[rank];
+      if (rfmab_seen[rank] && (owed_q[rank] != '0)) begin
+        owed_next[rank] = owed_q[rank] - 1'b1;
+      end
+      left_taken = to_inject_q[rank] - 1'b1;
+      inject_kept[rank] = (to_inject_q[rank] > owed_next[rank]) ? owed_next[rank] : to_inject_q[rank];
+      inject_taken[rank] = (left_taken > owed_next[rank]) ? owed_next[rank] : left_taken;
+    end
+  end
+
   always_comb begin
     alert_stop_d = alert_stop_q;
     if (!alert_on_q) begin
@@ -206,14 +225,8 @@ module rhm_prac
           // An RFMab the scheduler issued itself also counts, so we never
           // inject more than the rank still owes
           for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
-            alert_rfm_t owed;
-            alert_rfm_t left;
-            owed = owed_q[rank];
-            left = to_inject_q[rank];
-            if (rfmab_seen[rank] && (owed != '0)) owed = owed - 1'b1;
-            if (alert_take[rank]) left = left - 1'b1;
-            owed_q[rank] <= owed;
-            to_inject_q[rank] <= (left > owed) ? owed : left;
+            owed_q[rank] <= owed_next[rank];
+            to_inject_q[rank] <= alert_take[rank] ? inject_taken[rank] : inject_kept[rank];
           end
           if (alert_stop_d == '0) begin
             alert_state_q <= ALERT_IDLE;
@@ -281,16 +294,29 @@ module rhm_prac
   own_rfm_t [NUM_RANKS-1:0] own_rfm_q;
   logic [NUM_RANKS-1:0] rfm_take;
 
+  // The late take only selects between the two counts
+  own_rfm_t [NUM_RANKS-1:0] own_rfm_kept;
+  own_rfm_t [NUM_RANKS-1:0] own_rfm_taken;
+
+  always_comb begin
+    for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
+      own_rfm_kept[rank]  = own_rfm_q[rank];
+      own_rfm_taken[rank] = own_rfm_q[rank];
+      if (own_rfm_seen[rank] && (own_rfm_q[rank] != '0)) begin
+        own_rfm_kept[rank] = own_rfm_q[rank] - 1'b1;
+      end
+      if (!own_rfm_seen[rank] && (own_rfm_q[rank] != '1)) begin
+        own_rfm_taken[rank] = own_rfm_q[rank] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_rfm_q <= '0;
     end else begin
       for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
-        if (rfm_take[rank] && !own_rfm_seen[rank] && (own_rfm_q[rank] != '1)) begin
-          own_rfm_q[rank] <= own_rfm_q[rank] + 1'b1;
-        end else if (!rfm_take[rank] && own_rfm_seen[rank] && (own_rfm_q[rank] != '0)) begin
-          own_rfm_q[rank] <= own_rfm_q[rank] - 1'b1;
-        end
+        own_rfm_q[rank] <= rfm_take[rank] ? own_rfm_taken[rank] : own_rfm_kept[rank];
       end
     end
   end

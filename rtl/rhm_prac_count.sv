@@ -88,6 +88,25 @@ module rhm_prac_count
     end
   end
 
+  // Levels, registered here because every bank compares with them. They are
+  // static while enabled, so this register only delays a change made while
+  // the block is disabled.
+  raa_t raaimt_q;
+  raa_t stop_level_q;
+  raa_t pro_level_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raaimt_q     <= '0;
+      stop_level_q <= '1;
+      pro_level_q  <= '0;
+    end else begin
+      raaimt_q     <= raaimt_i;
+      stop_level_q <= stop_level_i;
+      pro_level_q  <= pro_level_i;
+    end
+  end
+
   // Rolling counts. A credit saturates at 0 and an ACT at the top.
   raa_t [NUM_BANKS-1:0] raa_q;
   logic [NUM_BANKS-1:0] stop_q;
@@ -107,14 +126,14 @@ module rhm_prac_count
         if (!count_en_i) begin
           raa_d = '0;
         end else if (cover_q[bank]) begin
-          raa_d = (raa_q[bank] > raaimt_i) ? raa_q[bank] - raaimt_i : '0;
+          raa_d = (raa_q[bank] > raaimt_q) ? raa_q[bank] - raaimt_q : '0;
         end else if (act_q[bank] && (raa_q[bank] != '1)) begin
           raa_d = raa_q[bank] + 1'b1;
         end
         raa_q[bank]  <= raa_d;
-        stop_q[bank] <= (raa_en_i && (raa_d >= stop_level_i)) || hold_rank_i[bank/BANKS_PER_RANK];
-        req_q[bank]  <= raa_en_i && ((raa_d >= raaimt_i) || (raa_d >= stop_level_i));
-        pro_q[bank]  <= pro_en_i && (raa_d >= pro_level_i);
+        stop_q[bank] <= (raa_en_i && (raa_d >= stop_level_q)) || hold_rank_i[bank/BANKS_PER_RANK];
+        req_q[bank]  <= raa_en_i && ((raa_d >= raaimt_q) || (raa_d >= stop_level_q));
+        pro_q[bank]  <= pro_en_i && (raa_d >= pro_level_q);
       end
     end
   end
