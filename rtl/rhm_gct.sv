@@ -181,27 +181,37 @@ module rhm_gct
     );
   end
 
-  // Unresolved ACTs per bank
+  // Unresolved ACTs per bank. The cache's done follows its ready, which
+  // comes late, so both sums are formed without it and it only picks one.
+  // They are kept apart, or synthesis folds the pick back into the adder.
   unres_t [NUM_BANKS-1:0] unres_q;
+  (* keep *)unres_t [NUM_BANKS-1:0] unres_stay;
+  (* keep *)unres_t [NUM_BANKS-1:0] unres_less;
+  logic   [NUM_BANKS-1:0] rcc_bank_done;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      int unsigned rank;
+      rbank_t local_bank;
+      unres_t base;
+      rank = bank / BANKS_PER_RANK;
+      local_bank = rbank_t'(bank % BANKS_PER_RANK);
+      base = unres_q[bank] +
+          unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank)) -
+          unres_t'(cold_done[rank] && (cold_bank[rank] == local_bank)) -
+          unres_t'(table_done[rank] && (table_bank[rank] == local_bank));
+      unres_stay[bank] = base;
+      unres_less[bank] = base - unres_t'(1);
+      rcc_bank_done[bank] = rcc_done[rank] && (rcc_bank[rank] == local_bank);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unres_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        int unsigned rank;
-        rbank_t local_bank;
-        logic [2:0] done;
-        rank = bank / BANKS_PER_RANK;
-        local_bank = rbank_t'(bank % BANKS_PER_RANK);
-        done = {
-          cold_done[rank] && (cold_bank[rank] == local_bank),
-          table_done[rank] && (table_bank[rank] == local_bank),
-          rcc_done[rank] && (rcc_bank[rank] == local_bank)
-        };
-        unres_q[bank] <= unres_q[bank] +
-            unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank)) -
-            unres_t'(done[0]) - unres_t'(done[1]) - unres_t'(done[2]);
+        unres_q[bank] <= rcc_bank_done[bank] ? unres_less[bank] : unres_stay[bank];
       end
     end
   end

@@ -125,6 +125,8 @@ module rhm_rcc_miss
   logic [RANK_MISS-1:0] late_q;
   logic [RANK_MISS-1:0] late_d;
   logic [RANK_MISS-1:0] late_ready;
+  logic [RANK_MISS-1:0] fill_first;
+  logic [RANK_MISS-1:0] late_first;
   logic [RANK_MISS-1:0] repairing;
   logic [RANK_MISS-1:0] repair_match;
   miss_idx_t repair_idx;
@@ -148,16 +150,22 @@ module rhm_rcc_miss
 
   // A fill taken in S0 marks its entry busy one cycle later, which keeps the
   // pick in S0 off the entry state. The entry is no fill candidate meanwhile.
+  // The take is also kept decoded, so that the candidates of the next cycle
+  // test one bit instead of comparing the index, which starts the longest
+  // paths of the rank.
   logic fill_taken_q;
   miss_idx_t fill_taken_idx_q;
+  logic [RANK_MISS-1:0] fill_taken_hot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_taken_q <= 1'b0;
       fill_taken_idx_q <= '0;
+      fill_taken_hot_q <= '0;
     end else begin
       fill_taken_q <= fill_take_i;
       fill_taken_idx_q <= fill_idx_o;
+      fill_taken_hot_q <= fill_take_i ? fill_first : '0;
     end
   end
 
@@ -165,14 +173,17 @@ module rhm_rcc_miss
   // reason, and the entry is no candidate meanwhile
   logic late_taken_q;
   miss_idx_t late_taken_idx_q;
+  logic [RANK_MISS-1:0] late_taken_hot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_taken_q <= 1'b0;
       late_taken_idx_q <= '0;
+      late_taken_hot_q <= '0;
     end else begin
       late_taken_q <= late_take_i;
       late_taken_idx_q <= late_idx_o;
+      late_taken_hot_q <= late_take_i ? late_first : '0;
     end
   end
 
@@ -209,13 +220,12 @@ module rhm_rcc_miss
           (ebit_q[i] == look_ebit_i) &&
           (line_of(bank_q[i], row_q[i]) == line_of(look_bank_i, look_row_i));
       is_free[i] = state_q[i] == MS_FREE;
-      fill_ready[i] = (state_q[i] == MS_FILL_READY) &&
-          !(fill_taken_q && fill_taken_idx_q == miss_idx_t'(i));
+      fill_ready[i] = (state_q[i] == MS_FILL_READY) && !fill_taken_hot_q[i];
       read_req[i] = state_q[i] == MS_READ_REQ;
       waiter[i] = (state_q[i] == MS_WAIT_RSP) && (owner_q[i] == rsp_idx_i);
       // An entry waits with its late report, which carries its ACTs
       dropping[i] = (state_q[i] == MS_DROP) && !late_q[i];
-      late_ready[i] = late_q[i] && !(late_taken_q && late_taken_idx_q == miss_idx_t'(i));
+      late_ready[i] = late_q[i] && !late_taken_hot_q[i];
       repairing[i] = (state_q[i] == MS_REPAIR) && (ebit_q[i] == ebit_i) && !repair_placed[i];
       // The repair of a failed read is pending from the response on: while
       // its owner still fills, and then until the repair is in a write slot
@@ -271,15 +281,19 @@ module rhm_rcc_miss
     read_idx_o   = '0;
     late_valid_o = |late_ready;
     late_idx_o   = '0;
+    fill_first   = '0;
+    late_first   = '0;
     for (int i = RANK_MISS - 1; i >= 0; i--) begin
       if (fill_ready[i]) begin
         fill_idx_o = miss_idx_t'(i);
+        fill_first = RANK_MISS'(1) << i;
       end
       if (read_req[i]) begin
         read_idx_o = miss_idx_t'(i);
       end
       if (late_ready[i]) begin
         late_idx_o = miss_idx_t'(i);
+        late_first = RANK_MISS'(1) << i;
       end
     end
     late_bank_o = bank_q[late_idx_o];
@@ -519,6 +533,10 @@ module rhm_rcc_miss
   `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
   `RHM_ASSERT_IMPLY(RepairTakeValid, repair_take_i, repair_valid_o)
   `RHM_ASSERT_IMPLY(LateTakeValid, late_take_i, late_valid_o)
+  `RHM_ASSERT(FillTakenDecoded,
+              fill_taken_hot_q == (fill_taken_q ? RANK_MISS'(1) << fill_taken_idx_q : '0))
+  `RHM_ASSERT(LateTakenDecoded,
+              late_taken_hot_q == (late_taken_q ? RANK_MISS'(1) << late_taken_idx_q : '0))
   `RHM_ASSERT(LateOnlyDropped, (late_q & ~late_state_ok) == '0)
   `RHM_ASSERT_IMPLY(
       ResponseHasOwner, rsp_valid_i,
