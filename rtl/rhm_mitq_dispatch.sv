@@ -91,32 +91,46 @@ module rhm_mitq_dispatch
   end
 
   // First tree level: one candidate per group of banks, round robin over the
-  // due banks if there are any
+  // due banks if there are any. As in the second level, each pointer is kept
+  // as the mask of the members at or after it and the pick is one-hot.
   logic [GROUPS-1:0] group_valid_q;
   summary_t [GROUPS-1:0] group_q;
   logic [GROUPS-1:0][MEMBER_W-1:0] group_member_q;
-  logic [GROUPS-1:0][MEMBER_W-1:0] group_pointer_q;
+  logic [GROUPS-1:0][GROUP_BANKS-1:0] group_mask_q;
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     logic [GROUP_BANKS-1:0] due_banks;
     logic [GROUP_BANKS-1:0] pro_banks;
     logic [GROUP_BANKS-1:0] candidates;
+    logic [GROUP_BANKS-1:0] after_member;
+    logic [GROUP_BANKS-1:0] member_hot;
     logic member_any;
     logic [MEMBER_W-1:0] member_index;
+    summary_t member_summary;
 
     assign due_banks  = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
     assign pro_banks  = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
     assign candidates = (due_banks != '0) ? due_banks : pro_banks;
 
     always_comb begin
-      member_any   = 1'b0;
+      after_member = candidates & group_mask_q[group];
+      if (after_member == '0) begin
+        after_member = candidates;
+      end
+      member_any = 1'b0;
       member_index = '0;
-      for (int step = GROUP_BANKS - 1; step >= 0; step--) begin
-        logic [MEMBER_W-1:0] member;
-        member = MEMBER_W'((32'(group_pointer_q[group]) + step) % GROUP_BANKS);
-        if (candidates[member]) begin
-          member_any   = 1'b1;
-          member_index = member;
+      member_hot = '0;
+      member_summary = '0;
+      for (int member = 0; member < GROUP_BANKS; member++) begin
+        if (after_member[member] && !member_any) begin
+          member_hot[member] = 1'b1;
+          member_index = MEMBER_W'(member);
+        end
+        member_any = member_any || after_member[member];
+      end
+      for (int member = 0; member < GROUP_BANKS; member++) begin
+        if (member_hot[member]) begin
+          member_summary = member_summary | summary_i[group*GROUP_BANKS+member];
         end
       end
     end
@@ -128,7 +142,7 @@ module rhm_mitq_dispatch
         group_member_q[group] <= '0;
       end else begin
         group_valid_q[group]  <= member_any;
-        group_q[group]        <= summary_i[group*GROUP_BANKS+32'(member_index)];
+        group_q[group]        <= member_summary;
         group_member_q[group] <= member_index;
       end
     end
@@ -238,7 +252,7 @@ module rhm_mitq_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       global_mask_q   <= '1;
-      group_pointer_q <= '0;
+      group_mask_q    <= '1;
       vref_valid_q    <= 1'b0;
       vref_q          <= '0;
       quar_valid_q    <= 1'b0;
@@ -309,7 +323,7 @@ module rhm_mitq_dispatch
         global_mask_q <= pick_above << 1;
         for (int group = 0; group < GROUPS; group++) begin
           if (pick_hot[group]) begin
-            group_pointer_q[group] <= MEMBER_W'((32'(group_member_q[group]) + 1) % GROUP_BANKS);
+            group_mask_q[group] <= {GROUP_BANKS{1'b1}} << (32'(group_member_q[group]) + 1);
           end
         end
         if (to_quar) begin
