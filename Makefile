@@ -16,26 +16,32 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
 TEST_LISTS := $(sort $(shell find dv -name tests.list))
-TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF {print $$1}' | \
-	grep -E -e '$(TESTS)')
+# Tests in the order that make -j starts them: those that build a Verilator
+# model of the top-level testbench, the other Verilator builds, the rest of the
+# top-level tests, and then the unit tests, so that the longest start first
+TEST_NAMES := $(shell cat $(TEST_LISTS) /dev/null | awk '$$1 !~ /^\#/ && NF { \
+	  print ($$6 == "second" ? 2 : 0) + ($$2 == "rhm_tb" ? 0 : 1), $$1 }' | \
+	sort -s -n -k 1,1 | cut -d ' ' -f 2 | grep -E -e '$(TESTS)')
 MODELS := $(wildcard model/*.m)
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh')
 
-.PHONY: help ci lint test test-run elab mutants model synth format clean check-tools coverage FORCE
+.PHONY: help ci lint test test-run elab mutants mutant-run model synth format clean check-tools \
+	coverage FORCE
 
 help:
 	@echo "targets: lint test elab mutants model synth format ci clean"
 	@echo "options: BUILD=$(BUILD) TESTS=<pattern> JOBS=$(JOBS)"
 
-# Lint, elaboration and the tests run side by side, and every step runs even
-# after one fails. The mutants come after the tests, whose passes they take as
-# the unchanged tree's, and the test summary comes last so that its closing
-# line ends the log.
+# Lint, elaboration, the tests and the mutants run side by side in one job
+# pool, and every step runs even after one fails. Each mutant starts once its
+# test has passed on the unchanged tree. The test summary comes last so that
+# its closing line ends the log.
 ci: check-tools
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) lint elab test-run || \
+	$(MAKE) --no-print-directory -k -j$(JOBS) lint elab test-run mutant-run || \
 	  { echo "error: make lint or make elab failed"; status=1; }; \
-	$(MAKE) --no-print-directory mutants || { echo "error: make mutants failed"; status=1; }; \
+	BUILD=$(BUILD) dv/scripts/mutant_run.sh --summary || \
+	  { echo "error: make mutants failed"; status=1; }; \
 	dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES) || status=1; \
 	exit $$status
 
@@ -76,10 +82,21 @@ test: test-run
 test-run: $(TEST_NAMES:%=$(BUILD)/%/result)
 
 $(BUILD)/%/result: FORCE
-	@BUILD=$(BUILD) dv/scripts/run_test.sh $* || true
+	@BUILD=$(BUILD) TOP_MODEL_JOBS=$(JOBS) dv/scripts/run_test.sh $* || true
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/mutant_run.sh
+
+# One target per mutant, after its test's result, for the job pool of make ci
+MUTANT_ROWS := $(shell awk -F '\t' '$$1 ~ /^m[0-9]+$$/ {print $$1 ":" $$7}' dv/mutants/mutants.tsv)
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(word 1,$(subst :, ,$(row))))
+$(foreach row,$(MUTANT_ROWS),$(eval \
+  $(BUILD)/mutants/$(word 1,$(subst :, ,$(row)))/outcome: $(BUILD)/$(word 2,$(subst :, ,$(row)))/result))
+
+mutant-run: $(MUTANT_IDS:%=$(BUILD)/mutants/%/outcome)
+
+$(BUILD)/mutants/%/outcome: FORCE
+	@BUILD=$(BUILD) dv/scripts/mutant_run.sh --row $*
 
 model:
 	@test -n "$(MODELS)" || { echo "error: no model/*.m to check"; exit 1; }

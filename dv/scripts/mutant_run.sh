@@ -14,6 +14,20 @@ table=$repo/dv/mutants/mutants.tsv
 waivers=$repo/dv/mutants/waivers.tsv
 work=$build/mutants
 
+# One row of make ci's job pool, by its id: run only on a test that passed
+if [[ ${1:-} == --row ]]; then
+  row=$(awk -F'\t' -v id="$2" '$1 == id' "$table")
+  test=$(cut -f 7 <<<"$row")
+  if [[ $(cat "$build/$test/result" 2>/dev/null) != pass ]]; then
+    rm -rf "${work:?}/$2"
+    mkdir -p "$work/$2"
+    echo "no-baseline" >"$work/$2/outcome"
+    exit 0
+  fi
+  export CCACHE_DIR=$build/ccache
+  set -- --one "$row"
+fi
+
 # One row: copy, plant, run. Writes the outcome to its folder.
 if [[ ${1:-} == --one ]]; then
   IFS=$'\t' read -r id _ file line old new test <<<"$2"
@@ -56,6 +70,10 @@ if [[ ${1:-} == --one ]]; then
     4) outcome crashed ;;
     *) outcome error ;;
   esac
+
+  # Keep the logs, and the planted copy only where the row was not killed
+  rm -rf "$dir/build/models"
+  [[ $(cat "$dir/outcome") == killed ]] && rm -rf "$dir/rtl"
   exit 0
 fi
 
@@ -80,11 +98,16 @@ fi
 # Every test must pass on the unchanged tree first, or no kill means anything.
 # A pass that make test left in the same build folder is taken as it is, and
 # the mutant builds share that folder's compiler cache, so only the planted
-# module is compiled again.
+# module is compiled again. With --summary, the rows have run in make ci's job
+# pool and only their outcomes are counted.
+summary=0
+[[ ${1:-} == --summary ]] && summary=1
 export CCACHE_DIR=$build/ccache
-for test in $(cut -f 7 <<<"$rows" | sort -u); do
-  [[ $(cat "$build/$test/result" 2>/dev/null) == pass ]] || echo "$test"
-done | BUILD=$build xargs -r -P "${JOBS:-4}" -I '{}' "$repo/dv/scripts/run_test.sh" '{}' >/dev/null
+if ((!summary)); then
+  for test in $(cut -f 7 <<<"$rows" | sort -u); do
+    [[ $(cat "$build/$test/result" 2>/dev/null) == pass ]] || echo "$test"
+  done | BUILD=$build xargs -r -P "${JOBS:-4}" -I '{}' "$repo/dv/scripts/run_test.sh" '{}' >/dev/null
+fi
 status=0
 for test in $(cut -f 7 <<<"$rows" | sort -u); do
   if [[ $(cat "$build/$test/result" 2>/dev/null) != pass ]]; then
@@ -94,8 +117,10 @@ for test in $(cut -f 7 <<<"$rows" | sort -u); do
 done
 ((status == 0)) || exit 1
 
-printf '%s\n' "$rows" | tr '\n' '\0' |
-  xargs -0 -P "${JOBS:-4}" -I '{}' "$0" --one '{}'
+if ((!summary)); then
+  printf '%s\n' "$rows" | tr '\n' '\0' |
+    xargs -0 -P "${JOBS:-4}" -I '{}' "$0" --one '{}'
+fi
 
 killed=0 survived=0 excluded=0
 while IFS=$'\t' read -r id unit file line _; do

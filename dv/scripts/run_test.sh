@@ -14,7 +14,7 @@
 # BUILD is the build folder (default build). It holds the shared models under
 # BUILD/models, keyed by top, file list, defines and the sources' contents,
 # stripped to the executable once built, and the compiler cache when ccache is
-# installed.
+# installed. VERILATOR_JOBS and TOP_MODEL_JOBS set the compile jobs of a model.
 # SRC_ROOT, if set, is the tree whose rtl/ and dv/ the test is built from (the
 # mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
@@ -32,13 +32,22 @@ out=$build/$name
 mkdir -p "$out"
 rm -f "$out/result"
 
-# The wall-clock seconds of the build and of the runs go to BUILD/NAME/seconds,
-# so that the slow tests of a CI run can be found
+# The wall-clock seconds of the build and of the runs, and the CPU seconds of
+# everything the test started, go to BUILD/NAME/seconds, so that the slow tests
+# of a CI run can be found and its time on fewer cores estimated
 started=$SECONDS
 built=$SECONDS
+run_pids=()
 finish() {
-  local code=$1 reason=$2
-  echo "build $((built - started)) run $((SECONDS - built))" >"$out/seconds"
+  local code=$1 reason=$2 cpu
+  ((${#run_pids[@]})) && kill "${run_pids[@]}" 2>/dev/null
+  wait
+  times >"$out/times"
+  cpu=$(awk 'NR == 2 {
+    for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); sum += 60 * t[1] + t[2] }
+    printf "%d", sum + 0.5 }' "$out/times")
+  rm -f "$out/times"
+  echo "build $((built - started)) run $((SECONDS - built)) cpu $cpu" >"$out/seconds"
   if ((code == 0)); then
     echo "pass" >"$out/result"
     echo "ok    $name ($((SECONDS - started)) s)"
@@ -76,35 +85,74 @@ case $sims in
 esac
 [[ $run_verilator == [01] ]] || finish 5 "ALL_SIMS must be 0 or 1"
 
-# Verilate into $1 and compile at -O2, except the files that hold the
-# testbench's initial process. Every test task is inlined into that one
-# coroutine, which takes most of an -O2 build and little of the run time, so
-# those files are compiled at -O0 first. The precompiled header is left out,
-# because it holds the flags of one build and the two builds differ.
+# Verilate into $1 and compile, in one make so that the long files start first
+# and the rest fill the other jobs. Every test task is inlined into the
+# testbench's initial process, one coroutine that alone took most of an -O2
+# build and little of the run time, so the files that hold it are compiled at
+# -O0 and without the precompiled header, whose flags must match. The code that
+# runs once at start (the __Slow files) is compiled at -O0 as well, because the
+# constructor of a top-level model took a minute at -O2.
+# Within make -j, and unless VERILATOR_JOBS is set, a unit model takes its
+# compile jobs from make's pool. A top-level model takes TOP_MODEL_JOBS of its
+# own instead, because every top-level Verilator run waits for it.
 build_model() {
-  local obj=$1 jobs=${VERILATOR_JOBS:-2} makefile initial header
+  local obj=$1 makefile initial header jobs=${VERILATOR_JOBS:-2} parallel
+  [[ $top == rhm_tb ]] && jobs=${TOP_MODEL_JOBS:-$jobs}
+  parallel=(-j "$jobs")
+  if [[ $top != rhm_tb && -z ${VERILATOR_JOBS:-} && ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
+    parallel=()
+  fi
   verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+    --output-split 5000 --output-split-cfuncs 500 \
     --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
   makefile=V$top.mk
   header=V${top}__pch.h
   initial=$(grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp | xargs -r -n 1 basename |
-    sed 's/\.cpp$/.o/')
-  if [[ -n $initial ]]; then
-    # shellcheck disable=SC2086
-    make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O0 VK_PCH_I_FAST="-include $header" \
-      $initial || return 1
-  fi
-  make -C "$obj" -f "$makefile" -j "$jobs" OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2 \
-    VK_PCH_I_FAST="-include $header" VK_PCH_I_SLOW="-include $header"
+    sed 's/\.cpp$/.o/' | tr '\n' ' ')
+  {
+    echo "OPT_FAST = -O2"
+    echo "OPT_SLOW = -O0"
+    echo "OPT_GLOBAL = -O2"
+    if [[ -n $initial ]]; then
+      echo "$initial: private OPT_FAST = -O0"
+      echo "$initial: private VK_PCH_I_FAST = -include $header"
+    fi
+  } >"$obj/options.mk"
+  make -C "$obj" -f "$makefile" -f options.mk "${parallel[@]}"
 }
+
+# One run of a seed in one simulator, in the background. The second simulator
+# compiles on every run, so it gets five more minutes.
+start_run() {
+  local sim=$1 seed=$2 log=$out/$1-seed$2.log
+  if [[ $sim == verilator ]]; then
+    timeout "$timeout_s" "$model/sim" "+seed=$seed" +verilator+rand+reset+2 \
+      "+verilator+seed+$seed" "${plus_args[@]}" >"$log" 2>&1 &
+  else
+    timeout $((timeout_s + 300)) "$repo/tools/simulate.sh" "$top" "$flist" "$seed" \
+      "$out/other" "${define_args[@]}" "${plus_args[@]}" >"$log" 2>&1 &
+  fi
+  run_pids+=($!)
+  run_names+=("$sim $seed")
+}
+
+# Every seed runs at once. The second simulator needs no model, so its runs
+# start before the Verilator build.
+cd "$src_root" || finish 5 "no source tree"
+run_names=()
+if ((run_other)); then
+  for seed in ${seeds//,/ }; do
+    start_run other "$seed"
+  done
+fi
 
 # Verilator build, from random initial state with assertions on, shared by
 # every test with the same top, file list, defines and sources
-cd "$src_root" || finish 5 "no source tree"
 if ((run_verilator)); then
   command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
   if command -v ccache >/dev/null; then
     export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+    export CCACHE_SLOPPINESS=pch_defines,time_macros
   fi
   key=$({
     echo "$top $flist ${define_args[*]}"
@@ -125,36 +173,33 @@ if ((run_verilator)); then
   fi
   flock -u 9
   exec 9>&-
-fi
-built=$SECONDS
-
-# Each seed on each simulator; pass needs exit 0 and the PASS line
-for seed in ${seeds//,/ }; do
-  runs=()
-  ((run_verilator)) && runs+=(verilator)
-  ((run_other)) && runs+=(other)
-  for sim in "${runs[@]}"; do
-    log=$out/$sim-seed$seed.log
-    if [[ $sim == verilator ]]; then
-      timeout "$timeout_s" "$model/sim" "+seed=$seed" +verilator+rand+reset+2 \
-        "+verilator+seed+$seed" "${plus_args[@]}" >"$log" 2>&1
-    else
-      # The second simulator compiles on every run, so it gets five more minutes
-      timeout $((timeout_s + 300)) "$repo/tools/simulate.sh" "$top" "$flist" "$seed" \
-        "$out/other" "${define_args[@]}" "${plus_args[@]}" >"$log" 2>&1
-    fi
-    status=$?
-    if ((status == 124)); then
-      finish 3 "time-out after ${timeout_s}s, $sim seed $seed, see $log"
-    elif [[ $sim == other ]] && ((status == 2)); then
-      finish 2 "build error in the second simulator, see $log"
-    elif ((status == 125 || status == 126 || status == 127)); then
-      finish 5 "could not start $sim, see $log"
-    elif ((status > 128)); then
-      finish 4 "crashed with status $status, $sim seed $seed, see $log"
-    elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" -e "PASS $sequence" "$log"; then
-      finish 1 "$sim seed $seed, see $log"
-    fi
+  built=$SECONDS
+  for seed in ${seeds//,/ }; do
+    start_run verilator "$seed"
   done
+fi
+
+# Wait for every run, then judge them in order; pass needs exit 0 and the PASS line
+statuses=()
+for pid in "${run_pids[@]}"; do
+  wait "$pid"
+  statuses+=($?)
+done
+run_pids=()
+for index in "${!run_names[@]}"; do
+  read -r sim seed <<<"${run_names[index]}"
+  status=${statuses[index]}
+  log=$out/$sim-seed$seed.log
+  if ((status == 124)); then
+    finish 3 "time-out after ${timeout_s}s, $sim seed $seed, see $log"
+  elif [[ $sim == other ]] && ((status == 2)); then
+    finish 2 "build error in the second simulator, see $log"
+  elif ((status == 125 || status == 126 || status == 127)); then
+    finish 5 "could not start $sim, see $log"
+  elif ((status > 128)); then
+    finish 4 "crashed with status $status, $sim seed $seed, see $log"
+  elif ((status != 0)) || ! grep -qx -e "PASS $top" -e "PASS $name" -e "PASS $sequence" "$log"; then
+    finish 1 "$sim seed $seed, see $log"
+  fi
 done
 finish 0 ""
