@@ -121,13 +121,20 @@ build_model() {
   make -C "$obj" -f "$makefile" -f options.mk "${parallel[@]}"
 }
 
-# One run of a seed in one simulator, in the background. The second simulator
-# compiles on every run, so it gets five more minutes.
+# One run of a seed in one simulator, in the background. A Verilator run gets
+# the line's time-out in CPU seconds, and three times that in wall-clock
+# seconds, because on a machine loaded by other jobs a run of 85 CPU-seconds
+# took over 600 seconds. The second simulator compiles on every run, so it
+# gets five more minutes.
 start_run() {
   local sim=$1 seed=$2 log=$out/$1-seed$2.log
   if [[ $sim == verilator ]]; then
-    timeout "$timeout_s" "$model/sim" "+seed=$seed" +verilator+rand+reset+2 \
-      "+verilator+seed+$seed" "${plus_args[@]}" >"$log" 2>&1 &
+    (
+      ulimit -c 0
+      ulimit -S -t "$timeout_s"
+      exec timeout $((3 * timeout_s)) "$model/sim" "+seed=$seed" +verilator+rand+reset+2 \
+        "+verilator+seed+$seed" "${plus_args[@]}"
+    ) >"$log" 2>&1 &
   else
     timeout $((timeout_s + 300)) "$repo/tools/simulate.sh" "$top" "$flist" "$seed" \
       "$out/other" "${define_args[@]}" "${plus_args[@]}" >"$log" 2>&1 &
@@ -191,7 +198,9 @@ for index in "${!run_names[@]}"; do
   status=${statuses[index]}
   log=$out/$sim-seed$seed.log
   if ((status == 124)); then
-    finish 3 "time-out after ${timeout_s}s, $sim seed $seed, see $log"
+    finish 3 "wall-clock time-out, $sim seed $seed, see $log"
+  elif ((status == 128 + 24)); then
+    finish 3 "time-out after ${timeout_s} CPU seconds, $sim seed $seed, see $log"
   elif [[ $sim == other ]] && ((status == 2)); then
     finish 2 "build error in the second simulator, see $log"
   elif ((status == 125 || status == 126 || status == 127)); then
