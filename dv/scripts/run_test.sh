@@ -5,11 +5,11 @@
 #
 # A tests.list line holds: name, top module, file list, defines (A=1,B or -),
 # seeds (1,2,3), simulators (verilator, second or both), time-out in seconds
-# per run, and a comment. The second simulator is the one tools/simulate.sh
-# runs. ALL_SIMS=1 runs the lines marked second in Verilator too. An
-# entry of the defines column that starts with + (+test=queue) is a run-time
-# plusarg, not a define, so that tests differing only in those share one
-# Verilator model. A run passes when it exits 0 and prints "PASS <top>",
+# per run (CPU seconds in Verilator), and a comment. The second simulator is
+# the one tools/simulate.sh runs. ALL_SIMS=1 runs the lines marked second in
+# Verilator too. An entry of the defines column that starts with + (+test=queue)
+# is a run-time plusarg, not a define, so that tests differing only in those
+# share one Verilator model. A run passes when it exits 0 and prints "PASS <top>",
 # "PASS <name>" or "PASS <sequence>" of +test=<sequence>.
 # BUILD is the build folder (default build). It holds the shared models under
 # BUILD/models, keyed by top, file list, defines and the sources' contents,
@@ -89,14 +89,17 @@ esac
 # and the rest fill the other jobs. Every test task is inlined into the
 # testbench's initial process, one coroutine that alone took most of an -O2
 # build and little of the run time, so the files that hold it are compiled at
-# -O0 and without the precompiled header, whose flags must match. The code that
-# runs once at start (the __Slow files) is compiled at -O0 as well, because the
-# constructor of a top-level model took a minute at -O2.
+# -O0 and without the precompiled header, whose flags must match. So is a file
+# with a function of over 20,000 lines, which Verilator cannot split (an
+# always block of the quarantine testbench became one of 125,000 lines and did
+# not finish at -O2 in half an hour). The code that runs once at start (the
+# __Slow files) is compiled at -O0 as well, because the constructor of a
+# top-level model took a minute at -O2.
 # Within make -j, and unless VERILATOR_JOBS is set, a unit model takes its
 # compile jobs from make's pool. A top-level model takes TOP_MODEL_JOBS of its
 # own instead, because every top-level Verilator run waits for it.
 build_model() {
-  local obj=$1 makefile initial header jobs=${VERILATOR_JOBS:-2} parallel
+  local obj=$1 makefile unoptimized header jobs=${VERILATOR_JOBS:-2} parallel
   [[ $top == rhm_tb ]] && jobs=${TOP_MODEL_JOBS:-$jobs}
   parallel=(-j "$jobs")
   if [[ $top != rhm_tb && -z ${VERILATOR_JOBS:-} && ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
@@ -107,15 +110,18 @@ build_model() {
     --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
   makefile=V$top.mk
   header=V${top}__pch.h
-  initial=$(grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp | xargs -r -n 1 basename |
-    sed 's/\.cpp$/.o/' | tr '\n' ' ')
+  unoptimized=$({
+    grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp
+    awk '/^[A-Za-z].*\) *\{$/ {start = FNR}
+      /^\}/ {if (start && FNR - start > 20000) {print FILENAME; nextfile} start = 0}' "$obj"/*.cpp
+  } | sort -u | xargs -r -n 1 basename | sed 's/\.cpp$/.o/' | tr '\n' ' ')
   {
     echo "OPT_FAST = -O2"
     echo "OPT_SLOW = -O0"
     echo "OPT_GLOBAL = -O2"
-    if [[ -n $initial ]]; then
-      echo "$initial: private OPT_FAST = -O0"
-      echo "$initial: private VK_PCH_I_FAST = -include $header"
+    if [[ -n $unoptimized ]]; then
+      echo "$unoptimized: private OPT_FAST = -O0"
+      echo "$unoptimized: private VK_PCH_I_FAST = -include $header"
     fi
   } >"$obj/options.mk"
   make -C "$obj" -f "$makefile" -f options.mk "${parallel[@]}"
