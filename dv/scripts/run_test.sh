@@ -42,6 +42,19 @@ finish() {
   local code=$1 reason=$2 cpu
   ((${#run_pids[@]})) && kill "${run_pids[@]}" 2>/dev/null
   wait
+
+  # A run that reports every cycle wrote a log of 160 MB, so a log over 20 MB
+  # keeps only its first 10 MB and its last MB
+  for log in "$out"/*.log; do
+    if [[ -f $log ]] && (($(stat -c %s "$log") > 20000000)); then
+      {
+        head -c 10000000 "$log"
+        printf '\n[log cut to its first 10 MB and its last MB]\n'
+        tail -c 1000000 "$log"
+      } >"$log.cut" && mv "$log.cut" "$log"
+    fi
+  done
+
   times >"$out/times"
   cpu=$(awk 'NR == 2 {
     for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); sum += 60 * t[1] + t[2] }
