@@ -419,8 +419,8 @@ The top-level and unit tests run in the second simulator, which compiles a
 testbench with the block in about 10 seconds and then runs it about four
 times as fast as the Verilator model (``top_epoch_edge``: 277,000 cycles in
 85 seconds in Verilator, about 20 seconds with the compile in the second
-simulator). A Verilator model of the top takes about 9 CPU-minutes to build
-and one of a unit one to several. A subset runs in Verilator too:
+simulator). A Verilator model of the top takes about 5 CPU-minutes to build
+and one of a unit one to three. A subset runs in Verilator too:
 ``top_uniform`` (base build, seeds 1 and 2), ``top_uniform_full`` (default
 build), one test of each unit testbench (``epoch_ref_mix``,
 ``gct_cold_count``, ``meta_random``, ``mitq_queue``, ``quar_cold_start``,
@@ -433,45 +433,93 @@ Tests with the same top, file list and defines share one Verilator model,
 and the plusargs of a line pick the sequence at run time. The top-level
 testbench inlines every test task into its initial process, which Verilator
 turns into one coroutine of several hundred thousand lines. That function
-alone took most of an -O2 build (over 25 minutes), so the runner compiles
-the files that hold it at -O0 and the rest at -O2. The runner writes the seconds
-spent on the build and on the runs of each test to ``BUILD/NAME/seconds``.
+alone took most of an -O2 build (over 25 minutes, and -O1 had not finished
+after 15), so the runner compiles the files that hold it at -O0. The code
+that runs once at start is compiled at -O0 as well, because the constructor
+of the top-level model alone took a minute at -O2. Verilator splits the rest
+into files of about 5,000 statements, which are compiled at -O2 with a
+precompiled header, all in one make. A function that Verilator cannot split
+and that is longer than 20,000 lines puts its file at -O0 as well (an always
+block of the quarantine unit testbench becomes one of 125,000 lines). The
+-O0 file of the initial process (about 70 CPU-seconds) is then the longest
+step of a top-level build.
+
+The runner starts every seed of a test at once. The runs in the second
+simulator need no Verilator model, so they start before its build. The
+runner writes the wall-clock seconds of the build and of the runs, and the
+CPU seconds of everything that the test started, to ``BUILD/NAME/seconds``
+(for example ``build 103 run 5 cpu 85``).
 
 Continuous integration
 ----------------------
 
-``make ci`` (called by ``.ci/run``) runs, in this order:
+``make ci`` is what ``.ci/run`` calls once it has installed the packages that
+the flow uses. It runs lint, elaboration, the tests and the mutants in one job
+pool of ``JOBS`` jobs (the core count unless given), and then prints the
+mutant count and the test summary, whose closing line ends the log.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - What runs
-   * - ``make lint``, ``make elab`` and the tests, side by side
-     - Verilator ``-Wall`` and slang on the four shipped builds, the
-       elaboration check on the four builds (a read that can pass the end of
-       an array fails it), and every line of every ``tests.list`` in the
-       simulators it names: the second simulator for the unit and top-level
-       tests, Verilator for the subset above
-   * - ``make mutants``
+   * - ``make lint``, ``make elab``
+     - Verilator ``-Wall`` and slang on the four shipped builds, and the
+       elaboration check on the same builds (a read that can pass the end
+       of an array fails it)
+   * - Tests
+     - every line of every ``tests.list`` on its seeds, in the simulators it
+       names: the second simulator for the unit and top-level tests, and
+       Verilator as well for the subset above and the primitive tests
+   * - Mutants
      - each row of ``dv/mutants/mutants.tsv`` on a copy of ``rtl/``, against
-       its test; the test's pass from the step before is the baseline, and
-       the mutant builds share its compiler cache
-   * - test summary
-     - the known failures of ``dv/known_issues.list`` and the closing line
+       its test, once that test has passed on the unchanged tree; the mutant
+       builds share the tests' compiler cache
+   * - Summaries
+     - the mutant count, the known failures of ``dv/known_issues.list`` and
+       the pass and fail count
 
-CI does not run the ``second`` lines in Verilator, ``make model``,
-``make synth`` or ``make coverage``. There are no formal proofs and no layout
-flow yet.
+CI does not run the ``second`` lines in Verilator (``ALL_SIMS=1``),
+``make model``, ``make synth`` or ``make coverage``. There are no formal
+proofs and no layout flow yet.
 
-``.ci/run`` on a clean clone took 15 minutes (908 seconds, with the package
-installation) on a machine with 8 cores, against the aim of ten minutes.
-Lint and elaboration take 16 seconds side by side. Most unit and top-level
-tests take seconds to two minutes in the second simulator. The critical path
-is the Verilator subset at the top: ``top_uniform`` (629 seconds with the
-build of its model and two seeds in both simulators) and
-``top_uniform_full`` (530 seconds), followed by the 30 mutants. CI was not
-measured on 2 cores.
+Make starts the longest tests first: the two that build a top-level
+Verilator model (``top_uniform`` and ``top_uniform_full``), then the other
+tests with a Verilator build, the other top-level tests and the unit tests.
+The two top-level models are the critical path, because their Verilator runs
+(about 85 seconds for the 304,000 cycles of a ``top_uniform`` seed) wait for
+them. They are therefore compiled with ``JOBS`` jobs of their own, outside
+the pool, while a unit model takes its compile jobs from the pool. To keep
+``build`` small, every model is kept as its executable alone, a log over
+20 MB is cut to its first 10 MB and its last MB (a mutant's run wrote
+160 MB), and a mutant's folder keeps its logs, and its copy of ``rtl/`` only
+when the row was not killed. Most of the rest is the compiler cache (about
+450 MB after a run).
+
+A Verilator run is limited by the line's time-out in CPU seconds, and by
+three times that in wall-clock seconds, because on a machine loaded by other
+work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
+
+``make ci`` was measured once, on a clean clone with 8 cores, while seven
+other team members loaded the same machine (load average 28 to 64, 46 on
+average). It took 50 minutes (3,024 seconds) and 4,290 CPU-seconds: 3,700
+for the tests (the sum of the ``cpu`` fields of ``BUILD/NAME/seconds``,
+against 18,660 seconds of their wall-clock time), 540 for the 30 mutants and
+50 for lint and elaboration. Every mutant was killed or waived, and every
+test passed or failed as ``dv/known_issues.list`` says, except
+``top_uniform``. That run still limited the Verilator runs by wall-clock
+time, and the first ``top_uniform`` seed timed out after 600 seconds. It
+also compiled the 125,000-line function of the quarantine unit model at -O2,
+which took 2,800 seconds of the run and 300 CPU-seconds. With both fixed,
+``top_uniform`` passed on its own (150 CPU-seconds for its four runs) and
+the quarantine unit model built in 85 CPU-seconds.
+
+From those figures, about 4,000 CPU-seconds, we estimate that ``make ci``
+takes about 9 minutes on 8 free cores. The chain of a top-level model
+(300 CPU-seconds, of which Verilator and the -O0 file take 90 in one job)
+and its Verilator run (85 seconds) is well inside that. On 2 cores (``taskset -c 0,1 make ci JOBS=2``) we
+estimate about 35 minutes. Neither estimate was measured on a free machine,
+and no run on 2 cores was made.
 
 Results on the design
 ---------------------
