@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/prim/rhm_ram_pkg.sv
+rtl/prim/rhm_ram_macro_read.sv
+rtl/prim/rhm_ram_1r1w.sv
+rtl/prim/rhm_ram_1p.sv
+syn/models/asap7_macros.sv
+dv/prim/tb_rhm_ram_ecc.sv
