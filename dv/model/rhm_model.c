@@ -14,10 +14,12 @@
 #define ROW_EST_VALID 0x1u
 #define ROW_SEEN 0x2u
 #define ROW_LOST 0x4u
+#define ROW_CAREFUL 0x8u
 
 /* Group flags */
 #define GROUP_HOT 0x1u
 #define GROUP_SEEN 0x2u
+#define GROUP_CAREFUL 0x4u
 
 /* Pair counter: low bits count, two sticky report bits */
 #define PAIR_COUNT_MASK 0x3fffu
@@ -117,6 +119,8 @@ typedef struct {
   long long completed_cycle;
   int failsafe;
   int failsafe_left;
+  int lenient;
+  long long tolerated;
 
   /* Tracker, per logical row and per group */
   row_state_t *row;
@@ -355,11 +359,12 @@ static void next_epoch(void) {
 static void failsafe_clear_seen(void) {
   uint32_t group;
   uint32_t id;
-  for (group = 0; group < m.total_groups; group++) m.group_flags[group] &= (uint8_t)~GROUP_SEEN;
+  for (group = 0; group < m.total_groups; group++)
+    m.group_flags[group] &= (uint8_t)~(GROUP_SEEN | GROUP_CAREFUL);
   for (id = 0; id < m.total_rows; id += m.rows) {
     uint32_t row;
     for (row = m.table_base; row < m.table_base + m.table_rows && row < m.rows; row++)
-      m.row[id + row].flags &= (uint8_t)~ROW_SEEN;
+      m.row[id + row].flags &= (uint8_t)~(ROW_SEEN | ROW_CAREFUL);
   }
 }
 
@@ -464,15 +469,19 @@ static int tracker_act(uint32_t bank, uint32_t id) {
       m.row[id].estimate = 0;
       m.row[id].flags |= ROW_EST_VALID;
     }
-    if (m.failsafe && !(m.row[id].flags & ROW_SEEN) && m.row[id].estimate < m.active.t_h - 1)
+    if (((m.failsafe && !(m.row[id].flags & ROW_SEEN)) || (m.row[id].flags & ROW_CAREFUL)) &&
+        m.row[id].estimate < m.active.t_h - 1)
       m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
     m.row[id].flags |= ROW_SEEN;
+    m.row[id].flags &= (uint8_t)~ROW_CAREFUL;
     m.row[id].estimate++;
   } else {
     uint32_t group = bank * m.groups_per_bank + (row >> m.group_shift);
     group_touch(group);
-    if (m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) make_hot(bank, group, m.active.t_h - 1);
+    if ((m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) || (m.group_flags[group] & GROUP_CAREFUL))
+      make_hot(bank, group, m.active.t_h - 1);
     m.group_flags[group] |= GROUP_SEEN;
+    m.group_flags[group] &= (uint8_t)~GROUP_CAREFUL;
     if (m.group_flags[group] & GROUP_HOT) {
       if (m.row[id].estimate < 0xffffu) m.row[id].estimate++;
       m.row[id].hot_tag = tag_now();
@@ -819,6 +828,31 @@ void rhm_model_failsafe(int cause) {
 
 void rhm_model_end_failsafe(void) { m.failsafe = 0; }
 
+void rhm_model_careful(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  int bank = row_id(rank, bg, ba, row, &id);
+  if (bank < 0) return;
+  if (is_table_row((uint32_t)row)) {
+    m.row[id].flags |= ROW_CAREFUL;
+  } else {
+    m.group_flags[(uint32_t)bank * m.groups_per_bank + ((uint32_t)row >> m.group_shift)] |= GROUP_CAREFUL;
+  }
+}
+
+int rhm_model_careful_pending(void) {
+  uint32_t group;
+  uint32_t id;
+  int pending = 0;
+  if (!m.ready) return 0;
+  for (group = 0; group < m.total_groups; group++) pending += (m.group_flags[group] & GROUP_CAREFUL) != 0;
+  for (id = 0; id < m.total_rows; id++) pending += (m.row[id].flags & ROW_CAREFUL) != 0;
+  return pending;
+}
+
+void rhm_model_set_lenient(int on) { m.lenient = on != 0; }
+
+long long rhm_model_tolerated(void) { return m.tolerated; }
+
 void rhm_model_row_lost(int rank, int bg, int ba, int row) {
   uint32_t id;
   int bank = row_id(rank, bg, ba, row, &id);
@@ -918,12 +952,18 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
         (m.row[id].hot_tag != 0 && (uint16_t)(tag_now() - m.row[id].hot_tag) == 1u)) {
       outcome = RHM_MODEL_MIT_PROACTIVE;
       m.counter[RHM_MODEL_CNT_PROACTIVE]++;
+    } else if (m.lenient) {
+      outcome = RHM_MODEL_MIT_PROACTIVE;
+      m.tolerated++;
     } else {
       outcome = RHM_MODEL_MIT_UNEXPECTED;
       m.counter[RHM_MODEL_CNT_UNEXPECTED]++;
       note("unexpected mitigation of bank %d row %d, estimate %d", bank, row, estimate);
     }
     decrement = count < 0 ? estimate : count <= estimate ? count : 0;
+
+    /* A design that counted more than we did takes off more than we hold */
+    if (m.lenient && outcome == RHM_MODEL_MIT_PROACTIVE && count > estimate) decrement = estimate;
   }
   if (decrement > estimate) decrement = estimate;
   if (decrement > 0 && row_valid(id)) m.row[id].estimate = (uint16_t)(m.row[id].estimate - decrement);

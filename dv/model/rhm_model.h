@@ -117,6 +117,21 @@ void rhm_model_set_enable(int enabled);
  * never mitigated it counts as excused, not missing, and it is never late. */
 void rhm_model_row_lost(int rank, int bg, int ba, int row);
 
+/* A loss whose rows are known: the entry of the row (its group, or the table
+ * row itself) takes the careful case at its next ACT, as an unseen entry does
+ * in fail-safe mode. A group then becomes hot with every row at T_H - 1, and a
+ * table row starts from T_H - 1. A fail-safe entry drops every mark, because
+ * it makes every entry unseen. careful_pending counts the marks not yet used. */
+void rhm_model_careful(int rank, int bg, int ba, int row);
+int rhm_model_careful_pending(void);
+
+/* For losses whose rows the testbench cannot know: while lenient, a
+ * mitigation that is neither due nor proactive is tolerated and counted apart
+ * instead of unexpected, and takes off up to the whole estimate. The oracle
+ * and the missing and late checks stay as they are. */
+void rhm_model_set_lenient(int on);
+long long rhm_model_tolerated(void);
+
 /* One observed command; returns RHM_MODEL_EV_* bits */
 int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row);
 

@@ -104,6 +104,16 @@ package rhm_model_dpi;
     input int row
   );
 
+  import "DPI-C" function void rhm_model_careful(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row
+  );
+  import "DPI-C" function int rhm_model_careful_pending();
+  import "DPI-C" function void rhm_model_set_lenient(input int on);
+  import "DPI-C" function longint rhm_model_tolerated();
+
   // Commands and mitigations
   import "DPI-C" function int rhm_model_observe(
     input int cmd,

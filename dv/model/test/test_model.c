@@ -635,6 +635,74 @@ static void test_full_geometry(void) {
   rhm_model_free();
 }
 
+/* Local losses: a marked group or table row takes the careful case once, a
+ * fail-safe entry drops the marks, and lenient mode tolerates what it cannot place */
+static void test_local_careful(void) {
+  int i;
+  small_bank(1, 200, 1);
+  rhm_model_set_table(1016, 8);
+  rhm_model_reset(1);
+  rhm_model_reset(0);
+  rhm_model_end_failsafe();
+
+  /* Group 2 counts three ACTs, then a lost entry puts every row at T_H - 1 */
+  for (i = 0; i < 3; i++) CHECK_EQ(ACT(300), 0);
+  CHECK_EQ(EST(301), 3);
+  rhm_model_careful(0, 0, 0, 300);
+  CHECK_EQ(rhm_model_careful_pending(), 1);
+  CHECK_EQ(ACT(301) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(EST(301), 242);
+  CHECK_EQ(EST(300), 241);
+  CHECK_EQ(EST(256), 241);
+  CHECK_EQ(EST(384), 0);
+  CHECK_EQ(rhm_model_careful_pending(), 0);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 301, 242), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(ACT(301), 0);
+  CHECK_EQ(EST(301), 1);
+
+  /* Other groups count on as before */
+  CHECK_EQ(ACT(100), 0);
+  CHECK_EQ(EST(100), 1);
+
+  /* A table row starts from T_H - 1 */
+  CHECK_EQ(ACT(1020), 0);
+  CHECK_EQ(EST(1020), 1);
+  rhm_model_careful(0, 0, 0, 1020);
+  CHECK_EQ(ACT(1020) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(EST(1020), 242);
+  CHECK_EQ(EST(1021), 0);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 1020, 242), RHM_MODEL_MIT_MATCHED);
+
+  /* A mark waits across a boundary for the entry's next ACT */
+  rhm_model_careful(0, 0, 0, 640);
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_careful_pending(), 1);
+  CHECK_EQ(ACT(641) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 641, 242), RHM_MODEL_MIT_MATCHED);
+
+  /* A fail-safe entry takes over the marks */
+  rhm_model_careful(0, 0, 0, 500);
+  rhm_model_careful(0, 0, 0, 1018);
+  CHECK_EQ(rhm_model_careful_pending(), 2);
+  rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
+  CHECK_EQ(rhm_model_careful_pending(), 0);
+  rhm_model_end_failsafe();
+  CHECK_EQ(ACT(500), 0);
+  CHECK_EQ(EST(500), 1);
+
+  /* An unplaced mitigation is unexpected, or tolerated while lenient */
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 700, 50), RHM_MODEL_MIT_UNEXPECTED);
+  CHECK_EQ(COUNTER(UNEXPECTED), 1);
+  rhm_model_set_lenient(1);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 702, 50), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(rhm_model_tolerated(), 1);
+  CHECK_EQ(COUNTER(UNEXPECTED), 1);
+  rhm_model_set_lenient(0);
+  CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
+  CHECK_EQ(COUNTER(MISSING), 0);
+  rhm_model_free();
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -645,6 +713,7 @@ int rhm_model_unit_test(void) {
   test_ref_counting();
   test_half_double();
   test_failsafe_chain();
+  test_local_careful();
   test_remap();
   test_pointer_tables();
   test_full_geometry();
