@@ -230,6 +230,7 @@ module rhm_tb
   `include "rhm_tb_env.svh"
   `include "rhm_tb_tests.svh"
   `include "rhm_tb_prac_tests.svh"
+  `include "rhm_tb_ecc_tests.svh"
 
   initial begin
     cycle = 0;

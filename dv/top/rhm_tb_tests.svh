@@ -1154,6 +1154,10 @@ task automatic run_test();
     "top_prac_pro": test_prac_pro();
     "top_prac_thresholds": test_prac_thresholds();
     "top_prac_reset": test_prac_reset();
+    "top_ecc_corrected": test_ecc_corrected();
+    "top_ecc_local_loss": test_ecc_local_loss();
+    "top_ecc_traffic": test_ecc_traffic();
+    "top_ecc_chain": test_ecc_chain();
     default: $fatal(1, "unknown test %s", TEST);
   endcase
 endtask

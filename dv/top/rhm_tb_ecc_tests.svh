@@ -1,0 +1,560 @@
+// Test sequences of rhm_tb for SECDED in the tracker's arrays, local losses and the fail-safe chain
+
+localparam int unsigned REG_RAM_INJECT = 'h02c;
+localparam int unsigned RAM_INJECT_SINGLE_SHIFT = 8;
+localparam int unsigned RAM_INJECT_BIT_SHIFT = 16;
+localparam int unsigned STAT_FAILSAFE_INDEX = 22;
+localparam int unsigned STAT_RAM_CORRECTED_INDEX = 28;
+localparam int unsigned STAT_LOSS_LOCAL_INDEX = 29;
+
+// RAM classes with SECDED, as ram_class_e
+localparam int unsigned ECC_CLASS_GCT = 0;
+localparam int unsigned ECC_CLASS_TABLE = 1;
+localparam int unsigned ECC_CLASS_RCC = 2;
+localparam int unsigned ECC_CLASS_SEEN = 6;
+
+// Seen bits packed to a word of the seen array
+localparam int unsigned SEEN_WORD_BITS = 64;
+
+typedef struct {
+  int unsigned failsafe;
+  int unsigned corrected;
+  int unsigned loss_local;
+} ecc_stats_t;
+
+function automatic string ecc_class_name(input int unsigned ram_class);
+  case (ram_class)
+    ECC_CLASS_GCT: return "group counters";
+    ECC_CLASS_TABLE: return "table counters";
+    ECC_CLASS_RCC: return "row-count cache";
+    ECC_CLASS_SEEN: return "seen words";
+    default: return "unknown class";
+  endcase
+endfunction
+
+task automatic ecc_read_stats(output ecc_stats_t stats);
+  read_stat(STAT_FAILSAFE_INDEX, stats.failsafe);
+  read_stat(STAT_RAM_CORRECTED_INDEX, stats.corrected);
+  read_stat(STAT_LOSS_LOCAL_INDEX, stats.loss_local);
+endtask
+
+task automatic ecc_inject(input int unsigned ram_class, input bit multi,
+                          input int unsigned bit_pos);
+  int unsigned value;
+  value = (bit_pos % 256) << RAM_INJECT_BIT_SHIFT;
+  value |= 1 << (ram_class + (multi ? 0 : RAM_INJECT_SINGLE_SHIFT));
+  u_apb.write(REG_RAM_INJECT, value);
+  $display("%s: cycle %0d: %s error injected into the %s at bit %0d", TEST, cycle,
+           multi ? "double-bit" : "single-bit", ecc_class_name(ram_class), bit_pos % 256);
+endtask
+
+// Tracker entry of a row in its rank, and the seen word that holds its bit
+function automatic int unsigned ecc_entry(input int unsigned bank, input int unsigned row);
+  int unsigned local_bank;
+  local_bank = bank % BANKS_PER_RANK;
+  if (is_table_row(row)) return GROUPS_PER_RANK + local_bank * TABLE_ROWS + (row - table_base);
+  return local_bank * GROUPS_PER_BANK + row / GROUP_ROWS;
+endfunction
+
+// First row of a tracker entry of a rank, as a global bank and row
+function automatic void ecc_entry_row(input int unsigned rank, input int unsigned entry,
+                                      output int unsigned bank, output int unsigned row);
+  if (entry < GROUPS_PER_RANK) begin
+    bank = rank * BANKS_PER_RANK + entry / GROUPS_PER_BANK;
+    row = (entry % GROUPS_PER_BANK) * GROUP_ROWS;
+  end else begin
+    bank = rank * BANKS_PER_RANK + (entry - GROUPS_PER_RANK) / TABLE_ROWS;
+    row = table_base + (entry - GROUPS_PER_RANK) % TABLE_ROWS;
+  end
+endfunction
+
+// Tell the model that the entries of a lost word take the careful case
+function automatic void ecc_model_careful(input int unsigned rank, input int unsigned first_entry,
+                                          input int unsigned entries);
+  for (int unsigned e = first_entry; e < first_entry + entries; e++) begin
+    int unsigned bank;
+    int unsigned row;
+    ecc_entry_row(rank, e, bank, row);
+
+    // The group of the table rows has no entry of its own
+    if (e < GROUPS_PER_RANK && is_table_row(row)) continue;
+    rhm_model_careful(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), int'(row));
+  end
+endfunction
+
+// Rows mitigated from a cycle on, as bank * ROWS_PER_BANK + row
+function automatic void ecc_mitigated_since(input longint unsigned since,
+                                            output longint unsigned keys[$]);
+  keys.delete();
+  foreach (u_device.mitigated_at[key]) begin
+    if (u_device.mitigated_at[key] >= since) keys.push_back(key);
+  end
+endfunction
+
+// Nothing queued, nothing due and no refresh job open, and far enough from
+// the next boundary that no scrub pass writes an entry before the
+// injection's own write. A boundary that comes too close is waited out.
+task automatic ecc_quiesce(input int unsigned refs_needed);
+  knobs.traffic = TRAFFIC_NONE;
+  wait_host_empty(400_000);
+  wait_cycles(500);
+  while (!u_sched.quiet() || !u_meta.quiet() || rhm_model_counter(CNT_OUTSTANDING) != 0 ||
+         u_device.jobs_open() != 0) begin
+    wait_cycles(100);
+  end
+  if (u_device.epoch_progress() + refs_needed >= knobs.refs_per_epoch) begin
+    wait_boundaries(1, 4 * knobs.refs_per_epoch * knobs.timing.refi);
+    wait_cycles(4 * GROUPS_PER_RANK + 4 * TABLE_ROWS * BANKS_PER_RANK + 2000);
+  end
+  wait_cycles(2000);
+endtask
+
+// One request, then wait until its ACT has been seen
+task automatic ecc_act(input int unsigned bank, input int unsigned row);
+  longint unsigned target;
+  target = served_bank[bank] + 1;
+  host_q.push_back(make_req(bank, row, $urandom % knobs.col_limit, chance(30)));
+  while (served_bank[bank] < target) @(posedge clk);
+  wait_cycles(40);
+endtask
+
+// Wait for one metadata ACT, the first table-entry write of its rank
+task automatic ecc_wait_meta_act(input longint unsigned prior, input string what);
+  longint unsigned end_cycle;
+  end_cycle = cycle + 100_000;
+  while (stat_acts[SRC_META] <= prior && cycle < end_cycle) @(posedge clk);
+  if (stat_acts[SRC_META] <= prior) fail($sformatf("no metadata ACT after %s", what));
+endtask
+
+// Common set-up of the directed SECDED tests: no background traffic, no
+// proactive mitigation, so that every mitigation comes from a count at t_h
+task automatic ecc_start(input int unsigned refs_per_epoch);
+  knobs.refs_per_epoch = refs_per_epoch;
+  knobs.n_pro = 255;
+  knobs.traffic = TRAFFIC_NONE;
+  knobs.col_limit = 8;
+  start_env(1'b1);
+  wait_cycles(4 * GROUPS_PER_RANK + 4 * TABLE_ROWS * BANKS_PER_RANK + 2000);
+endtask
+
+// One bank of each rank, different from the last phase's
+function automatic int unsigned ecc_bank(input int unsigned rank, input int unsigned phase);
+  return rank * BANKS_PER_RANK + (phase + rank) % BANKS_PER_RANK;
+endfunction
+
+// A group row well inside its group, so that its victims share the group
+function automatic int unsigned ecc_group_row(input int unsigned group);
+  return group * GROUP_ROWS + GROUP_ROWS / 2 + ($urandom % 8);
+endfunction
+
+// A single- or double-bit error in a group counter of each rank: the first
+// ACT writes the damaged entry, the second reads it
+task automatic ecc_phase_gct(input bit multi, input int unsigned phase,
+                             output int unsigned banks[NUM_RANKS],
+                             output int unsigned rows[NUM_RANKS]);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    banks[r] = ecc_bank(r, phase);
+    rows[r] = ecc_group_row(3 + 7 * phase + r);
+  end
+  ecc_inject(ECC_CLASS_GCT, multi, $urandom);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
+  if (multi) begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      ecc_model_careful(r, ecc_entry(banks[r], rows[r]), 1);
+    end
+  end
+  for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
+endtask
+
+// The same for a seen word: every entry that shares the word is covered
+task automatic ecc_phase_seen(input bit multi, input int unsigned phase,
+                              output int unsigned banks[NUM_RANKS],
+                              output int unsigned rows[NUM_RANKS]);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    banks[r] = ecc_bank(r, phase);
+    rows[r] = ecc_group_row(5 + 7 * phase + r);
+  end
+  ecc_inject(ECC_CLASS_SEEN, multi, $urandom);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
+  if (multi) begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      int unsigned word;
+      word = ecc_entry(banks[r], rows[r]) / SEEN_WORD_BITS;
+      ecc_model_careful(r, word * SEEN_WORD_BITS, SEEN_WORD_BITS);
+    end
+  end
+  for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
+endtask
+
+// Table rows see only metadata ACTs. A group of the bank is brought to T_G - 1
+// before the injection and made hot after it, so that the miss's RCT read
+// makes the rank's first table-entry write after the injection, to the
+// bank's RCT row. A second hot group reads the damaged entry.
+task automatic ecc_phase_table(input bit multi, input int unsigned phase,
+                               output int unsigned banks[NUM_RANKS],
+                               output int unsigned rows[NUM_RANKS]);
+  int unsigned first[NUM_RANKS];
+  int unsigned second[NUM_RANKS];
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    banks[r] = ecc_bank(r, phase);
+    rows[r] = table_base + RCT_ROW_OFFSET;
+    first[r] = ecc_group_row(9 + 7 * phase + r);
+    second[r] = ecc_group_row(40 + 7 * phase + r);
+    hammer_row(banks[r], first[r], knobs.t_g - 1);
+  end
+  wait_host_empty(400_000);
+  wait_cycles(500);
+  ecc_inject(ECC_CLASS_TABLE, multi, $urandom);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    longint unsigned prior;
+    prior = stat_acts[SRC_META];
+    ecc_act(banks[r], first[r]);
+    ecc_wait_meta_act(prior, $sformatf("a group of bank %0d became hot", banks[r]));
+    if (multi) ecc_model_careful(r, ecc_entry(banks[r], rows[r]), 1);
+    wait_cycles(200);
+  end
+  for (int unsigned r = 0; r < NUM_RANKS; r++) hammer_row(banks[r], second[r], knobs.t_g + 2);
+  wait_host_empty(400_000);
+endtask
+
+task automatic ecc_phase(input int unsigned ram_class, input bit multi, input int unsigned phase,
+                         output int unsigned banks[NUM_RANKS],
+                         output int unsigned rows[NUM_RANKS]);
+  case (ram_class)
+    ECC_CLASS_GCT: ecc_phase_gct(multi, phase, banks, rows);
+    ECC_CLASS_SEEN: ecc_phase_seen(multi, phase, banks, rows);
+    default: ecc_phase_table(multi, phase, banks, rows);
+  endcase
+endtask
+
+// Single-bit errors in each SECDED array, one class at a time: each is
+// corrected and counted once per rank, and the block behaves as without it,
+// so the model with no error must match every mitigation and the directed
+// traffic, which stays below t_h, must cause none
+task automatic test_ecc_corrected();
+  int unsigned classes[$] = '{ECC_CLASS_GCT, ECC_CLASS_SEEN, ECC_CLASS_TABLE};
+  ecc_stats_t prior;
+  ecc_stats_t after;
+  watchdog_limit = 3_000_000;
+  ecc_start(64);
+  foreach (classes[i]) begin
+    int unsigned banks[NUM_RANKS];
+    int unsigned rows[NUM_RANKS];
+    longint unsigned since;
+    longint unsigned keys[$];
+    ecc_quiesce(24);
+    ecc_read_stats(prior);
+    since = cycle;
+    ecc_phase(classes[i], 1'b0, i, banks, rows);
+    ecc_quiesce(0);
+    ecc_read_stats(after);
+    $display("%s: %s: %0d corrected, %0d local losses, %0d fail-safe entries", TEST,
+             ecc_class_name(classes[i]), after.corrected - prior.corrected,
+             after.loss_local - prior.loss_local, after.failsafe - prior.failsafe);
+    if (after.corrected - prior.corrected != NUM_RANKS) begin
+      fail($sformatf("%s: STAT_RAM_CORRECTED rose by %0d, expected %0d (one word per rank)",
+                     ecc_class_name(classes[i]), after.corrected - prior.corrected, NUM_RANKS));
+    end
+    if (after.failsafe != prior.failsafe || after.loss_local != prior.loss_local) begin
+      fail($sformatf("%s: a corrected error caused %0d fail-safe entries and %0d local losses",
+                     ecc_class_name(classes[i]), after.failsafe - prior.failsafe,
+                     after.loss_local - prior.loss_local));
+    end
+    ecc_mitigated_since(since, keys);
+    if (keys.size() != 0) begin
+      fail($sformatf("%s: %0d rows mitigated after a corrected error, first bank %0d row %0d",
+                     ecc_class_name(classes[i]), keys.size(), keys[0] / ROWS_PER_BANK,
+                     keys[0] % ROWS_PER_BANK));
+    end
+  end
+
+  // The cache's ways take the injection at their next fills, under hot traffic
+  // that reaches t_h, so the model's mitigations are the reference here
+  ecc_quiesce(40);
+  ecc_read_stats(prior);
+  add_hot_groups(4, 20);
+  knobs.traffic = TRAFFIC_HOT;
+  knobs.traffic_percent = 60;
+  ecc_inject(ECC_CLASS_RCC, 1'b0, $urandom);
+  wait_cycles(100_000);
+  ecc_quiesce(0);
+  ecc_read_stats(after);
+  $display("%s: row-count cache: %0d corrected, %0d local losses, %0d fail-safe entries", TEST,
+           after.corrected - prior.corrected, after.loss_local - prior.loss_local,
+           after.failsafe - prior.failsafe);
+  if (after.corrected == prior.corrected) fail("no single-bit error in the cache was corrected");
+  if (after.corrected - prior.corrected > NUM_RANKS * RCC_WAYS) begin
+    fail($sformatf("STAT_RAM_CORRECTED rose by %0d for one word in each of %0d ways: a corrected word was not written back",
+                   after.corrected - prior.corrected, NUM_RANKS * RCC_WAYS));
+  end
+  if (after.failsafe != prior.failsafe || after.loss_local != prior.loss_local) begin
+    fail("a corrected error in the row-count cache caused a loss");
+  end
+  if (rhm_model_counter(CNT_UNEXPECTED) != 0) fail("a mitigation that the model without errors does not owe");
+endtask
+
+// Double-bit errors in a group counter, a seen word and a table counter:
+// each puts only the rows its word covers in the careful case (t_h - 1),
+// counts one local loss per rank and no fail-safe entry. The model's careful
+// rows must each be mitigated once their next ACT brings them to t_h.
+task automatic test_ecc_local_loss();
+  int unsigned classes[$] = '{ECC_CLASS_GCT, ECC_CLASS_TABLE, ECC_CLASS_SEEN};
+  ecc_stats_t prior;
+  ecc_stats_t after;
+
+  // An epoch long enough for the chain through a bank's groups
+  watchdog_limit = 6_000_000;
+  ecc_start(512);
+  foreach (classes[i]) begin
+    int unsigned banks[NUM_RANKS];
+    int unsigned rows[NUM_RANKS];
+    longint unsigned since;
+    longint unsigned keys[$];
+    int unsigned covered_rows[NUM_RANKS];
+    int unsigned outside;
+    ecc_quiesce(classes[i] == ECC_CLASS_SEEN ? 480 : 40);
+    ecc_read_stats(prior);
+    since = cycle;
+    ecc_phase(classes[i], 1'b1, i, banks, rows);
+    ecc_quiesce(0);
+    ecc_read_stats(after);
+    $display("%s: %s: %0d corrected, %0d local losses, %0d fail-safe entries, %0d cycles", TEST,
+             ecc_class_name(classes[i]), after.corrected - prior.corrected,
+             after.loss_local - prior.loss_local, after.failsafe - prior.failsafe,
+             cycle - since);
+    if (after.failsafe != prior.failsafe) begin
+      fail($sformatf("%s: a loss of known rows entered the global fail-safe (%0d entries)",
+                     ecc_class_name(classes[i]), after.failsafe - prior.failsafe));
+    end
+    if (after.loss_local - prior.loss_local != NUM_RANKS) begin
+      fail($sformatf("%s: STAT_LOSS_LOCAL rose by %0d, expected %0d (one word per rank)",
+                     ecc_class_name(classes[i]), after.loss_local - prior.loss_local,
+                     NUM_RANKS));
+    end
+
+    // Every mitigation since the injection is of a row the lost word covers
+    ecc_mitigated_since(since, keys);
+    outside = 0;
+    for (int unsigned r = 0; r < NUM_RANKS; r++) covered_rows[r] = 0;
+    foreach (keys[k]) begin
+      int unsigned bank;
+      int unsigned row;
+      bit covered;
+      bank = int'(keys[k] / ROWS_PER_BANK);
+      row = int'(keys[k] % ROWS_PER_BANK);
+      covered = 1'b0;
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        if (bank == banks[r]) begin
+          case (classes[i])
+            ECC_CLASS_SEEN:
+            covered = ecc_entry(bank, row) / SEEN_WORD_BITS ==
+                ecc_entry(banks[r], rows[r]) / SEEN_WORD_BITS;
+            default: covered = ecc_entry(bank, row) == ecc_entry(banks[r], rows[r]);
+          endcase
+          covered_rows[r] += covered;
+        end
+      end
+      if (!covered) begin
+        if (outside == 0) begin
+          fail($sformatf("%s: bank %0d row %0d mitigated, outside the lost word",
+                         ecc_class_name(classes[i]), bank, row));
+        end
+        outside++;
+      end
+    end
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      $display("%s: %s: %0d rows mitigated in bank %0d", TEST, ecc_class_name(classes[i]),
+               covered_rows[r], banks[r]);
+      if (covered_rows[r] == 0) begin
+        fail($sformatf("%s: no row of bank %0d row %0d's lost word was mitigated",
+                       ecc_class_name(classes[i]), banks[r], rows[r]));
+      end
+    end
+    if (outside > 1) fail($sformatf("%0d rows mitigated outside the lost words", outside));
+  end
+  if (rhm_model_counter(CNT_UNEXPECTED) != 0) fail("a mitigation that the model does not owe");
+endtask
+
+// Single- and then double-bit errors in every SECDED class under hot and
+// uniform traffic. The single-bit part runs against the model without
+// errors. A double-bit error hits whichever word its wrapper writes next, so
+// the model cannot place it, and from then on it tolerates mitigations it
+// does not owe; the oracle still decides.
+task automatic test_ecc_traffic();
+  int unsigned classes[$] = '{ECC_CLASS_GCT, ECC_CLASS_TABLE, ECC_CLASS_RCC, ECC_CLASS_SEEN};
+  ecc_stats_t prior;
+  ecc_stats_t after;
+  ecc_stats_t start;
+  knobs.refs_per_epoch = 32;
+  knobs.traffic = TRAFFIC_HOT;
+  knobs.traffic_percent = 70;
+  watchdog_limit = 4_000_000;
+  add_hot_groups(5, 11);
+  start_env(1'b1);
+  fork
+    begin
+      // Uniform traffic beside the hot groups
+      while (knobs.traffic != TRAFFIC_NONE) begin
+        wait_cycles(7);
+        if (host_q.size() < 4) begin
+          host_q.push_back(make_req($urandom % NUM_BANKS, $urandom % host_row_limit(),
+                                    $urandom % knobs.col_limit, chance(30)));
+        end
+      end
+    end
+  join_none
+  wait_boundaries(1, 400_000);
+  ecc_read_stats(start);
+  foreach (classes[i]) begin
+    longint unsigned end_cycle;
+    ecc_read_stats(prior);
+    ecc_inject(classes[i], 1'b0, $urandom);
+    end_cycle = cycle + 60_000;
+    after = prior;
+    while (after.corrected == prior.corrected && cycle < end_cycle) begin
+      wait_cycles(1000);
+      ecc_read_stats(after);
+    end
+    if (after.corrected == prior.corrected) begin
+      fail($sformatf("%s: no single-bit error corrected within 60000 cycles",
+                     ecc_class_name(classes[i])));
+    end
+  end
+  wait_cycles(20_000);
+  ecc_read_stats(after);
+  if (after.failsafe != start.failsafe || after.loss_local != start.loss_local) begin
+    fail($sformatf("single-bit errors caused %0d fail-safe entries and %0d local losses",
+                   after.failsafe - start.failsafe, after.loss_local - start.loss_local));
+  end
+  if (rhm_model_counter(CNT_UNEXPECTED) != 0) begin
+    fail("a mitigation after single-bit errors that the model without errors does not owe");
+  end
+
+  rhm_model_set_lenient(1);
+  foreach (classes[i]) begin
+    longint unsigned end_cycle;
+    ecc_read_stats(prior);
+    ecc_inject(classes[i], 1'b1, $urandom);
+    end_cycle = cycle + 60_000;
+    after = prior;
+    while (after.loss_local == prior.loss_local && after.failsafe == prior.failsafe &&
+           cycle < end_cycle) begin
+      wait_cycles(1000);
+      ecc_read_stats(after);
+    end
+    $display("%s: %s: %0d local losses, %0d fail-safe entries", TEST, ecc_class_name(classes[i]),
+             after.loss_local - prior.loss_local, after.failsafe - prior.failsafe);
+    if (after.loss_local == prior.loss_local && after.failsafe == prior.failsafe) begin
+      fail($sformatf("%s: no double-bit error reported within 60000 cycles",
+                     ecc_class_name(classes[i])));
+    end
+  end
+  wait_boundaries(3, 600_000);
+  $display("%s: %0d mitigations tolerated after the double-bit errors", TEST,
+           rhm_model_tolerated());
+endtask
+
+// The victim-refresh chain after the reset fail-safe, without the cold-boot
+// exit. One ACT to bank 1 starts it, and it runs through the bank's rows
+// while every other bank stays idle and must keep act_allow high. Once the
+// chain is over and the fail-safe has ended, uniform demand to the other
+// banks must run unthrottled. The figures go to the tracker's documentation.
+task automatic test_ecc_chain();
+  longint unsigned release_cycle;
+  longint unsigned last_low;
+  longint unsigned chain_end;
+  longint unsigned inj_start;
+  longint unsigned quiet_since;
+  longint unsigned other_low;
+  longint unsigned other_cycles;
+  longint unsigned keys[$];
+  int unsigned chain_bank;
+  int unsigned rows_mitigated;
+  bit chain_running;
+
+  // An epoch long enough for the chain to cross the bank inside it
+  knobs.refs_per_epoch = 512;
+  knobs.n_pro = 255;
+  knobs.traffic = TRAFFIC_NONE;
+  knobs.col_limit = 8;
+  watchdog_limit = 8_000_000;
+  if (knobs.device_radius < knobs.blast) knobs.device_radius = knobs.blast;
+  if (TB_QUAR != HAS_QUAR) $fatal(1, "%s: RHM_TB_QUAR does not match the build's quarantine", TEST);
+  power_up_models();
+  u_sched.start();
+  reset_block(8);
+  release_cycle = cycle;
+  program_block(1'b0);
+  u_host.enabled = 1'b1;
+  if (rhm_model_failsafe_active() == 0) fail("the model left reset out of fail-safe mode");
+
+  chain_bank = 1;
+  inj_start = stat_acts[SRC_INJECT];
+  host_q.push_back(make_req(chain_bank, 4000, 0, 1'b0));
+
+  // Watch act_allow until injected ACTs have stopped for 20000 cycles
+  last_low = cycle;
+  chain_end = cycle;
+  quiet_since = cycle;
+  other_low = 0;
+  other_cycles = 0;
+  chain_running = 1'b1;
+  while (chain_running) begin
+    longint unsigned inj_before;
+    inj_before = stat_acts[SRC_INJECT];
+    @(posedge clk);
+    if (act_allow != '1) last_low = cycle;
+    other_cycles++;
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      if (b != chain_bank && !act_allow[b]) begin
+        other_low++;
+        break;
+      end
+    end
+    if (stat_acts[SRC_INJECT] != inj_before) begin
+      chain_end = cycle;
+      quiet_since = cycle;
+    end
+    chain_running = cycle - quiet_since < 20_000 && cycle < 7_000_000;
+  end
+  ecc_mitigated_since(release_cycle, keys);
+  rows_mitigated = keys.size();
+  $display("%s: chain from reset in bank %0d: %0d rows mitigated, %0d injected ACTs, last injected ACT %0d cycles after reset, demand unthrottled on every bank from %0d cycles after reset",
+           TEST, chain_bank, rows_mitigated, stat_acts[SRC_INJECT] - inj_start,
+           chain_end - release_cycle, last_low + 1 - release_cycle);
+  $display("%s: other banks: act_allow low on %0d of %0d cycles while the chain ran", TEST,
+           other_low, other_cycles);
+  if (rows_mitigated < 2) fail("scenario not reached: no chain followed the first ACT in fail-safe");
+  foreach (keys[k]) begin
+    if (keys[k] / ROWS_PER_BANK != chain_bank) begin
+      fail($sformatf("bank %0d row %0d mitigated, outside the chain's bank", keys[k] / ROWS_PER_BANK,
+                     keys[k] % ROWS_PER_BANK));
+      break;
+    end
+  end
+  if (real'(other_low) / real'(other_cycles) >= 0.01) begin
+    fail($sformatf("act_allow low on an idle bank on %0d of %0d cycles during the chain",
+                   other_low, other_cycles));
+  end
+
+  // After the fail-safe, demand to the banks the chain never reached
+  while (rhm_model_failsafe_active()) wait_cycles(1000);
+  measure_begin();
+  fork
+    begin
+      longint unsigned stop_cycle;
+      stop_cycle = cycle + 100_000;
+      while (cycle < stop_cycle) begin
+        int unsigned bank;
+        bank = $urandom % NUM_BANKS;
+        if (bank == chain_bank) bank = (bank + 1) % NUM_BANKS;
+        if (host_q.size() < 8) begin
+          host_q.push_back(make_req(bank, $urandom % host_row_limit(), $urandom % knobs.col_limit,
+                                    chance(30)));
+        end
+        wait_cycles(3);
+      end
+    end
+  join
+  measure_end(1.0);
+endtask
