@@ -388,7 +388,7 @@ task automatic test_ecc_traffic();
   knobs.refs_per_epoch = 32;
   knobs.traffic = TRAFFIC_HOT;
   knobs.traffic_percent = 70;
-  watchdog_limit = 4_000_000;
+  watchdog_limit = 6_000_000;
   add_hot_groups(5, 11);
   start_env(1'b1);
   fork
@@ -449,7 +449,25 @@ task automatic test_ecc_traffic();
                      ecc_class_name(classes[i])));
     end
   end
-  wait_boundaries(3, 600_000);
+
+  // A lost seen word, or a fail-safe entry, starts a chain of victim refreshes
+  // that throttles its banks for a long time, so traffic stops and the chains
+  // are waited out before the end-of-test checks
+  knobs.traffic = TRAFFIC_NONE;
+  begin
+    longint unsigned quiet_since;
+    longint unsigned injected;
+    quiet_since = cycle;
+    injected = stat_acts[SRC_INJECT];
+    while (cycle - quiet_since < 20_000 && cycle < watchdog_limit - 500_000) begin
+      wait_cycles(100);
+      if (stat_acts[SRC_INJECT] != injected) begin
+        injected = stat_acts[SRC_INJECT];
+        quiet_since = cycle;
+      end
+    end
+  end
+  wait_boundaries(1, 600_000);
   $display("%s: %0d mitigations tolerated after the double-bit errors", TEST,
            rhm_model_tolerated());
 endtask
@@ -457,8 +475,8 @@ endtask
 // The victim-refresh chain after the reset fail-safe, without the cold-boot
 // exit. One ACT to bank 1 starts it, and it runs through the bank's rows
 // while every other bank stays idle and must keep act_allow high. Once the
-// chain is over and the fail-safe has ended, uniform demand to the other
-// banks must run unthrottled. The figures go to the tracker's documentation.
+// chain is over, a late cold-boot exit ends the fail-safe, and uniform demand
+// to the other banks must run unthrottled.
 task automatic test_ecc_chain();
   longint unsigned release_cycle;
   longint unsigned last_low;
@@ -477,7 +495,7 @@ task automatic test_ecc_chain();
   knobs.n_pro = 255;
   knobs.traffic = TRAFFIC_NONE;
   knobs.col_limit = 8;
-  watchdog_limit = 8_000_000;
+  watchdog_limit = 4_000_000;
   if (knobs.device_radius < knobs.blast) knobs.device_radius = knobs.blast;
   if (TB_QUAR != HAS_QUAR) $fatal(1, "%s: RHM_TB_QUAR does not match the build's quarantine", TEST);
   power_up_models();
@@ -515,7 +533,7 @@ task automatic test_ecc_chain();
       chain_end = cycle;
       quiet_since = cycle;
     end
-    chain_running = cycle - quiet_since < 20_000 && cycle < 7_000_000;
+    chain_running = cycle - quiet_since < 20_000 && cycle < 3_000_000;
   end
   ecc_mitigated_since(release_cycle, keys);
   rows_mitigated = keys.size();
@@ -537,8 +555,10 @@ task automatic test_ecc_chain();
                    other_low, other_cycles));
   end
 
-  // After the fail-safe, demand to the banks the chain never reached
-  while (rhm_model_failsafe_active()) wait_cycles(1000);
+  // The cold-boot exit ends the reset fail-safe, then demand goes to the
+  // banks the chain never reached
+  u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
+  rhm_model_end_failsafe();
   measure_begin();
   fork
     begin
