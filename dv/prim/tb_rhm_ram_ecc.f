@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/prim/rhm_ram_pkg.sv
+rtl/prim/rhm_ram_ecc.sv
 rtl/prim/rhm_ram_macro_read.sv
 rtl/prim/rhm_ram_1r1w.sv
 rtl/prim/rhm_ram_1p.sv

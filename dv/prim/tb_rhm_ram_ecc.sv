@@ -106,6 +106,7 @@ module tb_rhm_ram_ecc;
   int unsigned holds_checked[2];
   int unsigned held_injections[2];
   int unsigned dropped_injections[2];
+  int unsigned replaced_injections[2];
 
   // Watchdog
   initial begin
@@ -328,14 +329,13 @@ module tb_rhm_ram_ecc;
       tp_write_en = chance(60);
       tp_write_addr = chance(30) ? tp_read_addr : ADDR_W'($urandom_range(DEPTH - 1));
       tp_write_data = WIDTH'({$urandom, $urandom, $urandom});
-      // No new injection while one is held, since which would win is not defined
-      tp_kind = tp_pending == WORD_CLEAN ? random_damage() : WORD_CLEAN;
+      tp_kind = random_damage();
       tp_inject = make_inject(tp_kind, $urandom_range(255));
       sp_req = chance(80);
       sp_write_en = chance(50);
       sp_addr = chance(40) ? sp_last_write : ADDR_W'($urandom_range(DEPTH - 1));
       sp_write_data = WIDTH'({$urandom, $urandom, $urandom});
-      sp_kind = sp_pending == WORD_CLEAN ? random_damage() : WORD_CLEAN;
+      sp_kind = random_damage();
       sp_inject = make_inject(sp_kind, $urandom_range(255));
 
       // A reset now and then drops the injections still held
@@ -364,6 +364,7 @@ module tb_rhm_ram_ecc;
         held_injections[0] += tp_pending != WORD_CLEAN && tp_kind == WORD_CLEAN;
         tp_pending = WORD_CLEAN;
       end else if (tp_kind != WORD_CLEAN && rst_n) begin
+        replaced_injections[0] += tp_pending != WORD_CLEAN && tp_pending != tp_kind;
         tp_pending = tp_kind;
       end
 
@@ -382,6 +383,7 @@ module tb_rhm_ram_ecc;
         held_injections[1] += sp_pending != WORD_CLEAN && sp_kind == WORD_CLEAN;
         sp_pending = WORD_CLEAN;
       end else if (sp_kind != WORD_CLEAN && rst_n) begin
+        replaced_injections[1] += sp_pending != WORD_CLEAN && sp_pending != sp_kind;
         sp_pending = sp_kind;
       end
     end
@@ -426,16 +428,17 @@ module tb_rhm_ram_ecc;
       if (positions_corrected[port] != 256 || positions_detected[port] != 256 ||
           reads_checked[port] < CYCLES / 4 || singles_seen[port] < 50 || multis_seen[port] < 50 ||
           holds_checked[port] < 1000 || held_injections[port] < 50 ||
-          dropped_injections[port] < 3) begin
+          dropped_injections[port] < 3 || replaced_injections[port] < 5) begin
         $fatal(1,
-               "weak stimulus, port %0d: %0d and %0d positions, %0d reads, %0d single and %0d double, %0d holds, %0d held and %0d dropped injections",
+               "weak stimulus, port %0d: %0d and %0d positions, %0d reads, %0d single and %0d double, %0d holds, %0d held, %0d dropped and %0d replaced injections",
                port, positions_corrected[port], positions_detected[port], reads_checked[port],
                singles_seen[port], multis_seen[port], holds_checked[port], held_injections[port],
-               dropped_injections[port]);
+               dropped_injections[port], replaced_injections[port]);
       end
-      $display("tb_rhm_ram_ecc: port %0d, %0d reads, %0d single-bit and %0d double-bit words read, %0d holds, %0d held and %0d dropped injections",
+      $display("tb_rhm_ram_ecc: port %0d, %0d reads, %0d single-bit and %0d double-bit words read, %0d holds, %0d held, %0d dropped and %0d replaced injections",
                port, reads_checked[port], singles_seen[port], multis_seen[port],
-               holds_checked[port], held_injections[port], dropped_injections[port]);
+               holds_checked[port], held_injections[port], dropped_injections[port],
+               replaced_injections[port]);
     end
     if (failures != 0) $fatal(1, "tb_rhm_ram_ecc: %0d failures", failures);
     $display("tb_rhm_ram_ecc: %0d x %0d, %s, every position of one word of each wrapper", DEPTH,
