@@ -126,8 +126,9 @@ module tb_rhm_ram_ecc;
     return inject;
   endfunction
 
-  function automatic damage_e random_damage();
-    if (!chance(6)) return WORD_CLEAN;
+  // More often while a request is held, so that later ones replace it
+  function automatic damage_e random_damage(input damage_e pending);
+    if (!chance(pending == WORD_CLEAN ? 6 : 25)) return WORD_CLEAN;
     return chance(50) ? WORD_SINGLE : WORD_MULTI;
   endfunction
 
@@ -329,13 +330,13 @@ module tb_rhm_ram_ecc;
       tp_write_en = chance(60);
       tp_write_addr = chance(30) ? tp_read_addr : ADDR_W'($urandom_range(DEPTH - 1));
       tp_write_data = WIDTH'({$urandom, $urandom, $urandom});
-      tp_kind = random_damage();
+      tp_kind = random_damage(tp_pending);
       tp_inject = make_inject(tp_kind, $urandom_range(255));
       sp_req = chance(80);
       sp_write_en = chance(50);
       sp_addr = chance(40) ? sp_last_write : ADDR_W'($urandom_range(DEPTH - 1));
       sp_write_data = WIDTH'({$urandom, $urandom, $urandom});
-      sp_kind = random_damage();
+      sp_kind = random_damage(sp_pending);
       sp_inject = make_inject(sp_kind, $urandom_range(255));
 
       // A reset now and then drops the injections still held
