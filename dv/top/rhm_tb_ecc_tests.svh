@@ -533,6 +533,10 @@ task automatic test_ecc_chain();
       chain_end = cycle;
       quiet_since = cycle;
     end
+    if ((cycle - release_cycle) % 250_000 == 0) begin
+      $display("%s: cycle %0d: %0d injected ACTs, %0d mitigations", TEST, cycle,
+               stat_acts[SRC_INJECT] - inj_start, stat_mitigations);
+    end
     chain_running = cycle - quiet_since < 20_000 && cycle < 3_000_000;
   end
   ecc_mitigated_since(release_cycle, keys);
