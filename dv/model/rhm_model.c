@@ -960,10 +960,14 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
       m.counter[RHM_MODEL_CNT_UNEXPECTED]++;
       note("unexpected mitigation of bank %d row %d, estimate %d", bank, row, estimate);
     }
-    decrement = count < 0 ? estimate : count <= estimate ? count : 0;
-
-    /* A design that counted more than we did takes off more than we hold */
-    if (m.lenient && outcome == RHM_MODEL_MIT_PROACTIVE && count > estimate) decrement = estimate;
+    /* A count above the estimate is taken as one of an older epoch, whose
+     * decrement the design drops. A lost row, or any row while lenient, may
+     * hold more in the design than here (an RCT line read out of range counts
+     * 255), and then the design takes off more than we hold, so we go to zero. */
+    if (count < 0 || (count > estimate && ((m.row[id].flags & ROW_LOST) || m.lenient)))
+      decrement = estimate;
+    else
+      decrement = count <= estimate ? count : 0;
   }
   if (decrement > estimate) decrement = estimate;
   if (decrement > 0 && row_valid(id)) m.row[id].estimate = (uint16_t)(m.row[id].estimate - decrement);

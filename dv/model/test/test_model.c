@@ -697,7 +697,28 @@ static void test_local_careful(void) {
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 702, 50), RHM_MODEL_MIT_PROACTIVE);
   CHECK_EQ(rhm_model_tolerated(), 1);
   CHECK_EQ(COUNTER(UNEXPECTED), 1);
+
+  /* While lenient, a dispatched count above the estimate takes the row to zero */
+  for (i = 0; i < 5; i++) ACT(260);
+  rhm_model_careful(0, 0, 0, 260);
+  CHECK_EQ(ACT(260) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 260, 242), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(EST(261), 241);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 261, 255), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(EST(261), 0);
   rhm_model_set_lenient(0);
+
+  /* So does it for a row of a lost RCT line, which the design may have read as 255 */
+  for (i = 0; i < 130; i++) {
+    ACT(1022);
+    ACT(1023);
+  }
+  rhm_model_row_lost(0, 0, 0, 1022);
+  CHECK_EQ(EST(1022), 241);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 1022, 255), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(EST(1022), 0);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 1023, 255), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(EST(1023), 130);
   CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
   CHECK_EQ(COUNTER(MISSING), 0);
   rhm_model_free();
