@@ -485,17 +485,19 @@ task automatic test_ecc_chain();
   longint unsigned quiet_since;
   longint unsigned other_low;
   longint unsigned other_cycles;
+  longint unsigned chain_low;
   longint unsigned keys[$];
   int unsigned chain_bank;
   int unsigned rows_mitigated;
   bit chain_running;
 
-  // An epoch long enough for the chain to cross the bank inside it
-  knobs.refs_per_epoch = 512;
+  // An epoch long enough for the chain to cross the bank inside it, at
+  // about 200 cycles a row
+  knobs.refs_per_epoch = 768;
   knobs.n_pro = 255;
   knobs.traffic = TRAFFIC_NONE;
   knobs.col_limit = 8;
-  watchdog_limit = 4_000_000;
+  watchdog_limit = 5_000_000;
   if (knobs.device_radius < knobs.blast) knobs.device_radius = knobs.blast;
   if (TB_QUAR != HAS_QUAR) $fatal(1, "%s: RHM_TB_QUAR does not match the build's quarantine", TEST);
   power_up_models();
@@ -516,6 +518,7 @@ task automatic test_ecc_chain();
   quiet_since = cycle;
   other_low = 0;
   other_cycles = 0;
+  chain_low = 0;
   chain_running = 1'b1;
   while (chain_running) begin
     longint unsigned inj_before;
@@ -523,6 +526,7 @@ task automatic test_ecc_chain();
     @(posedge clk);
     if (act_allow != '1) last_low = cycle;
     other_cycles++;
+    chain_low += !act_allow[chain_bank];
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       if (b != chain_bank && !act_allow[b]) begin
         other_low++;
@@ -537,15 +541,15 @@ task automatic test_ecc_chain();
       $display("%s: cycle %0d: %0d injected ACTs, %0d mitigations", TEST, cycle,
                stat_acts[SRC_INJECT] - inj_start, stat_mitigations);
     end
-    chain_running = cycle - quiet_since < 20_000 && cycle < 3_000_000;
+    chain_running = cycle - quiet_since < 20_000 && cycle < 4_000_000;
   end
   ecc_mitigated_since(release_cycle, keys);
   rows_mitigated = keys.size();
   $display("%s: chain from reset in bank %0d: %0d rows mitigated, %0d injected ACTs, last injected ACT %0d cycles after reset, demand unthrottled on every bank from %0d cycles after reset",
            TEST, chain_bank, rows_mitigated, stat_acts[SRC_INJECT] - inj_start,
            chain_end - release_cycle, last_low + 1 - release_cycle);
-  $display("%s: other banks: act_allow low on %0d of %0d cycles while the chain ran", TEST,
-           other_low, other_cycles);
+  $display("%s: act_allow low on %0d of %0d cycles in the chain's bank and %0d in the others while the chain ran",
+           TEST, chain_low, other_cycles, other_low);
   if (rows_mitigated < 2) fail("scenario not reached: no chain followed the first ACT in fail-safe");
   foreach (keys[k]) begin
     if (keys[k] / ROWS_PER_BANK != chain_bank) begin
