@@ -14,12 +14,10 @@
 #define ROW_EST_VALID 0x1u
 #define ROW_SEEN 0x2u
 #define ROW_LOST 0x4u
-#define ROW_CAREFUL 0x8u
 
 /* Group flags */
 #define GROUP_HOT 0x1u
 #define GROUP_SEEN 0x2u
-#define GROUP_CAREFUL 0x4u
 
 /* Pair counter: low bits count, two sticky report bits */
 #define PAIR_COUNT_MASK 0x3fffu
@@ -137,6 +135,7 @@ typedef struct {
   map_t remap;
   map_t reverse;
   map_t slot_epoch;
+  map_t careful;
 
   uint32_t *flips;
   uint32_t flip_head;
@@ -359,13 +358,13 @@ static void next_epoch(void) {
 static void failsafe_clear_seen(void) {
   uint32_t group;
   uint32_t id;
-  for (group = 0; group < m.total_groups; group++)
-    m.group_flags[group] &= (uint8_t)~(GROUP_SEEN | GROUP_CAREFUL);
+  for (group = 0; group < m.total_groups; group++) m.group_flags[group] &= (uint8_t)~GROUP_SEEN;
   for (id = 0; id < m.total_rows; id += m.rows) {
     uint32_t row;
     for (row = m.table_base; row < m.table_base + m.table_rows && row < m.rows; row++)
-      m.row[id + row].flags &= (uint8_t)~(ROW_SEEN | ROW_CAREFUL);
+      m.row[id + row].flags &= (uint8_t)~ROW_SEEN;
   }
+  map_clear(&m.careful);
 }
 
 static void cancel_due(void) {
@@ -403,6 +402,24 @@ static void enter_failsafe(void) {
 
 static int is_table_row(uint32_t row) {
   return row >= m.table_base && row - m.table_base < m.table_rows;
+}
+
+/* Careful marks of lost entries, keyed by row id for table rows and by
+ * total_rows + group for groups. A mark is used by the entry's next ACT, and
+ * one with an end (in epoch boundaries) lapses there. */
+static uint32_t careful_group_key(uint32_t group) { return m.total_rows + group; }
+
+static int careful_live(const entry_t *mark) {
+  return mark->epoch == 0 || (uint32_t)m.counter[RHM_MODEL_CNT_EPOCHS] < mark->epoch;
+}
+
+static int take_careful(uint32_t key) {
+  entry_t *mark = map_find(&m.careful, key);
+  int live;
+  if (!mark) return 0;
+  live = careful_live(mark);
+  map_remove(&m.careful, mark);
+  return live;
 }
 
 static void row_touch(uint32_t id) {
@@ -469,19 +486,19 @@ static int tracker_act(uint32_t bank, uint32_t id) {
       m.row[id].estimate = 0;
       m.row[id].flags |= ROW_EST_VALID;
     }
-    if (((m.failsafe && !(m.row[id].flags & ROW_SEEN)) || (m.row[id].flags & ROW_CAREFUL)) &&
+    int careful = take_careful(id);
+    if ((careful || (m.failsafe && !(m.row[id].flags & ROW_SEEN))) &&
         m.row[id].estimate < m.active.t_h - 1)
       m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
     m.row[id].flags |= ROW_SEEN;
-    m.row[id].flags &= (uint8_t)~ROW_CAREFUL;
     m.row[id].estimate++;
   } else {
     uint32_t group = bank * m.groups_per_bank + (row >> m.group_shift);
     group_touch(group);
-    if ((m.failsafe && !(m.group_flags[group] & GROUP_SEEN)) || (m.group_flags[group] & GROUP_CAREFUL))
+    int careful = take_careful(careful_group_key(group));
+    if (careful || (m.failsafe && !(m.group_flags[group] & GROUP_SEEN)))
       make_hot(bank, group, m.active.t_h - 1);
     m.group_flags[group] |= GROUP_SEEN;
-    m.group_flags[group] &= (uint8_t)~GROUP_CAREFUL;
     if (m.group_flags[group] & GROUP_HOT) {
       if (m.row[id].estimate < 0xffffu) m.row[id].estimate++;
       m.row[id].hot_tag = tag_now();
@@ -635,6 +652,7 @@ void rhm_model_free(void) {
   free(m.remap.slots);
   free(m.reverse.slots);
   free(m.slot_epoch.slots);
+  free(m.careful.slots);
   free(m.flips);
   memset(&m, 0, sizeof(m));
 }
@@ -698,6 +716,7 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   map_init(&m.remap, 1024);
   map_init(&m.reverse, 1024);
   map_init(&m.slot_epoch, 1024);
+  map_init(&m.careful, 1024);
   if (!m.row || !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
       !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots ||
       !m.reverse.slots || !m.slot_epoch.slots) {
@@ -828,24 +847,26 @@ void rhm_model_failsafe(int cause) {
 
 void rhm_model_end_failsafe(void) { m.failsafe = 0; }
 
-void rhm_model_careful(int rank, int bg, int ba, int row) {
+void rhm_model_careful_for(int rank, int bg, int ba, int row, int boundaries) {
   uint32_t id;
+  uint32_t key;
+  entry_t *mark;
   int bank = row_id(rank, bg, ba, row, &id);
   if (bank < 0) return;
-  if (is_table_row((uint32_t)row)) {
-    m.row[id].flags |= ROW_CAREFUL;
-  } else {
-    m.group_flags[(uint32_t)bank * m.groups_per_bank + ((uint32_t)row >> m.group_shift)] |= GROUP_CAREFUL;
-  }
+  key = is_table_row((uint32_t)row)
+            ? id
+            : careful_group_key((uint32_t)bank * m.groups_per_bank + ((uint32_t)row >> m.group_shift));
+  mark = map_insert(&m.careful, key);
+  mark->epoch = boundaries > 0 ? (uint32_t)m.counter[RHM_MODEL_CNT_EPOCHS] + (uint32_t)boundaries : 0;
 }
 
+void rhm_model_careful(int rank, int bg, int ba, int row) { rhm_model_careful_for(rank, bg, ba, row, 0); }
+
 int rhm_model_careful_pending(void) {
-  uint32_t group;
-  uint32_t id;
+  uint32_t i;
   int pending = 0;
   if (!m.ready) return 0;
-  for (group = 0; group < m.total_groups; group++) pending += (m.group_flags[group] & GROUP_CAREFUL) != 0;
-  for (id = 0; id < m.total_rows; id++) pending += (m.row[id].flags & ROW_CAREFUL) != 0;
+  for (i = 0; i < m.careful.size; i++) pending += m.careful.slots[i].used && careful_live(&m.careful.slots[i]);
   return pending;
 }
 

@@ -120,9 +120,12 @@ void rhm_model_row_lost(int rank, int bg, int ba, int row);
 /* A loss whose rows are known: the entry of the row (its group, or the table
  * row itself) takes the careful case at its next ACT, as an unseen entry does
  * in fail-safe mode. A group then becomes hot with every row at T_H - 1, and a
- * table row starts from T_H - 1. A fail-safe entry drops every mark, because
- * it makes every entry unseen. careful_pending counts the marks not yet used. */
+ * table row starts from T_H - 1. careful_for gives the mark an end, after that
+ * many epoch boundaries (a lost seen word), and careful's mark lasts until it
+ * is used (a lost entry). A fail-safe entry drops every mark, because it makes
+ * every entry unseen. careful_pending counts the live marks not yet used. */
 void rhm_model_careful(int rank, int bg, int ba, int row);
+void rhm_model_careful_for(int rank, int bg, int ba, int row, int boundaries);
 int rhm_model_careful_pending(void);
 
 /* For losses whose rows the testbench cannot know: while lenient, a

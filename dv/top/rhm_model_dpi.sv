@@ -110,6 +110,13 @@ package rhm_model_dpi;
     input int ba,
     input int row
   );
+  import "DPI-C" function void rhm_model_careful_for(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row,
+    input int boundaries
+  );
   import "DPI-C" function int rhm_model_careful_pending();
   import "DPI-C" function void rhm_model_set_lenient(input int on);
   import "DPI-C" function longint rhm_model_tolerated();

@@ -38,11 +38,20 @@ task automatic ecc_read_stats(output ecc_stats_t stats);
   read_stat(STAT_LOSS_LOCAL_INDEX, stats.loss_local);
 endtask
 
+// The entry RAM of a rank takes the class of the entry in its write stage in
+// the pulse cycle, a stale one when the rank is idle, and a held request then
+// goes to its next write of either class. So a request for the entry RAM
+// sets both of its classes, and the test arranges which write comes next.
 task automatic ecc_inject(input int unsigned ram_class, input bit multi,
                           input int unsigned bit_pos);
   int unsigned value;
+  int unsigned classes;
+  classes = 1 << ram_class;
+  if (ram_class == ECC_CLASS_GCT || ram_class == ECC_CLASS_TABLE) begin
+    classes = (1 << ECC_CLASS_GCT) | (1 << ECC_CLASS_TABLE);
+  end
   value = (bit_pos % 256) << RAM_INJECT_BIT_SHIFT;
-  value |= 1 << (ram_class + (multi ? 0 : RAM_INJECT_SINGLE_SHIFT));
+  value |= classes << (multi ? 0 : RAM_INJECT_SINGLE_SHIFT);
   u_apb.write(REG_RAM_INJECT, value);
   $display("%s: cycle %0d: %s error injected into the %s at bit %0d", TEST, cycle,
            multi ? "double-bit" : "single-bit", ecc_class_name(ram_class), bit_pos % 256);
@@ -68,9 +77,11 @@ function automatic void ecc_entry_row(input int unsigned rank, input int unsigne
   end
 endfunction
 
-// Tell the model that the entries of a lost word take the careful case
+// Tell the model that the entries of a lost word take the careful case, for
+// a number of boundaries or, with 0, until their next ACT
 function automatic void ecc_model_careful(input int unsigned rank, input int unsigned first_entry,
-                                          input int unsigned entries);
+                                          input int unsigned entries,
+                                          input int unsigned boundaries);
   for (int unsigned e = first_entry; e < first_entry + entries; e++) begin
     int unsigned bank;
     int unsigned row;
@@ -78,7 +89,8 @@ function automatic void ecc_model_careful(input int unsigned rank, input int uns
 
     // The group of the table rows has no entry of its own
     if (e < GROUPS_PER_RANK && is_table_row(row)) continue;
-    rhm_model_careful(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), int'(row));
+    rhm_model_careful_for(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)), int'(row),
+                          int'(boundaries));
   end
 endfunction
 
@@ -118,14 +130,6 @@ task automatic ecc_act(input int unsigned bank, input int unsigned row);
   wait_cycles(40);
 endtask
 
-// Wait for one metadata ACT, the first table-entry write of its rank
-task automatic ecc_wait_meta_act(input longint unsigned prior, input string what);
-  longint unsigned end_cycle;
-  end_cycle = cycle + 100_000;
-  while (stat_acts[SRC_META] <= prior && cycle < end_cycle) @(posedge clk);
-  if (stat_acts[SRC_META] <= prior) fail($sformatf("no metadata ACT after %s", what));
-endtask
-
 // Common set-up of the directed SECDED tests: no background traffic, no
 // proactive mitigation, so that every mitigation comes from a count at t_h
 task automatic ecc_start(input int unsigned refs_per_epoch);
@@ -160,13 +164,14 @@ task automatic ecc_phase_gct(input bit multi, input int unsigned phase,
   for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
   if (multi) begin
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      ecc_model_careful(r, ecc_entry(banks[r], rows[r]), 1);
+      ecc_model_careful(r, ecc_entry(banks[r], rows[r]), 1, 0);
     end
   end
   for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
 endtask
 
 // The same for a seen word: every entry that shares the word is covered
+// until the second boundary after the loss
 task automatic ecc_phase_seen(input bit multi, input int unsigned phase,
                               output int unsigned banks[NUM_RANKS],
                               output int unsigned rows[NUM_RANKS]);
@@ -180,16 +185,16 @@ task automatic ecc_phase_seen(input bit multi, input int unsigned phase,
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       int unsigned word;
       word = ecc_entry(banks[r], rows[r]) / SEEN_WORD_BITS;
-      ecc_model_careful(r, word * SEEN_WORD_BITS, SEEN_WORD_BITS);
+      ecc_model_careful(r, word * SEEN_WORD_BITS, SEEN_WORD_BITS, 2);
     end
   end
   for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], rows[r]);
 endtask
 
-// Table rows see only metadata ACTs. A group of the bank is brought to T_G - 1
-// before the injection and made hot after it, so that the miss's RCT read
-// makes the rank's first table-entry write after the injection, to the
-// bank's RCT row. A second hot group reads the damaged entry.
+// Table rows see only metadata ACTs. A group of the bank is made hot while
+// the front end refuses metadata requests, the request comes after that
+// ACT's write, and then the miss's RCT read is the rank's first entry write,
+// to the bank's RCT row. A second hot group reads the damaged entry.
 task automatic ecc_phase_table(input bit multi, input int unsigned phase,
                                output int unsigned banks[NUM_RANKS],
                                output int unsigned rows[NUM_RANKS]);
@@ -204,15 +209,34 @@ task automatic ecc_phase_table(input bit multi, input int unsigned phase,
   end
   wait_host_empty(400_000);
   wait_cycles(500);
-  ecc_inject(ECC_CLASS_TABLE, multi, $urandom);
-  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+  begin
+    int unsigned saved_bp;
     longint unsigned prior;
+    longint unsigned end_cycle;
+    saved_bp = knobs.meta_bp_percent;
+    knobs.meta_bp_percent = 100;
     prior = stat_acts[SRC_META];
-    ecc_act(banks[r], first[r]);
-    ecc_wait_meta_act(prior, $sformatf("a group of bank %0d became hot", banks[r]));
-    if (multi) ecc_model_careful(r, ecc_entry(banks[r], rows[r]), 1);
-    wait_cycles(200);
+    for (int unsigned r = 0; r < NUM_RANKS; r++) ecc_act(banks[r], first[r]);
+    wait_cycles(100);
+    ecc_inject(ECC_CLASS_TABLE, multi, $urandom);
+    knobs.meta_bp_percent = saved_bp;
+    end_cycle = cycle + 100_000;
+    while (stat_acts[SRC_META] < prior + NUM_RANKS && cycle < end_cycle) @(posedge clk);
+    if (stat_acts[SRC_META] < prior + NUM_RANKS) begin
+      fail($sformatf("%0d metadata ACTs after groups of banks %0d and %0d became hot",
+                     stat_acts[SRC_META] - prior, banks[0], banks[1]));
+    end
+    if (stat_acts[SRC_META] > prior + NUM_RANKS) begin
+      fail($sformatf("%0d metadata ACTs where one RCT read per rank was expected",
+                     stat_acts[SRC_META] - prior));
+    end
   end
+  if (multi) begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      ecc_model_careful(r, ecc_entry(banks[r], rows[r]), 1, 0);
+    end
+  end
+  wait_cycles(200);
   for (int unsigned r = 0; r < NUM_RANKS; r++) hammer_row(banks[r], second[r], knobs.t_g + 2);
   wait_host_empty(400_000);
 endtask

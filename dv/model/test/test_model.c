@@ -680,6 +680,18 @@ static void test_local_careful(void) {
   CHECK_EQ(ACT(641) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 641, 242), RHM_MODEL_MIT_MATCHED);
 
+  /* A mark with an end lapses at its second boundary */
+  rhm_model_careful_for(0, 0, 0, 770, 2);
+  rhm_model_careful_for(0, 0, 0, 900, 2);
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_careful_pending(), 2);
+  CHECK_EQ(ACT(770) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 770, 242), RHM_MODEL_MIT_MATCHED);
+  for (i = 0; i < 8; i++) REFAB();
+  CHECK_EQ(rhm_model_careful_pending(), 0);
+  CHECK_EQ(ACT(900), 0);
+  CHECK_EQ(EST(900), 1);
+
   /* A fail-safe entry takes over the marks */
   rhm_model_careful(0, 0, 0, 500);
   rhm_model_careful(0, 0, 0, 1018);
