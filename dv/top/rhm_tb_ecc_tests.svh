@@ -131,13 +131,15 @@ task automatic ecc_act(input int unsigned bank, input int unsigned row);
 endtask
 
 // Common set-up of the directed SECDED tests: no background traffic, no
-// proactive mitigation, so that every mitigation comes from a count at t_h
+// proactive mitigation, so that every mitigation comes from a count at t_h.
+// N_PRO takes effect at the first boundary.
 task automatic ecc_start(input int unsigned refs_per_epoch);
   knobs.refs_per_epoch = refs_per_epoch;
   knobs.n_pro = 255;
   knobs.traffic = TRAFFIC_NONE;
   knobs.col_limit = 8;
   start_env(1'b1);
+  wait_boundaries(1, 2 * refs_per_epoch * knobs.timing.refi);
   wait_cycles(4 * GROUPS_PER_RANK + 4 * TABLE_ROWS * BANKS_PER_RANK + 2000);
 endtask
 
@@ -328,7 +330,7 @@ task automatic test_ecc_local_loss();
 
   // An epoch long enough for the chain through a bank's groups
   watchdog_limit = 6_000_000;
-  ecc_start(512);
+  ecc_start(768);
   foreach (classes[i]) begin
     int unsigned banks[NUM_RANKS];
     int unsigned rows[NUM_RANKS];
@@ -336,7 +338,7 @@ task automatic test_ecc_local_loss();
     longint unsigned keys[$];
     int unsigned covered_rows[NUM_RANKS];
     int unsigned outside;
-    ecc_quiesce(classes[i] == ECC_CLASS_SEEN ? 480 : 40);
+    ecc_quiesce(classes[i] == ECC_CLASS_SEEN ? 700 : 40);
     ecc_read_stats(prior);
     since = cycle;
     ecc_phase(classes[i], 1'b1, i, banks, rows);
