@@ -358,7 +358,9 @@ task automatic test_ecc_local_loss();
                      NUM_RANKS));
     end
 
-    // Every mitigation since the injection is of a row the lost word covers
+    // Every mitigation since the injection is of a row the lost word covers,
+    // except the RCT rows, which the chains' metadata ACTs bring to t_h on
+    // their own count
     ecc_mitigated_since(since, keys);
     outside = 0;
     for (int unsigned r = 0; r < NUM_RANKS; r++) covered_rows[r] = 0;
@@ -380,6 +382,10 @@ task automatic test_ecc_local_loss();
           covered_rows[r] += covered;
         end
       end
+      if (!covered && row >= table_base + RCT_ROW_OFFSET &&
+          row < table_base + RCT_ROW_OFFSET + RCT_DRAM_ROWS) begin
+        continue;
+      end
       if (!covered) begin
         if (outside == 0) begin
           fail($sformatf("%s: bank %0d row %0d mitigated, outside the lost word",
@@ -396,7 +402,7 @@ task automatic test_ecc_local_loss();
                        ecc_class_name(classes[i]), banks[r], rows[r]));
       end
     end
-    if (outside > 1) fail($sformatf("%0d rows mitigated outside the lost words", outside));
+    if (outside > 1) fail($sformatf("%0d rows mitigated outside the lost word", outside));
   end
   if (rhm_model_counter(CNT_UNEXPECTED) != 0) fail("a mitigation that the model does not owe");
 endtask
