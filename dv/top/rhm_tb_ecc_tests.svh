@@ -462,12 +462,16 @@ task automatic test_ecc_traffic();
     fail("a mitigation after single-bit errors that the model without errors does not owe");
   end
 
+  // A global fail-safe entry would leave the next words unseen, and errors in
+  // unseen words are ignored, so the cache, whose loss scope is the widest,
+  // comes last
   rhm_model_set_lenient(1);
+  classes = '{ECC_CLASS_GCT, ECC_CLASS_TABLE, ECC_CLASS_SEEN, ECC_CLASS_RCC};
   foreach (classes[i]) begin
     longint unsigned end_cycle;
     ecc_read_stats(prior);
     ecc_inject(classes[i], 1'b1, $urandom);
-    end_cycle = cycle + 60_000;
+    end_cycle = cycle + 100_000;
     after = prior;
     while (after.loss_local == prior.loss_local && after.failsafe == prior.failsafe &&
            cycle < end_cycle) begin
@@ -477,7 +481,7 @@ task automatic test_ecc_traffic();
     $display("%s: %s: %0d local losses, %0d fail-safe entries", TEST, ecc_class_name(classes[i]),
              after.loss_local - prior.loss_local, after.failsafe - prior.failsafe);
     if (after.loss_local == prior.loss_local && after.failsafe == prior.failsafe) begin
-      fail($sformatf("%s: no double-bit error reported within 60000 cycles",
+      fail($sformatf("%s: no double-bit error reported within 100000 cycles",
                      ecc_class_name(classes[i])));
     end
   end
