@@ -120,8 +120,8 @@ module tb_rhm_ram_ecc;
 
   function automatic ram_err_inject_t make_inject(damage_e kind, int unsigned position);
     ram_err_inject_t inject;
-    inject.multi = kind == WORD_MULTI;
-    inject.single = kind == WORD_SINGLE;
+    inject.multi   = kind == WORD_MULTI;
+    inject.single  = kind == WORD_SINGLE;
     inject.bit_pos = 8'(position);
     return inject;
   endfunction
@@ -134,21 +134,19 @@ module tb_rhm_ram_ecc;
 
   // What a read of a word with this damage must return. A word with two bits
   // flipped under SECDED may return any data.
-  function automatic void check_read(input int unsigned port, input string what,
-                                     input logic [WIDTH-1:0] data, input logic err,
-                                     input logic corr, input logic [WIDTH-1:0] written,
-                                     input damage_e kind);
+  function automatic void check_read(
+      input int unsigned port, input string what, input logic [WIDTH-1:0] data, input logic err,
+      input logic corr, input logic [WIDTH-1:0] written, input damage_e kind);
     logic want_err;
     logic want_corr;
-    bit data_known;
-    want_err = ECC ? (kind == WORD_MULTI) : (kind != WORD_CLEAN);
-    want_corr = ECC && kind == WORD_SINGLE;
+    bit   data_known;
+    want_err   = ECC ? (kind == WORD_MULTI) : (kind != WORD_CLEAN);
+    want_corr  = ECC && kind == WORD_SINGLE;
     data_known = !(ECC && kind == WORD_MULTI);
     if (err !== want_err || corr !== want_corr || (data_known && data !== written)) begin
       failures++;
       $error("%s port %0d %s: data %h rerr %b rcorr %b, expected data %h rerr %b rcorr %b",
-             ECC ? "SECDED" : "parity", port, what, data, err, corr, written, want_err,
-             want_corr);
+             ECC ? "SECDED" : "parity", port, what, data, err, corr, written, want_err, want_corr);
       if (failures >= 10) $fatal(1, "tb_rhm_ram_ecc: %0d failures", failures);
     end
   endfunction
@@ -170,7 +168,7 @@ module tb_rhm_ram_ecc;
           tp_inject = '0;
           repeat ($urandom_range(3)) @(negedge clk);
         end
-        tp_write_en = 1'b1;
+        tp_write_en   = 1'b1;
         tp_write_addr = addr;
         tp_write_data = data;
         @(negedge clk);
@@ -180,8 +178,8 @@ module tb_rhm_ram_ecc;
         tp_read_addr = addr;
         @(negedge clk);
         tp_read_en = 1'b0;
-        check_read(0, $sformatf("position %0d", position), tp_read_data, tp_read_err,
-                   tp_read_corr, data, damage_e'(kind));
+        check_read(0, $sformatf("position %0d", position), tp_read_data, tp_read_err, tp_read_corr,
+                   data, damage_e'(kind));
 
         // The flags hold with the data, and the array keeps the damage
         @(negedge clk);
@@ -194,11 +192,11 @@ module tb_rhm_ram_ecc;
                    tp_read_corr, data, damage_e'(kind));
 
         // A clean write repairs the word
-        tp_write_en = 1'b1;
+        tp_write_en   = 1'b1;
         tp_write_data = ~data;
         @(negedge clk);
         tp_write_en = 1'b0;
-        tp_read_en = 1'b1;
+        tp_read_en  = 1'b1;
         @(negedge clk);
         tp_read_en = 1'b0;
         check_read(0, $sformatf("position %0d rewritten", position), tp_read_data, tp_read_err,
@@ -229,20 +227,20 @@ module tb_rhm_ram_ecc;
         sp_addr = addr;
         sp_write_data = data;
         @(negedge clk);
-        sp_inject = '0;
+        sp_inject   = '0;
         sp_write_en = 1'b0;
         @(negedge clk);
         sp_req = 1'b0;
-        check_read(1, $sformatf("position %0d", position), sp_read_data, sp_read_err,
-                   sp_read_corr, data, damage_e'(kind));
+        check_read(1, $sformatf("position %0d", position), sp_read_data, sp_read_err, sp_read_corr,
+                   data, damage_e'(kind));
         @(negedge clk);
         check_read(1, $sformatf("position %0d held", position), sp_read_data, sp_read_err,
                    sp_read_corr, data, damage_e'(kind));
         sp_req = 1'b1;
         @(negedge clk);
-        check_read(1, $sformatf("position %0d read again", position), sp_read_data,
-                   sp_read_err, sp_read_corr, data, damage_e'(kind));
-        sp_write_en = 1'b1;
+        check_read(1, $sformatf("position %0d read again", position), sp_read_data, sp_read_err,
+                   sp_read_corr, data, damage_e'(kind));
+        sp_write_en   = 1'b1;
         sp_write_data = ~data;
         @(negedge clk);
         sp_write_en = 1'b0;
@@ -372,8 +370,8 @@ module tb_rhm_ram_ecc;
       // Single-port model
       sp_read_last = sp_req && !sp_write_en;
       if (sp_read_last) begin
-        sp_expect_valid = sp_model_written[sp_addr];
-        sp_expect_data = sp_model_data[sp_addr];
+        sp_expect_valid  = sp_model_written[sp_addr];
+        sp_expect_data   = sp_model_data[sp_addr];
         sp_expect_damage = sp_model_damage[sp_addr];
       end
       if (sp_req && sp_write_en) begin
@@ -430,16 +428,17 @@ module tb_rhm_ram_ecc;
           reads_checked[port] < CYCLES / 4 || singles_seen[port] < 50 || multis_seen[port] < 50 ||
           holds_checked[port] < 1000 || held_injections[port] < 50 ||
           dropped_injections[port] < 3 || replaced_injections[port] < 5) begin
-        $fatal(1,
-               "weak stimulus, port %0d: %0d and %0d positions, %0d reads, %0d single and %0d double, %0d holds, %0d held, %0d dropped and %0d replaced injections",
-               port, positions_corrected[port], positions_detected[port], reads_checked[port],
-               singles_seen[port], multis_seen[port], holds_checked[port], held_injections[port],
-               dropped_injections[port], replaced_injections[port]);
+        $fatal(
+            1,
+            "weak stimulus, port %0d: %0d and %0d positions, %0d reads, %0d single and %0d double, %0d holds, %0d held, %0d dropped and %0d replaced injections",
+            port, positions_corrected[port], positions_detected[port], reads_checked[port],
+            singles_seen[port], multis_seen[port], holds_checked[port], held_injections[port],
+            dropped_injections[port], replaced_injections[port]);
       end
-      $display("tb_rhm_ram_ecc: port %0d, %0d reads, %0d single-bit and %0d double-bit words read, %0d holds, %0d held, %0d dropped and %0d replaced injections",
-               port, reads_checked[port], singles_seen[port], multis_seen[port],
-               holds_checked[port], held_injections[port], dropped_injections[port],
-               replaced_injections[port]);
+      $display(
+          "tb_rhm_ram_ecc: port %0d, %0d reads, %0d single-bit and %0d double-bit words read, %0d holds, %0d held, %0d dropped and %0d replaced injections",
+          port, reads_checked[port], singles_seen[port], multis_seen[port], holds_checked[port],
+          held_injections[port], dropped_injections[port], replaced_injections[port]);
     end
     if (failures != 0) $fatal(1, "tb_rhm_ram_ecc: %0d failures", failures);
     $display("tb_rhm_ram_ecc: %0d x %0d, %s, every position of one word of each wrapper", DEPTH,
