@@ -587,6 +587,11 @@ task automatic test_ecc_chain();
   $display("%s: act_allow low on %0d of %0d cycles in the chain's bank and %0d in the others while the chain ran",
            TEST, chain_low, other_cycles, other_low);
   if (rows_mitigated < 2) fail("scenario not reached: no chain followed the first ACT in fail-safe");
+  if (u_device.jobs_open() != 0 || rhm_model_counter(CNT_OUTSTANDING) != 0) begin
+    report_stall();
+    fail($sformatf("the chain stopped with %0d refresh jobs open and %0d rows due",
+                   u_device.jobs_open(), rhm_model_counter(CNT_OUTSTANDING)));
+  end
   foreach (keys[k]) begin
     if (keys[k] / ROWS_PER_BANK != chain_bank) begin
       fail($sformatf("bank %0d row %0d mitigated, outside the chain's bank", keys[k] / ROWS_PER_BANK,
