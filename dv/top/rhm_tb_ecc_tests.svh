@@ -194,7 +194,7 @@ task automatic ecc_phase_seen(input bit multi, input int unsigned phase,
 endtask
 
 // Table rows see only metadata ACTs. A group of the bank is made hot while
-// the front end refuses metadata requests, the request comes after that
+// the front end refuses metadata requests, the injection comes after that
 // ACT's write, and then the miss's RCT read is the rank's first entry write,
 // to the bank's RCT row. A second hot group reads the damaged entry.
 task automatic ecc_phase_table(input bit multi, input int unsigned phase,
