@@ -373,7 +373,9 @@ it is in reset, and every port may transfer in the first cycle after reset.
 Requests accepted on ``req_i`` that have not left on ``req_o`` when the
 reset starts are lost, and the host must recover them as it recovers any
 request lost in a reset. Transfers that the front end or the scheduler
-accepted before the reset are still performed by them.
+accepted before the reset are still performed by them. The block leaves room
+in its tracker for the ACTs of injections accepted before one reset, so a
+second reset must not come before the scheduler has performed them.
 
 After reset the block is disabled and in fail-safe mode. Every ACT lost
 during reset is covered by fail-safe mode, which takes every group not seen

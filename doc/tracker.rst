@@ -289,14 +289,22 @@ holds them back.
 The occupancy of a rank counts both FIFOs and every ACT or decrement in the
 pipeline. ``fifo_hold_o`` is registered and high while the occupancy of the
 cycle before was at or above ``EVT_FIFO_WATERMARK``. With a depth of 32 the
-watermark is 19. When ``fifo_hold_o`` rises in cycle h, the occupancy was at
-most 18 in cycle h-2, which includes ACTs seen up to cycle h-3. The scheduler
+watermark is 15. When ``fifo_hold_o`` rises in cycle h, the occupancy was at
+most 14 in cycle h-2, which includes ACTs seen up to cycle h-3. The scheduler
 can still send demand ACTs seen in cycles h-2 to h+4 (our report, the
 act_allow register, L_ALLOW and the input register), which is at most four
 ACTs to one rank. The credits keep at most ``META_CREDITS`` metadata ACTs and
 ``INJ_CREDITS`` injected ACTs in our custody, and decrements are refused from
-two below the watermark. The worst case is 18 + 4 + 4 + 4 = 30 of 32 entries,
-so neither FIFO can overflow. An overflow would drop the operation and raise
+two below the watermark.
+
+Injected ACTs get a reserve of twice their credits (``INJ_RESERVE``). The
+scheduler still performs the injections it accepted before a reset of the
+block alone, up to ``INJ_CREDITS`` of them, and their ACTs arrive after the
+reset while rhm_vref, which left reset with no injection in flight, may
+already have issued its own ``INJ_CREDITS``. We assume that a block reset
+does not come again before the injections accepted before the last one have
+been performed, which takes a few microseconds. The worst case is then
+14 + 4 + 4 + 8 = 30 of 32 entries, so neither FIFO can overflow. An overflow would drop the operation and raise
 ``ERR_EVT_OVERFLOW`` and ``LOSS_GCT``, and it is asserted never to happen.
 
 ``fifo_meta_o`` and ``fifo_inj_o`` count the ACTs of source ``SRC_META`` and

@@ -331,7 +331,7 @@ module rhm_gct
 
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank_check
     `RHM_ASSERT(MetaCreditsHeld, 32'(fifo_meta_o[rank]) <= META_CREDITS)
-    `RHM_ASSERT(InjCreditsHeld, 32'(fifo_inj_o[rank]) <= INJ_CREDITS)
+    `RHM_ASSERT(InjCreditsHeld, 32'(fifo_inj_o[rank]) <= INJ_RESERVE)
   end
 
 endmodule

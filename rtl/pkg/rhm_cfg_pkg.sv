@@ -168,12 +168,16 @@ package rhm_cfg_pkg;
   localparam int unsigned UNRES_W = 6;
 
   // Tracker event FIFO reserve: own ACT sources and the demand ACTs let through
-  // while act_allow falls (register stage, L_ALLOW, one cycle of margin)
+  // while act_allow falls (register stage, L_ALLOW, one cycle of margin).
+  // Injections reserve twice their credits, because the scheduler still
+  // performs those it accepted before a block reset, outside the credits that
+  // rhm_vref counts after it.
   localparam int unsigned META_CREDITS = 4;
   localparam int unsigned INJ_CREDITS = 4;
+  localparam int unsigned INJ_RESERVE = 2 * INJ_CREDITS;
   localparam int unsigned LATENCY_RESERVE = 2 + L_ALLOW + 1;
   localparam int unsigned EVT_FIFO_WATERMARK =
-      EVT_FIFO_DEPTH - META_CREDITS - INJ_CREDITS - LATENCY_RESERVE;
+      EVT_FIFO_DEPTH - META_CREDITS - INJ_RESERVE - LATENCY_RESERVE;
   localparam int unsigned EVT_CNT_W = $clog2(EVT_FIFO_DEPTH + 1);
 
   // Refresh
