@@ -350,7 +350,8 @@ module rhm_tb_meta
         e.fault = fault_q.pop_front();
         fault_count[e.fault]++;
       end
-      if (meta_req_i.op == META_WR && write_timeout_pending != 0) begin
+      if (meta_req_i.op == META_WR && is_rct_row(meta_req_i.addr.row) &&
+          write_timeout_pending != 0) begin
         // The write lands only when its late acknowledgement is sent
         write_timeout_pending--;
         write_timeouts++;

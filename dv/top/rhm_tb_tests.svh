@@ -193,7 +193,14 @@ task automatic test_meta_errors();
     $display("%s: fault class %0d: %0d metadata requests in 12000 cycles", TEST, kind,
              stat_meta_req - start_count);
   end
+  // The cache writes RCT lines only for hot groups, and a boundary leaves
+  // none, so we wait for the writes rather than a fixed time
   u_meta.write_timeout_pending = 4;
+  begin
+    longint unsigned end_cycle;
+    end_cycle = cycle + 150_000;
+    while (u_meta.write_timeouts < 4 && cycle < end_cycle) wait_cycles(100);
+  end
   wait_cycles(20_000);
   if (u_meta.write_timeouts == 0) fail("no RCT write was timed out");
   for (int kind = FAULT_CORRECTED; kind < FAULT_UNKNOWN_TAG; kind++) begin
