@@ -378,9 +378,46 @@ task automatic test_dr05();
   end
 endtask
 
+// Longest wait of a tracker operation at the row-count cache, with the reset
+// before it. The sweep after a reset takes RCC_SETS cycles, well inside the
+// limit.
+localparam longint unsigned RCC_WAIT_LIMIT = 4_000;
+longint unsigned rcc_wait_longest = 0;
+longint unsigned rcc_wait_since_reset = 0;
+int unsigned rcc_wait_reset = 0;
+
+task automatic watch_rcc_waits();
+  longint unsigned waited[NUM_RANKS];
+  longint unsigned reset_cycle;
+  int unsigned resets;
+  bit in_reset;
+  waited = '{default: 0};
+  reset_cycle = cycle;
+  resets = 0;
+  in_reset = 1'b0;
+  forever begin
+    @(posedge clk);
+    if (!rst_n && !in_reset) resets++;
+    in_reset = !rst_n;
+    if (!rst_n) reset_cycle = cycle;
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      if (rst_n && u_dut.rcc_op_valid[r] && !u_dut.rcc_op_ready[r]) begin
+        waited[r]++;
+        if (waited[r] > rcc_wait_longest) begin
+          rcc_wait_longest = waited[r];
+          rcc_wait_since_reset = cycle - waited[r] - reset_cycle;
+          rcc_wait_reset = resets;
+        end
+      end else begin
+        waited[r] = 0;
+      end
+    end
+  end
+endtask
+
 // DR-08: reset of the block alone with RCT reads outstanding and answered late;
 // nothing may be issued until meta_idle_i is high
-task automatic test_dr08();
+task automatic test_dr08(input bit bound_rcc_wait = 1'b0);
   knobs.refs_per_epoch = 16;
   knobs.traffic = TRAFFIC_HOT;
   knobs.meta_lat_min = 200;
@@ -388,6 +425,9 @@ task automatic test_dr08();
   watchdog_limit = 900_000;
   add_hot_groups(4, 8);
   start_env(1'b1);
+  fork
+    watch_rcc_waits();
+  join_none
   for (int n = 0; n < 4; n++) begin
     wait_cycles(urange(20_000, 30_000));
     if (u_meta.held.size() == 0) $display("%s: no metadata request outstanding at reset %0d", TEST, n);
@@ -395,6 +435,12 @@ task automatic test_dr08();
     program_block(1'b0);
   end
   wait_cycles(20_000);
+  $display("%s: a tracker operation waited at most %0d cycles for the row-count cache, %0d after reset %0d",
+           TEST, rcc_wait_longest, rcc_wait_since_reset, rcc_wait_reset);
+  if (bound_rcc_wait && rcc_wait_longest > RCC_WAIT_LIMIT) begin
+    fail($sformatf("a tracker operation waited %0d cycles for the row-count cache, limit %0d",
+                   rcc_wait_longest, RCC_WAIT_LIMIT));
+  end
 endtask
 
 // DR-09: a victim with legal activations from both sides of a boundary, then a
@@ -1134,6 +1180,7 @@ task automatic run_test();
     "top_dr03": test_dr03();
     "top_dr05": test_dr05();
     "top_dr08": test_dr08();
+    "top_dr08_rcc": test_dr08(1'b1);
     "top_dr09": test_dr09();
     "top_dr10": test_dr10();
     "top_dr11": test_dr11();
