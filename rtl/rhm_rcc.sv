@@ -73,11 +73,13 @@ module rhm_rcc
   logic [NUM_RANKS-1:0] stat_hit;
   logic [NUM_RANKS-1:0] stat_miss;
   logic [NUM_RANKS-1:0] err_parity;
+  logic [NUM_RANKS-1:0] loss_local;
   logic [NUM_RANKS-1:0] loss;
 
-  // Only the table base and the cache's own injection bit are used here
+  // Only the table base and the cache's own injection bit are used here. The
+  // local losses have no statistic bit in this register map.
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, ram_inject_i};
+  assign unused_inputs = ^{cfg_i, ram_inject_i, loss_local};
 
   // The cache sees the epoch and the thresholds one cycle late, which keeps
   // the boundary off its longest paths. No operation of the new epoch can
@@ -238,6 +240,7 @@ module rhm_rcc
         .stat_hit_o  (stat_hit[r]),
         .stat_miss_o (stat_miss[r]),
         .err_parity_o(err_parity[r]),
+        .local_o     (loss_local[r]),
         .loss_o      (loss[r])
     );
   end

@@ -1,9 +1,10 @@
 // Row-count cache lookup of one rank (S1)
 //
-// The way entries read in S0 are corrected by the two way writes the read
+// The way entries read in S0 are updated with the two way writes the read
 // could not see, then compared with the op's tag. The row is looked up in
 // the miss entries and its line in the write slots, and the op's action, its
-// base count and the way it takes are chosen for S2.
+// base count and the way it takes are chosen for S2. A set that lost a count
+// (an unreadable way, or a way marked careful) serves every miss from t_h - 1.
 `include "rhm_assert.svh"
 
 module rhm_rcc_lookup
@@ -52,16 +53,16 @@ module rhm_rcc_lookup
     input logic      wb_repair_ready_i,
 
     // Result
-    output rcc_entry_t [RCC_WAYS-1:0] ent_o,
     output logic       [RCC_WAYS-1:0] err_o,
     output logic       [RCC_WAYS-1:0] hit_o,
     output logic       [RCC_WAYS-1:0] stale_o,
     output logic       [RCC_WAYS-1:0] way_o,
+    output logic                      careful_o,
     output rcc_entry_t                victim_o,
-    output logic                      victim_err_o,
     output row_t                      victim_row_o,
     output pipe_act_e                 act_o,
     output count_t                    base_o,
+    output logic                      lost_o,
     output slot_vec_t                 wait_o
 );
 
@@ -70,33 +71,38 @@ module rhm_rcc_lookup
 
   assign unused_op = ^op_i;
 
+  rcc_entry_t [RCC_WAYS-1:0] ent;
   logic [RCC_WAYS-1:0] current;
   logic [RCC_WAYS-1:0] free;
   logic [RCC_WAYS-1:0] clean;
   logic [RCC_WAYS-1:0] hit_way;
   logic [RCC_WAYS-1:0] victim_way;
+  logic [RCC_WAYS-1:0] marked;
   count_t hit_count;
 
   always_comb begin
     for (int w = 0; w < RCC_WAYS; w++) begin
-      ent_o[w] = ram_rdata_i[w];
+      ent[w]   = ram_rdata_i[w];
       err_o[w] = ram_rerr_i[w] && read_i;
       if (wprev_we_i[w] && wprev_set_i == op_i.set) begin
-        ent_o[w] = wprev_data_i[w];
+        ent[w]   = wprev_data_i[w];
         err_o[w] = 1'b0;
       end
       if (s2_we_i[w] && s2_set_i == op_i.set && s2_valid_i) begin
-        ent_o[w] = s2_wdata_i[w];
+        ent[w]   = s2_wdata_i[w];
         err_o[w] = 1'b0;
       end
       err_o[w] = err_o[w] && valid_i;
-      current[w] = (ent_o[w].valid && ent_o[w].ebit == op_i.ebit) || err_o[w];
-      hit_o[w] = current[w] && (ent_o[w].tag == op_i.tag);
+      current[w] = ent[w].valid && (ent[w].ebit == op_i.ebit) && !err_o[w];
+      hit_o[w] = current[w] && (ent[w].tag == op_i.tag);
       free[w] = !current[w];
-      clean[w] = current[w] && !ent_o[w].dirty && !err_o[w];
-      stale_o[w] = ent_o[w].valid && (ent_o[w].ebit != ebit_i) && !err_o[w];
+      clean[w] = current[w] && !ent[w].dirty;
+      marked[w] = ent[w].careful && (ent[w].ebit == op_i.ebit) && !err_o[w];
+      stale_o[w] = (ent[w].valid || ent[w].careful) && (ent[w].ebit != ebit_i) && !err_o[w];
     end
   end
+
+  assign careful_o = (marked != '0) || (err_o != '0);
 
   // First hit, else first free way, else first clean way, else the rotating way
   always_comb begin
@@ -107,7 +113,7 @@ module rhm_rcc_lookup
       if (hit_o[w]) begin
         hit_way = '0;
         hit_way[w] = 1'b1;
-        hit_count = err_o[w] ? lost_value_i : ent_o[w].count;
+        hit_count = ent[w].count;
       end
     end
     if (free != '0) begin
@@ -128,11 +134,9 @@ module rhm_rcc_lookup
       victim_way = rot_i;
     end
     victim_o = '0;
-    victim_err_o = 1'b0;
     for (int w = 0; w < RCC_WAYS; w++) begin
       if (victim_way[w]) begin
-        victim_o = ent_o[w];
-        victim_err_o = err_o[w];
+        victim_o = ent[w];
       end
     end
     victim_row_o = row_of(op_i.set, victim_o.tag);
@@ -157,11 +161,16 @@ module rhm_rcc_lookup
   always_comb begin
     act_o  = ACT_OTHER;
     base_o = hit_count;
+    lost_o = 1'b0;
     if (op_i.kind inside {PK_INC, PK_DEC}) begin
       if (hit_o != '0) begin
         act_o = ACT_HIT;
       end else if (miss_row_hit_i) begin
         act_o = ACT_MERGE;
+      end else if (careful_o) begin
+        act_o  = ACT_SERVE;
+        base_o = lost_value_i;
+        lost_o = 1'b1;
       end else if (wait_o != '0 || repair) begin
         // Serve only from the one value write to the line
         if (wb_serve_i && wait_o == wb_match_i && !repair) begin
@@ -170,6 +179,7 @@ module rhm_rcc_lookup
         end else if (wait_o == '0) begin
           act_o  = ACT_SERVE;
           base_o = lost_value_i;
+          lost_o = 1'b1;
         end else begin
           act_o = ACT_WAIT;
         end
@@ -183,14 +193,8 @@ module rhm_rcc_lookup
     end
   end
 
-  always_comb begin
-    way_o = victim_way;
-    // A fill whose row sits in a way with a parity error takes that way
-    if (act_o == ACT_HIT || (op_i.kind == PK_FILL && hit_o != '0)) begin
-      way_o = hit_way;
-    end
-  end
+  assign way_o = (act_o == ACT_HIT) ? hit_way : victim_way;
 
-  `RHM_ASSERT_ONEHOT0(HitOnce, hit_o & ~err_o)
+  `RHM_ASSERT_ONEHOT0(HitOnce, hit_o)
 
 endmodule

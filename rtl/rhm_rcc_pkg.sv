@@ -46,10 +46,13 @@ package rhm_rcc_pkg;
     lrow_t  lrow;
   } rcc_line_t;
 
+  // An entry with careful set marks its set as having lost a count in the
+  // epoch of ebit, whether or not it holds a row itself
   typedef struct packed {
     logic   valid;
     logic   ebit;
     logic   dirty;
+    logic   careful;
     tag_t   tag;
     count_t count;
   } rcc_entry_t;

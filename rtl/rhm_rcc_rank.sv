@@ -62,6 +62,7 @@ module rhm_rcc_rank
     output logic                        stat_hit_o,
     output logic                        stat_miss_o,
     output logic                        err_parity_o,
+    output logic                        local_o,
     output logic                        loss_o
 );
 
@@ -143,8 +144,9 @@ module rhm_rcc_rank
   logic [RCC_WAYS-1:0] s2_way_q;
   logic [RCC_WAYS-1:0] s2_err_q;
   logic [RCC_WAYS-1:0] s2_stale_q;
-  rcc_entry_t [RCC_WAYS-1:0] s2_ent_q;
+  logic s2_careful_q;
   count_t s2_base_q;
+  logic s2_lost_q;
   count_t s2_incs_q;
   logic s2_victim_wb_q;
   rcc_line_t s2_victim_line_q;
@@ -220,7 +222,7 @@ module rhm_rcc_rank
   logic wb_repair_ready;
   logic [WB_CNT_W-1:0] wb_repair_reserve;
   logic wb_ack;
-  logic wb_loss;
+  logic wb_failed;
 
   // ---------------------------------------------------------------------------
   // S2: count, array write, write-backs, miss entries, events
@@ -250,16 +252,18 @@ module rhm_rcc_rank
       ((s2_q.ebit != ebit_now) || (s2_q.kind == PK_DEC && !s2_epoch_ok_q));
   assign s2_apply = s2_valid_q && !s2_drop &&
       ((s2_q.kind == PK_FILL) || (s2_is_access && s2_act_q inside {ACT_HIT, ACT_SERVE}));
-  assign s2_late_hit = s2_drop && (s2_q.kind == PK_INC) && (s2_act_q == ACT_HIT) &&
-      ((s2_way_q & s2_err_q) == '0);
+  assign s2_late_hit = s2_drop && (s2_q.kind == PK_INC) && (s2_act_q == ACT_HIT);
   assign s2_late_event = (s2_drop && s2_q.kind == PK_INC) || (s2_valid_q && s2_q.kind == PK_LATE);
 
-  // One add or subtract with saturation
+  // One add or subtract with saturation. A decrement served from t_h - 1 is
+  // not taken off it, because that value already stands for a count we lost.
   always_comb begin
     logic [COUNT_W:0] sum;
+    count_t amount;
     sum = '0;
+    amount = s2_lost_q ? '0 : s2_q.value;
     if (s2_q.kind == PK_DEC) begin
-      s2_count = (s2_base_q > s2_q.value) ? s2_base_q - s2_q.value : '0;
+      s2_count = (s2_base_q > amount) ? s2_base_q - amount : '0;
     end else begin
       sum = {1'b0, s2_base_q} + {1'b0, (s2_q.kind == PK_FILL) ? s2_incs_q : count_t'(1)};
       s2_count = sum[COUNT_W] ? count_t'(COUNT_MAX) : sum[COUNT_W-1:0];
@@ -276,20 +280,18 @@ module rhm_rcc_rank
     end
   end
 
-  // Way writes: the op's way, ways in parity error and stale ways of a scrub
+  // Way writes: the op's way, unreadable ways and stale ways of a scrub. An
+  // unreadable way becomes an empty entry that marks its set careful, and
+  // every entry written into a careful set carries the mark on, so it lasts
+  // until the epoch bit changes.
   always_comb begin
     for (int w = 0; w < RCC_WAYS; w++) begin
       s2_we[w] = 1'b0;
       s2_wdata[w] = '0;
       if (s2_valid_q && s2_err_q[w]) begin
         s2_we[w] = 1'b1;
-        s2_wdata[w] = '{
-            valid: 1'b1,
-            ebit: ebit_now,
-            dirty: 1'b1,
-            tag: s2_ent_q[w].tag,
-            count: th_minus1
-        };
+        s2_wdata[w].ebit = ebit_now;
+        s2_wdata[w].careful = 1'b1;
       end
       if (s2_valid_q && s2_q.kind == PK_SCRUB && s2_stale_q[w]) begin
         s2_we[w] = 1'b1;
@@ -301,6 +303,7 @@ module rhm_rcc_rank
             valid: 1'b1,
             ebit: s2_q.ebit,
             dirty: 1'b1,
+            careful: 1'b0,
             tag: s2_q.tag,
             count: s2_count
         };
@@ -311,6 +314,7 @@ module rhm_rcc_rank
             valid: 1'b1,
             ebit: ebit_now,
             dirty: 1'b1,
+            careful: s2_careful_q,
             tag: s2_q.tag,
             count: s2_count
         };
@@ -378,16 +382,19 @@ module rhm_rcc_rank
   // ---------------------------------------------------------------------------
   // S1: forward, compare, look up
 
-  rcc_entry_t [RCC_WAYS-1:0] s1_ent;
   logic [RCC_WAYS-1:0] s1_err;
   logic [RCC_WAYS-1:0] s1_hit;
   logic [RCC_WAYS-1:0] s1_stale;
   logic [RCC_WAYS-1:0] s1_way;
+  logic s1_careful;
   rcc_entry_t s1_victim;
-  logic s1_victim_err;
   row_t s1_victim_row;
   pipe_act_e s1_act;
   count_t s1_base;
+  logic s1_lost;
+  logic unused_victim;
+
+  assign unused_victim = s1_victim.careful;
   slot_vec_t s1_wait;
 
   // The rotating way moves when S2 replaces it, and S1 sees the move at once
@@ -429,16 +436,16 @@ module rhm_rcc_rank
       .wb_create_single_i(wb_create_single),
       .wb_create_line_i  (wb_create_line),
       .wb_repair_ready_i (wb_repair_ready),
-      .ent_o             (s1_ent),
       .err_o             (s1_err),
       .hit_o             (s1_hit),
       .stale_o           (s1_stale),
       .way_o             (s1_way),
+      .careful_o         (s1_careful),
       .victim_o          (s1_victim),
-      .victim_err_o      (s1_victim_err),
       .victim_row_o      (s1_victim_row),
       .act_o             (s1_act),
       .base_o            (s1_base),
+      .lost_o            (s1_lost),
       .wait_o            (s1_wait)
   );
 
@@ -570,17 +577,15 @@ module rhm_rcc_rank
     s2_way_q <= s1_way;
     s2_err_q <= s1_err;
     s2_stale_q <= s1_stale;
-    s2_ent_q <= s1_ent;
+    s2_careful_q <= s1_careful;
     s2_base_q <= s1_base;
+    s2_lost_q <= s1_lost;
     s2_incs_q <= miss_fill_incs;
-    // A victim read with a parity error stands for a dirty entry of this
-    // epoch at t_h - 1, the value S2 would rewrite it with, so it is written
-    // back with that count instead of being lost with the replacement
-    s2_victim_wb_q <= ((s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty) ||
-        s1_victim_err) && (s1_act != ACT_HIT);
+    s2_victim_wb_q <= s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty &&
+        (s1_act != ACT_HIT);
     s2_victim_line_q <= line_of(s1_victim.tag[TAG_W-1-:RBANK_W], s1_victim_row);
     s2_victim_byte_q <= byte_of(s1_victim_row);
-    s2_victim_count_q <= s1_victim_err ? th_minus1 : s1_victim.count;
+    s2_victim_count_q <= s1_victim.count;
     s2_midx_q <= (s1_act == ACT_MERGE) ? miss_row_idx : miss_line_owner;
     s2_wait_q <= s1_wait;
     s2_epoch_ok_q <= s1_q.epoch == epoch_i.epoch;
@@ -701,7 +706,7 @@ module rhm_rcc_rank
       .ack_idx_i       (slot_idx_t'(rsp_idx_i)),
       .ack_bad_i       (rsp_bad_i),
       .bad_value_i     (th_minus1),
-      .loss_o          (wb_loss)
+      .failed_o        (wb_failed)
   );
 
   // ---------------------------------------------------------------------------
@@ -743,9 +748,8 @@ module rhm_rcc_rank
   assign stat_hit_o = s2_valid_q && !s2_drop && s2_is_access && (s2_act_q == ACT_HIT);
   assign stat_miss_o = s2_valid_q && !s2_drop && s2_is_access && (s2_act_q != ACT_HIT);
   assign err_parity_o = s2_valid_q && (s2_err_q != '0);
-  assign loss_o = err_parity_o || wb_loss || (epoch_i.boundary && scrub_q);
-
-
+  assign local_o = err_parity_o || wb_failed;
+  assign loss_o = epoch_i.boundary && scrub_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -754,7 +758,7 @@ module rhm_rcc_rank
   `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
   `RHM_ASSERT_IMPLY(NoReadySweeping, sweep_q, !op_ready_o && !dec_ready_o)
   `RHM_ASSERT_IMPLY(FillNotCached, s1_valid_q && s1_q.kind == PK_FILL && s1_q.ebit == ebit_now,
-                    (s1_hit & ~s1_err) == '0)
+                    s1_hit == '0)
   `RHM_ASSERT_IMPLY(SameLineApart,
                     s1_valid_q && s2_valid_q && s1_q.kind != PK_SCRUB && s2_q.kind != PK_SCRUB,
                     s1_q.line != s2_q.line)

@@ -4,7 +4,8 @@
 // (group initialization or line repair) until rhm_meta acknowledges it. Writes
 // to one line leave in the order they were created and one at a time, which an
 // age matrix and a same-line matrix decide. A write that fails is repaired in
-// place with t_h - 1, and queued writes of an earlier epoch are dropped.
+// place with t_h - 1 and sent again until it lands, and queued writes of an
+// earlier epoch are dropped.
 `include "rhm_assert.svh"
 
 module rhm_rcc_wbuf
@@ -59,7 +60,7 @@ module rhm_rcc_wbuf
     input  slot_idx_t ack_idx_i,
     input  logic      ack_bad_i,
     input  count_t    bad_value_i,
-    output logic      loss_o
+    output logic      failed_o
 );
 
   typedef enum logic [1:0] {
@@ -82,8 +83,6 @@ module rhm_rcc_wbuf
   byte_mask_t mask_d[WB_SLOTS];
   logic [WB_SLOTS-1:0] ebit_q;
   logic [WB_SLOTS-1:0] ebit_d;
-  logic [WB_SLOTS-1:0] tried_q;
-  logic [WB_SLOTS-1:0] tried_d;
   // older_q[i][j]: slot j was created before slot i
   slot_vec_t older_q[WB_SLOTS];
   slot_vec_t older_d[WB_SLOTS];
@@ -213,10 +212,12 @@ module rhm_rcc_wbuf
     issue_mask_o = mask_q[issue_idx_o];
   end
 
-  assign ack_repair = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) &&
-      !tried_q[ack_idx_i];
+  // A failed repair is repaired again rather than given up, because the line
+  // then holds counts we no longer know. Until it lands its value serves the
+  // misses of the line like any repair.
+  assign ack_repair = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i);
   assign ack_value = (value_q[ack_idx_i] > bad_value_i) ? value_q[ack_idx_i] : bad_value_i;
-  assign loss_o = ack_valid_i && ack_bad_i && (ebit_q[ack_idx_i] == ebit_i) && tried_q[ack_idx_i];
+  assign failed_o   = ack_repair;
 
   // Next state
   always_comb begin
@@ -229,7 +230,6 @@ module rhm_rcc_wbuf
       value_d[i]  = value_q[i];
       mask_d[i]   = mask_q[i];
       ebit_d[i]   = ebit_q[i];
-      tried_d[i]  = tried_q[i];
       older_d[i]  = older_q[i];
       same_d[i]   = same_q[i];
     end
@@ -254,7 +254,6 @@ module rhm_rcc_wbuf
         single_d[ack_idx_i] = 1'b0;
         value_d[ack_idx_i]  = ack_value;
         mask_d[ack_idx_i]   = ~ack_other_bytes;
-        tried_d[ack_idx_i]  = 1'b1;
         older_d[ack_idx_i]  = busy & ~(slot_vec_t'(1) << ack_idx_i);
         for (int i = 0; i < WB_SLOTS; i++) begin
           older_d[i][ack_idx_i] = 1'b0;
@@ -280,7 +279,6 @@ module rhm_rcc_wbuf
       // An initialization overwrites whatever an earlier epoch left in its bytes
       mask_d[next_free_o]   = create_single_i ? (byte_mask_t'(1) << create_byte_i) : create_mask_i;
       ebit_d[next_free_o]   = create_ebit_i;
-      tried_d[next_free_o]  = 1'b0;
       older_d[next_free_o]  = busy;
       same_d[next_free_o]   = create_same;
       for (int i = 0; i < WB_SLOTS; i++) begin
@@ -298,8 +296,6 @@ module rhm_rcc_wbuf
       value_d[repair_idx]  = bad_value_i;
       mask_d[repair_idx]   = '1;
       ebit_d[repair_idx]   = repair_ebit_i;
-      // A repair is sent once, and the line is lost if it fails
-      tried_d[repair_idx]  = 1'b1;
       older_d[repair_idx]  = busy;
       same_d[repair_idx]   = repair_same;
       for (int i = 0; i < WB_SLOTS; i++) begin
@@ -352,7 +348,6 @@ module rhm_rcc_wbuf
       value_q[i]  <= value_d[i];
       mask_q[i]   <= mask_d[i];
       ebit_q[i]   <= ebit_d[i];
-      tried_q[i]  <= tried_d[i];
       older_q[i]  <= older_d[i];
       same_q[i]   <= same_d[i];
     end

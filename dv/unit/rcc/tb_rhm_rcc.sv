@@ -178,7 +178,6 @@ module tb_rhm_rcc;
     longint seq;
     longint at;
     int epoch;
-    bit failed_repair;
   endclass
   tb_req outstanding[$];
   logic [LINE_BITS-1:0] mem[longint];
@@ -196,7 +195,7 @@ module tb_rhm_rcc;
   logic [META_CTAG_W-1:0] stray_tags[$];
   int fail_writes[longint];
   int loss_expected;
-  int repair_losses;
+  int scrub_losses;
   bit cold_ok;
   int decs_current;
   bit rsp_ready_seen;
@@ -228,7 +227,9 @@ module tb_rhm_rcc;
   int op_offer_cycles;
   bit measure;
   int ram_inject_used;
-  bit parity_seen;
+  // Sets of this epoch that lost a count, per rank: a miss there restarts
+  // from t_h - 1
+  bit careful_set[NUM_RANKS][int];
   bit reset_reported;
   longint trace_from = -1;
 
@@ -385,13 +386,6 @@ module tb_rhm_rcc;
             add_unique(step.vals, kept[j]);
           end
         end
-        // An entry rewritten after a parity error keeps t_h - 1 through the INIT
-        if (parity_seen && !own) begin
-          tb_step step;
-          step = rows[member].steps[rows[member].steps.size()-1];
-          add_unique(step.extra, int'(thr.t_h) - 1);
-          add_unique(step.vals, int'(thr.t_h) - 1);
-        end
       end
       mark_unresolved(rows[key], key);
     end else begin
@@ -407,6 +401,7 @@ module tb_rhm_rcc;
       end
       row = rows[key];
       push_step(row, H_INC, 0, 1'b1, last_true(row) + 1, cycle);
+      if (is_careful(key)) careful_restart(row, row.steps.size() - 2);
       mark_unresolved(row, key);
     end
   endfunction
@@ -427,6 +422,7 @@ module tb_rhm_rcc;
     push_step(row, H_DEC, int'(value.amount), 1'b1, sat_sub(last_true(row), int'(value.amount)),
               taken);
     add_merged_dec(row);
+    if (is_careful(key)) careful_restart(row, row.steps.size() - 2);
   endfunction
 
   // How a base meets the operations merged since it was taken. A fill takes
@@ -494,6 +490,30 @@ module tb_rhm_rcc;
       end
     end
     foreach (step.extra[i]) add_unique(step.vals, step.extra[i]);
+  endfunction
+
+  function automatic bit is_careful(longint key);
+    return careful_set[key_rank(key)].exists(set_of(key_rbank(key), key_row(key)));
+  endfunction
+
+  // A row of a careful set that misses restarts from t_h - 1: the increment
+  // that misses adds one to it, a decrement leaves it, and the operations
+  // after it apply in order. The miss may be at any operation after `from`.
+  // A count at or above t_h is due anyway, so the true count is capped at
+  // the restart value.
+  function automatic void careful_restart(tb_row row, int from);
+    tb_step last;
+    int lost;
+    lost = int'(thr.t_h) - 1;
+    last = row.steps[row.steps.size()-1];
+    for (int k = from + 1; k < row.steps.size(); k++) begin
+      int value;
+      if (!(row.steps[k].kind inside {H_INC, H_DEC})) continue;
+      value = in_order(row, (row.steps[k].kind == H_INC) ? sat_add(lost, 1) : lost, k);
+      add_unique(last.extra, value);
+      add_unique(last.vals, value);
+      if (value < last.true_count) last.true_count = value;
+    end
   endfunction
 
   // A row whose count was lost: it may keep its count (cached) or restart from
@@ -614,6 +634,7 @@ module tb_rhm_rcc;
     prev_epoch = cur_epoch;
     prev_valid = 1'b1;
     cur_epoch  = int'(epoch_info.epoch);
+    foreach (careful_set[r]) careful_set[r].delete();
     foreach (bank_bound[b]) bank_bound[b] = 0;
     foreach (bound_hist[i]) bound_hist[i] = bank_bound;
   endfunction
@@ -626,6 +647,7 @@ module tb_rhm_rcc;
     hot.delete();
     prev_valid = 1'b0;
     late_inc.delete();
+    foreach (careful_set[r]) careful_set[r].delete();
     foreach (bank_bound[b]) bank_bound[b] = 0;
     foreach (bound_hist[i]) bound_hist[i] = bank_bound;
     foreach (op_queue[r]) begin
@@ -800,15 +822,11 @@ module tb_rhm_rcc;
   function automatic crsp_status_e pick_status(tb_req req);
     bit write;
     write = req.req.op == META_WR;
-    // A repair that failed would lose the line (LOSS_RCC), so lines being
-    // repaired see no further errors until a multi-byte write lands
-    // A multi-byte write to a line with a failure pending is its repair
+    // Lines being repaired see no random errors until a multi-byte write
+    // lands, so that a test decides how often a repair fails. A multi-byte
+    // write to a line with a failure pending is its repair.
     if (write && fail_writes.exists(req.key) && $countones(req.req.mask) > 1) begin
       if (--fail_writes[req.key] == 0) fail_writes.delete(req.key);
-      req.failed_repair = repairing.exists(req.key);
-      // A failed repair is not sent again and the line is lost, so the next
-      // write of the line is an ordinary one again
-      if (req.failed_repair) repairing.delete(req.key);
       return CRSP_UNCORR;
     end
     if (repairing.exists(req.key)) begin
@@ -861,14 +879,7 @@ module tb_rhm_rcc;
     if (req.epoch != cur_epoch) return;
     first = line_first_row(req.req.addr);
     if (first < 0) return;
-    // A repair that fails loses the line and is not sent again
-    if (req.failed_repair) begin
-      values.push_back(int'(thr.t_h) - 1);
-      loss_expected++;
-      model_line_loss(first, values, MERGE_FILL);
-      return;
-    end
-    // A failed write is repaired with max(t_h - 1, its value)
+    // A failed write, a repair too, is repaired with max(t_h - 1, its value)
     if (req.req.op == META_WR && int'(req.req.data[7:0]) > int'(thr.t_h) - 1) begin
       values.push_back(int'(req.req.data[7:0]));
     end else begin
@@ -1005,28 +1016,25 @@ module tb_rhm_rcc;
       end
       if ((loss & ~(loss_vec_t'(1) << LOSS_RCC)) != '0)
         fail($sformatf("loss_o bit outside the RCC's: %b", loss));
-      // LOSS_RCC without a parity error only for a failed repair
-      if (loss[LOSS_RCC] && !err[ERR_RCC_PARITY] && loss_expected > 0) begin
-        loss_expected--;
-        repair_losses++;
-      end else if (err[ERR_RCC_PARITY] != loss[LOSS_RCC]) begin
-        fail($sformatf(
-             "ERR_RCC_PARITY %b and LOSS_RCC %b in one cycle differ",
-             err[ERR_RCC_PARITY],
-             loss[LOSS_RCC]
-             ));
+      // LOSS_RCC only for a boundary that came before the scrub was done
+      if (loss[LOSS_RCC]) begin
+        if (loss_expected > 0) begin
+          loss_expected--;
+          scrub_losses++;
+        end else begin
+          fail("LOSS_RCC without a boundary before the end of the scrub");
+        end
       end
-      // The entry read with a parity error is some row of this epoch at t_h - 1,
-      // in the set of the operation in S2 of the rank that reports it. Only
-      // the parity bit is flipped, but an invalid entry becomes valid with
-      // whatever tag it held, so any row of that set may take t_h - 1.
+      // An unreadable way word may have held any row of its set, in the set
+      // of the operation in S2 of the rank that reports it. The set then
+      // serves every miss from t_h - 1 until the boundary, also for the
+      // operations already past S0.
       if (err[ERR_RCC_PARITY]) begin
-        int values[$];
-        parity_seen = 1'b1;
-        values.push_back(int'(thr.t_h) - 1);
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (par_err[r]) careful_set[r][int'(par_set[r])] = 1'b1;
+        end
         foreach (rows[k]) begin
-          if (par_err[key_rank(k)] && set_of(key_rbank(k), key_row(k)) == int'(par_set[key_rank(k)]))
-            model_row_loss(rows[k], values, MERGE_IN_ORDER);
+          if (is_careful(k)) careful_restart(rows[k], rows[k].pos.min() [0]);
         end
       end
       parity_pulses += int'(err[ERR_RCC_PARITY]);
@@ -1359,8 +1367,10 @@ module tb_rhm_rcc;
     if (ram_inject_used == 0 && parity_pulses != 0) fail("ERR_RCC_PARITY without injection");
     if (ram_inject_used > 0 && parity_pulses == 0)
       fail($sformatf("no ERR_RCC_PARITY after %0d injections", ram_inject_used));
-    if (ram_inject_used == 0 && loss_pulses != repair_losses) fail("LOSS_RCC without injection");
-    if (loss_expected != 0) fail($sformatf("%0d failed repairs without LOSS_RCC", loss_expected));
+    if (loss_pulses != scrub_losses)
+      fail("LOSS_RCC outside a boundary before the end of the scrub");
+    if (loss_expected != 0)
+      fail($sformatf("%0d boundaries before the end of the scrub without LOSS_RCC", loss_expected));
     if (late_inc.size() != 0)
       fail($sformatf("%0d late increments of the previous epoch never reported", late_inc.size()));
     $display(
@@ -2007,8 +2017,8 @@ module tb_rhm_rcc;
       fail("rcc_repair_serves_miss: the line was read while its repair was pending");
   endtask
 
-  // A repair that fails pulses LOSS_RCC, is not sent again, and frees its
-  // slot. Even rounds repair a failed read, odd rounds a failed INIT write.
+  // A repair that fails is sent again and LOSS_RCC stays low. Even rounds
+  // repair a failed read, odd rounds a failed INIT write.
   task automatic test_repair_fails();
     careful_pct = 0;
     for (int round = 0; round <= 2 * SLOTS_PER_RANK; round++) begin
@@ -2024,7 +2034,7 @@ module tb_rhm_rcc;
       rkey = row_key(0, 2, r);
       rline = line_of_key(rkey);
       pulses = line_pulses;
-      losses = repair_losses;
+      losses = loss_pulses;
       start = cycle;
       if (round % 2 == 0) begin
         settle(row_key(0, 2, other_line_row(r)));
@@ -2049,9 +2059,9 @@ module tb_rhm_rcc;
                        round, fail_writes[rline]));
         fail_writes.delete(rline);
       end
-      if (repair_losses - losses != 1)
-        fail($sformatf("rcc_repair_fails round %0d: %0d LOSS_RCC pulses", round,
-                       repair_losses - losses));
+      if (loss_pulses != losses)
+        fail($sformatf(
+             "rcc_repair_fails round %0d: %0d LOSS_RCC pulses", round, loss_pulses - losses));
       if (line_pulses - pulses != 2)
         fail($sformatf("rcc_repair_fails round %0d: %0d ERR_RCT_LINE pulses", round,
                        line_pulses - pulses));
@@ -2062,10 +2072,14 @@ module tb_rhm_rcc;
           writes_seen++;
         end
       end
-      // The repair alone, or the INIT write and its repair
-      if (writes_seen != 1 + round % 2)
-        fail($sformatf("rcc_repair_fails round %0d: %0d multi-byte writes of the line, expected %0d",
-                       round, writes_seen, 1 + round % 2));
+      // The failed repair and its second one, after the INIT write in odd rounds
+      if (writes_seen != 2 + round % 2)
+        fail($sformatf(
+             "rcc_repair_fails round %0d: %0d multi-byte writes of the line, expected %0d",
+             round,
+             writes_seen,
+             2 + round % 2
+             ));
       flip_epoch(1'b0);
       run(RCC_SETS + 50);
     end
