@@ -37,9 +37,9 @@ Sizes
      - 4
      - 4
 
-A cache entry holds a valid bit, the epoch bit of its count, a dirty bit, a tag
-and the 8-bit count. Each way is one ``rhm_ram_1r1w`` of ``RCC_SETS`` words, so
-every entry has its own parity bit. The set of row ``row`` in rank-local bank
+A cache entry holds a valid bit, the epoch bit of its count, a dirty bit, a
+careful bit (see Errors), a tag and the 8-bit count. Each way is one
+``rhm_ram_1r1w`` of ``RCC_SETS`` words, so every entry has its own parity bit. The set of row ``row`` in rank-local bank
 ``bank`` is ``row[SET_W-1:0]`` XOR the bank placed in the top set bits
 (``({bank, SET_W zeros} >> RBANK_W)`` cut to ``SET_W`` bits), and the tag is
 ``{bank, row[ROW_W-1:SET_W]}``. The rows of one RCT line therefore sit in
@@ -177,7 +177,7 @@ Let c be the row's current count. Counts saturate at 255 (``COUNT_MAX``) and at
      - (row, v), for the row of the op
      - ``GROUP_LINES`` writes of v, without a read
    * - decrement by a, ``dec.epoch`` equal to ``epoch``
-     - max(c - a, 0)
+     - max(c - a, 0), or t_h - 1 when the miss is served from t_h - 1
      - (row, new count)
      - a read of the row's line on a miss
    * - decrement of another epoch
@@ -192,7 +192,7 @@ any epoch (see ``doc/mitigation.rst``: the queue keeps a due row of an
 earlier epoch and dispatches it with its own epoch):
 
 * An ``RCC_INC`` whose row is still held by a cache entry of the previous
-  epoch bit (valid, not yet scrubbed or replaced, no parity error) adds one to
+  epoch bit (valid, not yet scrubbed or replaced, readable) adds one to
   that entry, which keeps its epoch bit, and sends the event (row, c + 1) with
   the previous epoch number.
 * Any other ``RCC_INC`` of the previous epoch sends the event (row, t_h') with
@@ -232,7 +232,9 @@ entry dirty.
 A miss is handled by the first rule that applies:
 
 1. The row is in a miss entry. The operation is merged into the entry.
-2. The line has writes in the write slots (queued or not yet acknowledged).
+2. The set is careful (see Errors). The miss is served from t_h - 1 at once,
+   without a read.
+3. The line has writes in the write slots (queued or not yet acknowledged).
    If the only one is an initialization or repair of this epoch whose mask
    covers the row, the miss is served from its value at once, without a read.
    If the only pending write is a repair still waiting for a slot (see Errors),
@@ -241,9 +243,9 @@ A miss is handled by the first rule that applies:
    its fill, until it is placed in a write slot. Otherwise a miss entry is
    allocated that waits until those writes are acknowledged and then reads the
    line.
-3. Another miss entry of this epoch owns a read of the line that has not been
+4. Another miss entry of this epoch owns a read of the line that has not been
    answered. The new entry shares that read.
-4. A new miss entry reads the line.
+5. A new miss entry reads the line.
 
 A miss served from a write is placed in the cache at once, dirty, like a fill.
 When the read comes back, every entry waiting on it takes its row's byte, one
@@ -259,11 +261,15 @@ A fill or a miss served from a write takes a way: the first way with no entry
 of this epoch, else the first clean way, else the next way of a rotating
 pointer. A dirty entry of this epoch that is replaced is written back.
 
-Rule 2 is the fix for a case the review raised. Row Y is served from T_G while
+Rule 3 is the fix for a case the review raised. Row Y is served from T_G while
 its group's initializing write is outstanding, counts up, is evicted, and its
 write-back queues behind the initialization. Without the fix its next miss is
 served from T_G again and its increments are lost. With it the miss waits for
 the write-back and reads the line (test case ``rcc_wb_behind_init``).
+
+A decrement whose miss is served from t_h - 1 (rules 2 and 3) leaves the count
+at t_h - 1. That value stands for a count we lost, which may be above it, and
+taking the dispatched amount off it could leave the row below its true count.
 
 Ordering and hazards
 --------------------
@@ -362,7 +368,8 @@ At ``epoch_i.boundary`` the epoch bit changes, and from then on:
   after an initialization of the new epoch; writes already sent complete, and
   a new write to their line waits for them,
 * a scrub walks every set in free S0 cycles and invalidates entries of the old
-  epoch bit, so that no entry survives to alias two epochs later.
+  epoch bit, careful entries included, so that no entry survives to alias two
+  epochs later.
 
 The scrub needs ``RCC_SETS`` free S0 cycles. The next boundary must not come
 before it is done, which an assertion checks. If it does, ``LOSS_RCC`` pulses and
@@ -388,19 +395,37 @@ A write acknowledgement with a failing status also pulses ``ERR_RCT_LINE``. A
 write of this epoch is then turned into a repair in its own slot, with max(t_h
 - 1, its value) in every byte except the bytes of other write-backs of the
 line, and sent again after every write to the line queued before the failure.
-If a repair fails in turn, ``LOSS_RCC`` pulses and the slot is freed. A failed
-write of an old epoch is freed.
+A repair that fails is turned into a repair again in the same way, as often as
+it takes. Until it lands it serves the misses of its line like any repair, so
+the rows of that line, and no others, are reported at t_h - 1 or above when
+they are next touched. A failed write of an old epoch is freed. Note that a
+line whose writes fail every time (a region error, say) keeps its slot until
+the next boundary, and if every slot is held so, S0 takes no operation and the
+GCT holds its ACTs until then.
 
-A way read with a parity error pulses ``ERR_RCC_PARITY`` and ``LOSS_RCC`` in the
-cycle its operation is in S2, and the entry is rewritten as valid, dirty and of
-this epoch, with its tag as read and count t_h - 1. If its tag matches the
-operation's row, the operation uses t_h - 1 as c. If the operation replaces
-that way instead (the rotating choice), the entry is written back with
-t_h - 1 for the row of its tag as read, like any dirty entry, so that its
-next miss does not read an older count from the RCT (case ``rcc_parity``,
-which found it once the RAM wrappers began to hold an injection until each
-way's next write). ``LOSS_RCC`` is raised because
-the flipped bit may be in the tag, and then some other row's count is gone.
+Uncorrectable way words
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A way word read with a parity error pulses ``ERR_RCC_PARITY`` in the cycle its
+operation is in S2. We cannot trust its tag, so the row it held is unknown: it
+is one of the rows whose set is this set in this rank (with 512 sets, 8,192 of
+the rank's 4,194,304 rows in the full size). We bound the loss to those rows
+rather than enter the fail-safe. S2 writes the way as an empty entry with the
+careful bit set and the epoch bit of this epoch, and from then on the set is
+careful: a miss in it that no miss entry holds is served from t_h - 1 at once
+(rule 2 of Hits and misses). A row that is cached in another way, or in
+flight, keeps its own count, because the lost row was cached in the bad way
+and so was in neither place. An operation does not hit the bad way, and a
+fill or a served miss may take it. Every entry that S2 writes into a careful
+set carries the careful bit, so the mark survives replacements until the
+epoch bit changes. After a boundary the careful entries count as stale, and
+the scrub clears them with the other old entries.
+
+This costs at most one extra mitigation for each row of the set that is
+touched again in the epoch, where the fail-safe would run victim refreshes for
+every bank. ``LOSS_RCC`` therefore pulses only for a scrub that was not done
+before a boundary (Epoch boundary). Case ``rcc_parity`` injects these errors
+under random traffic.
 
 Throughput
 ----------
@@ -451,7 +476,7 @@ for the lost count. With that fix the model at 3 ACTs explores 526,429 states
 with no error in about 200 s. At 4 ACTs it ran past 10 minutes without an
 error, which is past the model budget. The smaller
 run without decrements, errors and boundaries (129,885 states) passes with and
-without the fix of rule 2, because two write slots cannot hold both
+without the fix of rule 3, because two write slots cannot hold both
 initializing writes and the write-back, so the review case is covered by the
 smoke test rather than by the model.
 
@@ -464,7 +489,7 @@ What the model found, each now a test case:
      - Fix
      - Case
    * - the miss served from T_G a second time (rule without the fix)
-     - rule 2 of Hits and misses
+     - rule 3 of Hits and misses
      - ``rcc_wb_behind_init``
    * - a failed read waited for a write slot while holding the response
        register, and the acknowledgements that free slots were behind it
