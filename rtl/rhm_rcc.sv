@@ -73,13 +73,13 @@ module rhm_rcc
   logic [NUM_RANKS-1:0] stat_hit;
   logic [NUM_RANKS-1:0] stat_miss;
   logic [NUM_RANKS-1:0] err_parity;
+  logic [NUM_RANKS-1:0] corrected;
   logic [NUM_RANKS-1:0] loss_local;
   logic [NUM_RANKS-1:0] loss;
 
-  // Only the table base and the cache's own injection bit are used here. The
-  // local losses have no statistic bit in this register map.
+  // Only the table base and the cache's own injection class are used here
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, ram_inject_i, loss_local};
+  assign unused_inputs = ^{cfg_i, ram_inject_i};
 
   // The cache sees the epoch and the thresholds one cycle late, which keeps
   // the boundary off its longest paths. No operation of the new epoch can
@@ -248,6 +248,7 @@ module rhm_rcc
         .stat_hit_o  (stat_hit[r]),
         .stat_miss_o (stat_miss[r]),
         .err_parity_o(err_parity[r]),
+        .corrected_o (corrected[r]),
         .local_o     (loss_local[r]),
         .loss_o      (loss[r])
     );
@@ -365,6 +366,8 @@ module rhm_rcc
     err_o[ERR_RCT_LINE] = rsp_valid_q && rsp_first_q && rsp_known_q && rsp_bad;
     stat_o[STAT_RCC_HIT] = |stat_hit;
     stat_o[STAT_RCC_MISS] = |stat_miss;
+    stat_o[STAT_RAM_CORRECTED] = |corrected;
+    stat_o[STAT_LOSS_LOCAL] = |loss_local;
     loss_o[LOSS_RCC] = |loss;
   end
 

@@ -22,6 +22,7 @@ module rhm_rcc_lookup
     input rcc_pipe_op_t                op_i,
     input logic                        read_i,
     input rcc_entry_t   [RCC_WAYS-1:0] ram_rdata_i,
+    input logic         [RCC_WAYS-1:0] ram_rcorr_i,
     input logic         [RCC_WAYS-1:0] ram_rerr_i,
 
     // Way writes of this cycle
@@ -50,6 +51,8 @@ module rhm_rcc_lookup
     input logic      wb_repair_ready_i,
 
     // Result
+    output rcc_entry_t [RCC_WAYS-1:0] ent_o,
+    output logic       [RCC_WAYS-1:0] corr_o,
     output logic       [RCC_WAYS-1:0] err_o,
     output logic       [RCC_WAYS-1:0] hit_o,
     output logic       [RCC_WAYS-1:0] stale_o,
@@ -79,12 +82,15 @@ module rhm_rcc_lookup
 
   always_comb begin
     for (int w = 0; w < RCC_WAYS; w++) begin
-      ent[w]   = ram_rdata_i[w];
-      err_o[w] = ram_rerr_i[w] && read_i;
+      ent[w]    = ram_rdata_i[w];
+      corr_o[w] = ram_rcorr_i[w] && read_i;
+      err_o[w]  = ram_rerr_i[w] && read_i;
       if (s2_we_i[w] && s2_set_i == op_i.set && s2_valid_i) begin
-        ent[w]   = s2_wdata_i[w];
-        err_o[w] = 1'b0;
+        ent[w]    = s2_wdata_i[w];
+        corr_o[w] = 1'b0;
+        err_o[w]  = 1'b0;
       end
+      corr_o[w] = corr_o[w] && valid_i;
       err_o[w] = err_o[w] && valid_i;
       current[w] = ent[w].valid && (ent[w].ebit == op_i.ebit) && !err_o[w];
       hit_o[w] = current[w] && (ent[w].tag == op_i.tag);
@@ -96,6 +102,7 @@ module rhm_rcc_lookup
   end
 
   assign careful_o = (marked != '0) || (err_o != '0);
+  assign ent_o = ent;
 
   // First hit, else first free way, else first clean way, else the rotating way
   always_comb begin

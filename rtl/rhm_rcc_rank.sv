@@ -63,6 +63,7 @@ module rhm_rcc_rank
     output logic                        stat_hit_o,
     output logic                        stat_miss_o,
     output logic                        err_parity_o,
+    output logic                        corrected_o,
     output logic                        local_o,
     output logic                        loss_o
 );
@@ -118,7 +119,8 @@ module rhm_rcc_rank
   for (genvar w = 0; w < RCC_WAYS; w++) begin : g_way
     rhm_ram_1r1w #(
         .WIDTH($bits(rcc_entry_t)),
-        .DEPTH(RCC_SETS)
+        .DEPTH(RCC_SETS),
+        .ECC  (1'b1)
     ) u_ram (
         .clk_i,
         .rst_ni,
@@ -134,9 +136,6 @@ module rhm_rcc_rank
     );
   end
 
-  logic unused_rcorr;
-  assign unused_rcorr = ^ram_rcorr;
-
   // ---------------------------------------------------------------------------
   // Stage registers
 
@@ -144,8 +143,10 @@ module rhm_rcc_rank
   rcc_pipe_op_t sr_q;
 
   rcc_entry_t [RCC_WAYS-1:0] sr_ent;
+  logic [RCC_WAYS-1:0] sr_corr;
   logic [RCC_WAYS-1:0] sr_err;
   rcc_entry_t [RCC_WAYS-1:0] s1_ent_q;
+  logic [RCC_WAYS-1:0] s1_corr_q;
   logic [RCC_WAYS-1:0] s1_err_q;
 
   logic s1_valid_q;
@@ -158,6 +159,8 @@ module rhm_rcc_rank
   logic [RCC_WAYS-1:0] s2_way_q;
   logic [RCC_WAYS-1:0] s2_err_q;
   logic [RCC_WAYS-1:0] s2_stale_q;
+  logic [RCC_WAYS-1:0] s2_corr_q;
+  rcc_entry_t [RCC_WAYS-1:0] s2_ent_q;
   logic s2_careful_q;
   count_t s2_base_q;
   logic s2_lost_q;
@@ -294,14 +297,19 @@ module rhm_rcc_rank
     end
   end
 
-  // Way writes: the op's way, unreadable ways and stale ways of a scrub. An
-  // unreadable way becomes an empty entry that marks its set careful, and
-  // every entry written into a careful set carries the mark on, so it lasts
-  // until the epoch bit changes.
+  // Way writes: corrected ways, the op's way, unreadable ways and stale ways
+  // of a scrub. A corrected word is written back as read unless the op writes
+  // its way anyway. An unreadable way becomes an empty entry that marks its
+  // set careful, and every entry written into a careful set carries the mark
+  // on, so it lasts until the epoch bit changes.
   always_comb begin
     for (int w = 0; w < RCC_WAYS; w++) begin
       s2_we[w] = 1'b0;
       s2_wdata[w] = '0;
+      if (s2_valid_q && s2_corr_q[w]) begin
+        s2_we[w] = 1'b1;
+        s2_wdata[w] = s2_ent_q[w];
+      end
       if (s2_valid_q && s2_err_q[w]) begin
         s2_we[w] = 1'b1;
         s2_wdata[w].ebit = ebit_now;
@@ -399,15 +407,18 @@ module rhm_rcc_rank
 
   always_comb begin
     for (int w = 0; w < RCC_WAYS; w++) begin
-      sr_ent[w] = ram_rdata[w];
-      sr_err[w] = ram_rerr[w];
+      sr_ent[w]  = ram_rdata[w];
+      sr_corr[w] = ram_rcorr[w];
+      sr_err[w]  = ram_rerr[w];
       if (wprev_we_q[w] && wprev_set_q == sr_q.set) begin
-        sr_ent[w] = wprev_data_q[w];
-        sr_err[w] = 1'b0;
+        sr_ent[w]  = wprev_data_q[w];
+        sr_corr[w] = 1'b0;
+        sr_err[w]  = 1'b0;
       end
       if (s2_valid_q && s2_we[w] && s2_q.set == sr_q.set) begin
-        sr_ent[w] = s2_wdata[w];
-        sr_err[w] = 1'b0;
+        sr_ent[w]  = s2_wdata[w];
+        sr_corr[w] = 1'b0;
+        sr_err[w]  = 1'b0;
       end
     end
   end
@@ -415,6 +426,8 @@ module rhm_rcc_rank
   // ---------------------------------------------------------------------------
   // S1: forward, compare, look up
 
+  rcc_entry_t [RCC_WAYS-1:0] s1_ent;
+  logic [RCC_WAYS-1:0] s1_corr;
   logic [RCC_WAYS-1:0] s1_err;
   logic [RCC_WAYS-1:0] s1_hit;
   logic [RCC_WAYS-1:0] s1_stale;
@@ -446,6 +459,7 @@ module rhm_rcc_rank
       .op_i              (s1_q),
       .read_i            (s1_read_q),
       .ram_rdata_i       (s1_ent_q),
+      .ram_rcorr_i       (s1_corr_q),
       .ram_rerr_i        (s1_err_q),
       .s2_valid_i        (s2_valid_q),
       .s2_set_i          (s2_q.set),
@@ -466,6 +480,8 @@ module rhm_rcc_rank
       .wb_create_single_i(wb_create_single),
       .wb_create_line_i  (wb_create_line),
       .wb_repair_ready_i (wb_repair_ready),
+      .ent_o             (s1_ent),
+      .corr_o            (s1_corr),
       .err_o             (s1_err),
       .hit_o             (s1_hit),
       .stale_o           (s1_stale),
@@ -608,12 +624,15 @@ module rhm_rcc_rank
     s1_q <= sr_q;
     s1_read_q <= sr_valid_q && (sr_q.kind != PK_INIT);
     s1_ent_q <= sr_ent;
+    s1_corr_q <= sr_corr;
     s1_err_q <= sr_err;
     s2_q <= s1_q;
     s2_act_q <= s1_act;
     s2_way_q <= s1_way;
     s2_err_q <= s1_err;
     s2_stale_q <= s1_stale;
+    s2_corr_q <= s1_corr;
+    s2_ent_q <= s1_ent;
     s2_careful_q <= s1_careful;
     s2_base_q <= s1_base;
     s2_lost_q <= s1_lost;
@@ -785,6 +804,7 @@ module rhm_rcc_rank
   assign stat_hit_o = s2_valid_q && !s2_drop && s2_is_access && (s2_act_q == ACT_HIT);
   assign stat_miss_o = s2_valid_q && !s2_drop && s2_is_access && (s2_act_q != ACT_HIT);
   assign err_parity_o = s2_valid_q && (s2_err_q != '0);
+  assign corrected_o = s2_valid_q && (s2_corr_q != '0);
   assign local_o = err_parity_o || wb_failed;
   assign loss_o = epoch_i.boundary && scrub_q;
 

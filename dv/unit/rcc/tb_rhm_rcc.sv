@@ -221,6 +221,9 @@ module tb_rhm_rcc;
   int hits;
   int misses;
   int parity_pulses;
+  int corrected_pulses;
+  int local_pulses;
+  int single_inject_used;
   int line_pulses;
   int loss_pulses;
   int op_stall_cycles;
@@ -1011,7 +1014,8 @@ module tb_rhm_rcc;
       if ((err & ~(err_vec_t'(1) << ERR_RCC_PARITY) & ~(err_vec_t'(1) << ERR_RCT_LINE)) != '0) begin
         fail($sformatf("err_o bit outside the RCC's: %b", err));
       end
-      if ((stat & ~(stat_vec_t'(1) << STAT_RCC_HIT) & ~(stat_vec_t'(1) << STAT_RCC_MISS)) != '0) begin
+      if ((stat & ~(stat_vec_t'(1) << STAT_RCC_HIT) & ~(stat_vec_t'(1) << STAT_RCC_MISS) &
+           ~(stat_vec_t'(1) << STAT_RAM_CORRECTED) & ~(stat_vec_t'(1) << STAT_LOSS_LOCAL)) != '0) begin
         fail($sformatf("stat_o bit outside the RCC's: %b", stat));
       end
       if ((loss & ~(loss_vec_t'(1) << LOSS_RCC)) != '0)
@@ -1037,7 +1041,12 @@ module tb_rhm_rcc;
           if (is_careful(k)) careful_restart(rows[k], rows[k].pos.min() [0]);
         end
       end
+      // An uncorrectable way word is a local loss
+      if (err[ERR_RCC_PARITY] && !stat[STAT_LOSS_LOCAL])
+        fail("ERR_RCC_PARITY without STAT_LOSS_LOCAL");
       parity_pulses += int'(err[ERR_RCC_PARITY]);
+      corrected_pulses += int'(stat[STAT_RAM_CORRECTED]);
+      local_pulses += int'(stat[STAT_LOSS_LOCAL]);
       line_pulses += int'(err[ERR_RCT_LINE]);
       loss_pulses += int'(loss[LOSS_RCC]);
       hits += int'(stat[STAT_RCC_HIT]);
@@ -1365,6 +1374,20 @@ module tb_rhm_rcc;
     if (rd_errors + wr_errors > 0 && line_pulses == 0)
       fail("no ERR_RCT_LINE after failed accesses");
     if (ram_inject_used == 0 && parity_pulses != 0) fail("ERR_RCC_PARITY without injection");
+    if (single_inject_used == 0 && corrected_pulses != 0)
+      fail("STAT_RAM_CORRECTED without injection");
+    // Each injection damages at most the next word written in each way of
+    // each rank, and a corrected word is written back, so it is counted once
+    if (corrected_pulses > single_inject_used * RCC_WAYS * NUM_RANKS)
+      fail($sformatf("%0d STAT_RAM_CORRECTED pulses after %0d single-bit injections",
+                     corrected_pulses, single_inject_used));
+    // Failed writes of this epoch and unreadable way words are the local
+    // losses; the two ranks share the pulse
+    if (local_pulses > parity_pulses + wr_errors)
+      fail($sformatf("%0d STAT_LOSS_LOCAL pulses for %0d uncorrectable words and %0d failed writes",
+                     local_pulses, parity_pulses, wr_errors));
+    if (parity_pulses + wr_errors == 0 && local_pulses != 0)
+      fail("STAT_LOSS_LOCAL without an uncorrectable word or a failed write");
     if (ram_inject_used > 0 && parity_pulses == 0)
       fail($sformatf("no ERR_RCC_PARITY after %0d injections", ram_inject_used));
     if (loss_pulses != scrub_losses)
@@ -1374,9 +1397,10 @@ module tb_rhm_rcc;
     if (late_inc.size() != 0)
       fail($sformatf("%0d late increments of the previous epoch never reported", late_inc.size()));
     $display(
-        "tb_rhm_rcc %s seed %0d: %0d ops (%0d of an old epoch, %0d late INC, %0d late due reports), %0d INC, %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d losses, %0d probes",
+        "tb_rhm_rcc %s seed %0d: %0d ops (%0d of an old epoch, %0d late INC, %0d late due reports), %0d INC, %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d corrected, %0d local losses, %0d losses, %0d probes",
         test_name, seed, ops_accepted, ops_dropped, late_incs, late_events, incs_accepted, decs_accepted, events_accepted,
-        reads, writes, rd_errors, wr_errors, hits, misses, line_pulses, parity_pulses, loss_pulses,
+        reads, writes, rd_errors, wr_errors, hits, misses, line_pulses, parity_pulses, corrected_pulses,
+        local_pulses, loss_pulses,
         (probes.size() < max_probes) ? probes.size() : max_probes);
   endtask
 
@@ -2025,6 +2049,7 @@ module tb_rhm_rcc;
       int r;
       int pulses;
       int losses;
+      int locals;
       int writes_seen;
       longint rkey;
       longint rline;
@@ -2035,6 +2060,7 @@ module tb_rhm_rcc;
       rline = line_of_key(rkey);
       pulses = line_pulses;
       losses = loss_pulses;
+      locals = local_pulses;
       start = cycle;
       if (round % 2 == 0) begin
         settle(row_key(0, 2, other_line_row(r)));
@@ -2044,6 +2070,7 @@ module tb_rhm_rcc;
         settle(rkey);
         wait_read(rline, reads_prior);
         pulses = line_pulses;
+        locals = local_pulses;
         start = cycle;
         force_rd.push_back(CRSP_UNCORR);
         fail_writes[rline] = 1;
@@ -2062,6 +2089,11 @@ module tb_rhm_rcc;
       if (loss_pulses != losses)
         fail($sformatf(
              "rcc_repair_fails round %0d: %0d LOSS_RCC pulses", round, loss_pulses - losses));
+      // The failed INIT write and the failed repair are local losses, a
+      // failed read is not
+      if (local_pulses - locals != 1 + round % 2)
+        fail($sformatf("rcc_repair_fails round %0d: %0d STAT_LOSS_LOCAL pulses, expected %0d",
+                       round, local_pulses - locals, 1 + round % 2));
       if (line_pulses - pulses != 2)
         fail($sformatf("rcc_repair_fails round %0d: %0d ERR_RCT_LINE pulses", round,
                        line_pulses - pulses));
@@ -2259,6 +2291,26 @@ module tb_rhm_rcc;
     wr_err_pct = 0;
   endtask
 
+  // Single-bit errors at random positions of the way words are corrected and
+  // written back: no count changes, nothing is lost
+  task automatic test_ecc_single();
+    pool_sets(4, 48);
+    gen_on = 1'b1;
+    run(3000);
+    for (int i = 0; i < 12; i++) begin
+      @(negedge clk);
+      ram_inject.bit_pos = 8'($urandom_range(255));
+      ram_inject.single[RAMI_RCC] = 1'b1;
+      single_inject_used++;
+      @(negedge clk);
+      ram_inject.single[RAMI_RCC] = 1'b0;
+      run(1500);
+    end
+    if (corrected_pulses == 0) fail("no STAT_RAM_CORRECTED after single-bit injections");
+    if (parity_pulses != 0) fail("a single-bit error was reported as uncorrectable");
+    if (local_pulses != 0) fail("a single-bit error was counted as a local loss");
+  endtask
+
   task automatic test_parity();
     pool_sets(4, 48);
     gen_on = 1'b1;
@@ -2378,6 +2430,7 @@ module tb_rhm_rcc;
       "epoch": test_epoch();
       "errors": test_errors();
       "parity": test_parity();
+      "ecc_single": test_ecc_single();
       "backpressure": test_backpressure();
       "reset": test_reset();
       "full_rate": test_full_rate();
