@@ -38,8 +38,9 @@ Sizes
      - 4
 
 A cache entry holds a valid bit, the epoch bit of its count, a dirty bit, a
-careful bit (see Errors), a tag and the 8-bit count. Each way is one
-``rhm_ram_1r1w`` of ``RCC_SETS`` words, so every entry has its own parity bit. The set of row ``row`` in rank-local bank
+careful bit (see Errors), a tag and the 8-bit count, 25 bits in the full size.
+Each way is one ``rhm_ram_1r1w`` of ``RCC_SETS`` words with ``ECC`` set, so
+every entry has its own SECDED check bits (6 in the full size). The set of row ``row`` in rank-local bank
 ``bank`` is ``row[SET_W-1:0]`` XOR the bank placed in the top set bits
 (``({bank, SET_W zeros} >> RBANK_W)`` cut to ``SET_W`` bits), and the tag is
 ``{bank, row[ROW_W-1:SET_W]}``. The rows of one RCT line therefore sit in
@@ -102,11 +103,13 @@ Ports
      - per global bank, ACTs accepted whose count event has not been accepted
    * - ``ram_inject_i``
      - in
-     - bit ``RAMI_RCC`` goes to every way RAM
+     - ``multi`` and ``single`` of class ``RAMI_RCC``, with ``bit_pos``, go to
+       every way RAM
    * - ``err_o``, ``stat_o``, ``loss_o``
      - out
      - one-cycle pulses of ``ERR_RCC_PARITY``, ``ERR_RCT_LINE``, ``STAT_RCC_HIT``,
-       ``STAT_RCC_MISS``, ``LOSS_RCC``; every other bit is 0
+       ``STAT_RCC_MISS``, ``STAT_RAM_CORRECTED``, ``STAT_LOSS_LOCAL`` and
+       ``LOSS_RCC``; every other bit is 0
 
 All handshakes are valid/ready. ``op_ready_o`` and ``dec_ready_o`` depend on the
 valid and data of the same port in the same cycle. ``cnt_valid_o``,
@@ -192,7 +195,7 @@ any epoch (see ``doc/mitigation.rst``: the queue keeps a due row of an
 earlier epoch and dispatches it with its own epoch):
 
 * An ``RCC_INC`` whose row is still held by a cache entry of the previous
-  epoch bit (valid, not yet scrubbed or replaced, readable) adds one to
+  epoch bit (valid, not yet scrubbed or replaced, not uncorrectable) adds one to
   that entry, which keeps its epoch bit, and sends the event (row, c + 1) with
   the previous epoch number.
 * Any other ``RCC_INC`` of the previous epoch sends the event (row, t_h') with
@@ -407,29 +410,52 @@ line whose writes fail every time (a region error, say) keeps its slot until
 the next boundary, and if every slot is held so, S0 takes no operation and the
 GCT holds its ACTs until then.
 
-Uncorrectable way words
-~~~~~~~~~~~~~~~~~~~~~~~
+Way words
+~~~~~~~~~
 
-A way word read with a parity error pulses ``ERR_RCC_PARITY`` in the cycle its
-operation is in S2. We cannot trust its tag, so the row it held is unknown: it
-is one of the rows whose set is this set in this rank (with 512 sets, 8,192 of
-the rank's 4,194,304 rows in the full size). We bound the loss to those rows
-rather than enter the fail-safe. S2 writes the way as an empty entry with the
-careful bit set and the epoch bit of this epoch, and from then on the set is
-careful: a miss in it that no miss entry holds is served from t_h - 1 at once
-(rule 2 of Hits and misses). A row that is cached in another way, or in
-flight, keeps its own count, because the lost row was cached in the bad way
-and so was in neither place. An operation does not hit the bad way, and a
-fill or a served miss may take it. Every entry that S2 writes into a careful
-set carries the careful bit, so the mark survives replacements until the
-epoch bit changes. After a boundary the careful entries count as stale, and
-the scrub clears them with the other old entries.
+The way RAMs correct a single-bit error in the word they return, so the read
+stage registers the corrected word and the operation goes on as usual. S2
+then writes the corrected word back to its way, unless the operation writes
+that way anyway, so that the error is gone from the array too. This covers a
+hit in another way, a victim that is not replaced, a scrub read and every way
+that an operation only looks at. ``STAT_RAM_CORRECTED`` pulses once for the
+operation in S2, however many of its ways were corrected. The next operation
+on the set sees the written-back word through the forwarding, so one error is
+counted once. No count is lost.
+
+A word with two bits wrong is uncorrectable and pulses ``ERR_RCC_PARITY`` and
+``STAT_LOSS_LOCAL`` in the cycle its operation is in S2. We cannot trust its
+tag, so the row it held is unknown: it is one of the rows whose set is this
+set in this rank (with 512 sets, 8,192 of the rank's 4,194,304 rows in the
+full size). We bound the loss to those rows rather than enter the fail-safe.
+S2 writes the way as an empty entry with the careful bit set and the epoch
+bit of this epoch, and from then on the set is careful: a miss in it that no
+miss entry holds is served from t_h - 1 at once (rule 2 of Hits and misses). A
+row that is cached in another way, or in flight, keeps its own count, because
+the lost row was cached in the bad way and so was in neither place. An
+operation does not hit the bad way, and a fill or a served miss may take it.
+Every entry that S2 writes into a careful set carries the careful bit, so the
+mark survives replacements until the epoch bit changes. After a boundary the
+careful entries count as stale, and the scrub clears them with the other old
+entries.
 
 This costs at most one extra mitigation for each row of the set that is
 touched again in the epoch, where the fail-safe would run victim refreshes for
 every bank. ``LOSS_RCC`` therefore pulses only for a scrub that was not done
-before a boundary (Epoch boundary). Case ``rcc_parity`` injects these errors
-under random traffic.
+before a boundary (Epoch boundary).
+
+``STAT_LOSS_LOCAL`` also pulses for every failed write acknowledgement of this
+epoch, a repair included, because its line then holds counts we no longer
+know. A failed read does not pulse it. The two ranks share each bit, so losses
+of both ranks in one cycle show as one pulse.
+
+An injection (``ram_inject_i``) is held by every way RAM of both ranks until
+its next write. ``bit_pos`` counts the stored word from the count's bit 0: the
+count is bits 0 to 7, the tag 8 to 20, then careful (21), dirty (22), the
+epoch bit (23), valid (24) and the check bits (25 to 30), in the full size.
+The unit cases are ``rcc_ecc_single`` (single-bit errors at random positions:
+counts exact, every correction counted once) and ``rcc_parity`` (double-bit
+errors: careful sets).
 
 Throughput
 ----------
@@ -528,7 +554,7 @@ and Operations): it still drops an operation of the previous epoch, which
 its checks allow because they follow one epoch. The unit testbench checks
 the late reports instead (``rcc_epoch``, ``rcc_smoke``).
 
-The model leaves out: more than one set or way and the victim choice, parity
+The model leaves out: more than one set or way and the victim choice, way word
 errors, a second rank and the shared request register, ``RCC_INIT`` with t_h -
 1 and repeated initializations, partial group masks, the count-event FIFO and
 its back-pressure (events are taken at once), back-pressure on the request
