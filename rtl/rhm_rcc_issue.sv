@@ -41,10 +41,6 @@ module rhm_rcc_issue
     input logic                            sr_valid_i,
     input pipe_kind_e                      sr_kind_i,
     input rcc_line_t                       sr_line_i,
-    input logic                            s1_valid_i,
-    input pipe_kind_e                      s1_kind_i,
-    input logic                            s2_valid_i,
-    input pipe_kind_e                      s2_kind_i,
     input logic       [    MISS_CNT_W-1:0] miss_free_i,
     input logic       [      WB_CNT_W-1:0] slot_free_i,
     input logic       [RCC_EVT_USED_W-1:0] evt_used_i,
@@ -102,13 +98,29 @@ module rhm_rcc_issue
     return kind != PK_SCRUB;
   endfunction
 
+  // Classes of the ops in the read stage, S1 and S2 (bits 0 to 2). They move
+  // with the ops, which never stall, so the room below adds three flops
+  // rather than decoding the kinds of three stages.
+  logic [2:0] ahead_alloc_q;
+  logic [2:0] ahead_write_q;
+  logic [2:0] ahead_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_alloc_q <= '0;
+      ahead_write_q <= '0;
+      ahead_event_q <= '0;
+    end else begin
+      ahead_alloc_q <= {ahead_alloc_q[1:0], issue && may_alloc(issue_op.kind)};
+      ahead_write_q <= {ahead_write_q[1:0], issue && may_write(issue_op.kind)};
+      ahead_event_q <= {ahead_event_q[1:0], issue && may_event(issue_op.kind)};
+    end
+  end
+
   always_comb begin
-    inflight_alloc = 2'(sr_valid_i && may_alloc(sr_kind_i)) +
-        2'(s1_valid_i && may_alloc(s1_kind_i)) + 2'(s2_valid_i && may_alloc(s2_kind_i));
-    inflight_write = 2'(sr_valid_i && may_write(sr_kind_i)) +
-        2'(s1_valid_i && may_write(s1_kind_i)) + 2'(s2_valid_i && may_write(s2_kind_i));
-    inflight_event = 2'(sr_valid_i && may_event(sr_kind_i)) +
-        2'(s1_valid_i && may_event(s1_kind_i)) + 2'(s2_valid_i && may_event(s2_kind_i));
+    inflight_alloc = 2'(ahead_alloc_q[0]) + 2'(ahead_alloc_q[1]) + 2'(ahead_alloc_q[2]);
+    inflight_write = 2'(ahead_write_q[0]) + 2'(ahead_write_q[1]) + 2'(ahead_write_q[2]);
+    inflight_event = 2'(ahead_event_q[0]) + 2'(ahead_event_q[1]) + 2'(ahead_event_q[2]);
   end
 
   // Room for one more op of each class behind the ops in the read stage, S1
