@@ -4,7 +4,7 @@
 // step, in that order, except that the GCT takes turns with the others when
 // both wait. Late reports of miss entries of the previous epoch go before
 // all of them, and the GCT op waits while one is left, so that each such
-// report reaches S2 before any operation of the new epoch. An op is picked only when its line is not in the read stage and the miss
+// report reaches S2 before any operation of the new epoch. An op is picked only when its line is not in S1 and the miss
 // entries, write slots and event FIFO have room for it and for every op ahead
 // of it, so the later stages never stall. An RCC_INIT is issued once per line.
 `include "rhm_assert.svh"
@@ -38,9 +38,11 @@ module rhm_rcc_issue
     input count_t    late_incs_i,
 
     // Ops ahead and the room left
-    input logic                            sr_valid_i,
-    input pipe_kind_e                      sr_kind_i,
-    input rcc_line_t                       sr_line_i,
+    input logic                            s1_valid_i,
+    input pipe_kind_e                      s1_kind_i,
+    input rcc_line_t                       s1_line_i,
+    input logic                            s2_valid_i,
+    input pipe_kind_e                      s2_kind_i,
     input logic       [    MISS_CNT_W-1:0] miss_free_i,
     input logic       [      WB_CNT_W-1:0] slot_free_i,
     input logic       [RCC_EVT_USED_W-1:0] evt_used_i,
@@ -98,33 +100,16 @@ module rhm_rcc_issue
     return kind != PK_SCRUB;
   endfunction
 
-  // Classes of the ops in the read stage, S1 and S2 (bits 0 to 2). They move
-  // with the ops, which never stall, so the room below adds three flops
-  // rather than decoding the kinds of three stages.
-  logic [2:0] ahead_alloc_q;
-  logic [2:0] ahead_write_q;
-  logic [2:0] ahead_event_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ahead_alloc_q <= '0;
-      ahead_write_q <= '0;
-      ahead_event_q <= '0;
-    end else begin
-      ahead_alloc_q <= {ahead_alloc_q[1:0], issue && may_alloc(issue_op.kind)};
-      ahead_write_q <= {ahead_write_q[1:0], issue && may_write(issue_op.kind)};
-      ahead_event_q <= {ahead_event_q[1:0], issue && may_event(issue_op.kind)};
-    end
-  end
-
   always_comb begin
-    inflight_alloc = 2'(ahead_alloc_q[0]) + 2'(ahead_alloc_q[1]) + 2'(ahead_alloc_q[2]);
-    inflight_write = 2'(ahead_write_q[0]) + 2'(ahead_write_q[1]) + 2'(ahead_write_q[2]);
-    inflight_event = 2'(ahead_event_q[0]) + 2'(ahead_event_q[1]) + 2'(ahead_event_q[2]);
+    inflight_alloc = 2'(s1_valid_i && may_alloc(s1_kind_i)) +
+        2'(s2_valid_i && may_alloc(s2_kind_i));
+    inflight_write = 2'(s1_valid_i && may_write(s1_kind_i)) +
+        2'(s2_valid_i && may_write(s2_kind_i));
+    inflight_event = 2'(s1_valid_i && may_event(s1_kind_i)) +
+        2'(s2_valid_i && may_event(s2_kind_i));
   end
 
-  // Room for one more op of each class behind the ops in the read stage, S1
-  // and S2
+  // Room for one more op of each class behind the ops in S1 and S2
   logic alloc_room;
   logic write_room;
   logic event_room;
@@ -141,9 +126,9 @@ module rhm_rcc_issue
 
   // Ops to one line stay two cycles apart
   function automatic logic stall(input pipe_kind_e kind, input rcc_line_t line,
-                                 input logic ahead_valid, input pipe_kind_e ahead_kind,
-                                 input rcc_line_t ahead_line);
-    return ahead_valid && (ahead_kind != PK_SCRUB) && (kind != PK_SCRUB) && (line == ahead_line);
+                                 input logic s1_valid, input pipe_kind_e s1_kind,
+                                 input rcc_line_t s1_line);
+    return s1_valid && (s1_kind != PK_SCRUB) && (kind != PK_SCRUB) && (line == s1_line);
   endfunction
 
   // Candidates
@@ -200,23 +185,23 @@ module rhm_rcc_issue
   end
 
   assign gct_ok = !hold_i && op_valid_i && !late_valid_i && !stall(
-      gct_cand.kind, gct_cand.line, sr_valid_i, sr_kind_i, sr_line_i
+      gct_cand.kind, gct_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
       gct_cand.kind, alloc_room, write_room, event_room
   );
   assign fill_ok = !hold_i && fill_valid_i && !stall(
-      fill_cand.kind, fill_cand.line, sr_valid_i, sr_kind_i, sr_line_i
+      fill_cand.kind, fill_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
       PK_FILL, alloc_room, write_room, event_room
   );
   assign dec_ok = !hold_i && dec_valid_i && !stall(
-      dec_cand.kind, dec_cand.line, sr_valid_i, sr_kind_i, sr_line_i
+      dec_cand.kind, dec_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
       PK_DEC, alloc_room, write_room, event_room
   );
   assign scrub_ok = !hold_i && scrub_valid_i;
   assign late_ok = !hold_i && late_valid_i && !stall(
-      late_cand.kind, late_cand.line, sr_valid_i, sr_kind_i, sr_line_i
+      late_cand.kind, late_cand.line, s1_valid_i, s1_kind_i, s1_line_i
   ) && credits_ok(
       PK_LATE, alloc_room, write_room, event_room
   );

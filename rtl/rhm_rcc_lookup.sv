@@ -1,7 +1,7 @@
 // Row-count cache lookup of one rank (S1)
 //
-// The way entries registered after the read are updated with the way write of
-// S2 in this cycle, then compared with the op's tag. The row is looked up in
+// The way entries read in S0 are updated with the two way writes the read
+// could not see, then compared with the op's tag. The row is looked up in
 // the miss entries and its line in the write slots, and the op's action, its
 // base count and the way it takes are chosen for S2. A set that lost a count
 // (an unreadable way, or a way marked careful) serves every miss from t_h - 1.
@@ -25,11 +25,14 @@ module rhm_rcc_lookup
     input logic         [RCC_WAYS-1:0] ram_rcorr_i,
     input logic         [RCC_WAYS-1:0] ram_rerr_i,
 
-    // Way writes of this cycle
+    // Way writes of this and the last cycle
     input logic                      s2_valid_i,
     input set_t                      s2_set_i,
     input logic       [RCC_WAYS-1:0] s2_we_i,
     input rcc_entry_t [RCC_WAYS-1:0] s2_wdata_i,
+    input logic       [RCC_WAYS-1:0] wprev_we_i,
+    input set_t                      wprev_set_i,
+    input rcc_entry_t [RCC_WAYS-1:0] wprev_data_i,
     input logic       [RCC_WAYS-1:0] rot_i,
 
     // Miss entries
@@ -85,6 +88,11 @@ module rhm_rcc_lookup
       ent[w]    = ram_rdata_i[w];
       corr_o[w] = ram_rcorr_i[w] && read_i;
       err_o[w]  = ram_rerr_i[w] && read_i;
+      if (wprev_we_i[w] && wprev_set_i == op_i.set) begin
+        ent[w]    = wprev_data_i[w];
+        corr_o[w] = 1'b0;
+        err_o[w]  = 1'b0;
+      end
       if (s2_we_i[w] && s2_set_i == op_i.set && s2_valid_i) begin
         ent[w]    = s2_wdata_i[w];
         corr_o[w] = 1'b0;

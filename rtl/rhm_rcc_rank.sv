@@ -1,12 +1,11 @@
 // Row-count cache pipeline of one rank
 //
 // Ops enter S0, which picks one of GCT op, fill, decrement and scrub and reads
-// the set from the way RAMs. The read stage registers the checked ways with the
-// two writes the read could not see. S1 forwards the write of S2, compares the
-// tags and looks the row up in the miss entries and the write slots. S2
-// computes the count, writes the way and creates write-backs, miss entries and
-// count events. Ops to one RCT line are kept at least two cycles apart, so S1
-// never looks at state that the op in S2 is changing for its line.
+// the set from the way RAMs. S1 forwards the two writes the read could not see,
+// compares the tags and looks the row up in the miss entries and the write
+// slots. S2 computes the count, writes the way and creates write-backs, miss
+// entries and count events. Ops to one RCT line are kept at least two cycles
+// apart, so S1 never looks at state that the op in S2 is changing for its line.
 `include "rhm_assert.svh"
 
 module rhm_rcc_rank
@@ -138,16 +137,6 @@ module rhm_rcc_rank
 
   // ---------------------------------------------------------------------------
   // Stage registers
-
-  logic sr_valid_q;
-  rcc_pipe_op_t sr_q;
-
-  rcc_entry_t [RCC_WAYS-1:0] sr_ent;
-  logic [RCC_WAYS-1:0] sr_corr;
-  logic [RCC_WAYS-1:0] sr_err;
-  rcc_entry_t [RCC_WAYS-1:0] s1_ent_q;
-  logic [RCC_WAYS-1:0] s1_corr_q;
-  logic [RCC_WAYS-1:0] s1_err_q;
 
   logic s1_valid_q;
   rcc_pipe_op_t s1_q;
@@ -402,28 +391,6 @@ module rhm_rcc_rank
   assign s2_resolve = s2_drop && s2_q.kind == PK_INIT && s2_q.last_part;
 
   // ---------------------------------------------------------------------------
-  // Read stage: the ways as read, with the writes of S2 in the cycle of the
-  // read and in this cycle
-
-  always_comb begin
-    for (int w = 0; w < RCC_WAYS; w++) begin
-      sr_ent[w]  = ram_rdata[w];
-      sr_corr[w] = ram_rcorr[w];
-      sr_err[w]  = ram_rerr[w];
-      if (wprev_we_q[w] && wprev_set_q == sr_q.set) begin
-        sr_ent[w]  = wprev_data_q[w];
-        sr_corr[w] = 1'b0;
-        sr_err[w]  = 1'b0;
-      end
-      if (s2_valid_q && s2_we[w] && s2_q.set == sr_q.set) begin
-        sr_ent[w]  = s2_wdata[w];
-        sr_corr[w] = 1'b0;
-        sr_err[w]  = 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // S1: forward, compare, look up
 
   rcc_entry_t [RCC_WAYS-1:0] s1_ent;
@@ -458,13 +425,16 @@ module rhm_rcc_rank
       .valid_i           (s1_valid_q),
       .op_i              (s1_q),
       .read_i            (s1_read_q),
-      .ram_rdata_i       (s1_ent_q),
-      .ram_rcorr_i       (s1_corr_q),
-      .ram_rerr_i        (s1_err_q),
+      .ram_rdata_i       (ram_rdata),
+      .ram_rcorr_i       (ram_rcorr),
+      .ram_rerr_i        (ram_rerr),
       .s2_valid_i        (s2_valid_q),
       .s2_set_i          (s2_q.set),
       .s2_we_i           (s2_we),
       .s2_wdata_i        (s2_wdata),
+      .wprev_we_i        (wprev_we_q),
+      .wprev_set_i       (wprev_set_q),
+      .wprev_data_i      (wprev_data_q),
       .rot_i             (rot_next),
       .miss_row_hit_i    (miss_row_hit),
       .miss_line_hit_i   (miss_line_hit),
@@ -529,9 +499,11 @@ module rhm_rcc_rank
       .late_row_i      (miss_late_row),
       .late_ebit_i     (miss_late_ebit),
       .late_incs_i     (miss_late_incs),
-      .sr_valid_i      (sr_valid_q),
-      .sr_kind_i       (sr_q.kind),
-      .sr_line_i       (sr_q.line),
+      .s1_valid_i      (s1_valid_q),
+      .s1_kind_i       (s1_q.kind),
+      .s1_line_i       (s1_q.line),
+      .s2_valid_i      (s2_valid_q),
+      .s2_kind_i       (s2_q.kind),
       .miss_free_i     (miss_free_count),
       .slot_free_i     (wb_free_count),
       .evt_used_i      (evt_used),
@@ -572,10 +544,10 @@ module rhm_rcc_rank
 
   assign scrub_restart = epoch_i.boundary;
 
-  // The scrub position moves on when its step is in the read stage, so the late
-  // pick in S0 only has to stop the walk. A step there right after a restart
-  // belongs to the old walk.
-  assign scrub_advance = sr_valid_q && sr_q.kind == PK_SCRUB && !scrub_fresh_q;
+  // The scrub position moves on when its step is in S1, so the late pick in S0
+  // only has to stop the walk. A step in S1 right after a restart belongs to
+  // the old walk.
+  assign scrub_advance = s1_valid_q && s1_q.kind == PK_SCRUB && !scrub_fresh_q;
   assign scrub_set = scrub_set_q + set_t'(scrub_advance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,7 +557,6 @@ module rhm_rcc_rank
       scrub_q <= 1'b0;
       scrub_set_q <= '0;
       scrub_fresh_q <= 1'b0;
-      sr_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       wprev_we_q <= '0;
@@ -607,8 +578,7 @@ module rhm_rcc_rank
           scrub_q <= 1'b0;
         end
       end
-      sr_valid_q <= issue;
-      s1_valid_q <= sr_valid_q;
+      s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
       wprev_we_q <= sweep_q ? '0 : s2_we;
       rot_q <= rot_next;
@@ -616,12 +586,8 @@ module rhm_rcc_rank
   end
 
   always_ff @(posedge clk_i) begin
-    sr_q <= issue_op;
-    s1_q <= sr_q;
-    s1_read_q <= sr_valid_q && (sr_q.kind != PK_INIT);
-    s1_ent_q <= sr_ent;
-    s1_corr_q <= sr_corr;
-    s1_err_q <= sr_err;
+    s1_q <= issue_op;
+    s1_read_q <= issue && (issue_op.kind != PK_INIT);
     s2_q <= s1_q;
     s2_act_q <= s1_act;
     s2_way_q <= s1_way;

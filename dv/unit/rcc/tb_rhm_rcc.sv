@@ -142,12 +142,12 @@ module tb_rhm_rcc;
   dec_t dec_queue[$];
 
   // Model
-  // A decrement is judged in S1, two cycles after it is taken, against the
-  // epoch the cache registered one cycle late. A boundary in either cycle
-  // after it is taken therefore drops it. The model applies it in the second,
-  // still ahead of any op of its line, because S0 holds such an op back while
-  // the decrement is in the read stage.
-  localparam int DEC_JUDGED_CYCLES = 2;
+  // A decrement is judged in S2, two cycles after it is taken, against the
+  // epoch the cache registered one cycle late. A boundary in the cycle after
+  // it is taken therefore drops it. The model applies it in that cycle, still
+  // ahead of any op of its line, because S0 holds such an op back while the
+  // decrement is in S1.
+  localparam int DEC_JUDGED_CYCLES = 1;
   typedef struct {
     dec_t   value;
     longint taken;
