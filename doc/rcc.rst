@@ -207,9 +207,9 @@ earlier epoch and dispatches it with its own epoch):
   its value is ``t_g`` or ``t_h - 1`` of that epoch, below t_h', so it makes
   no row due. Its ACT is taken off ``unres_o``.
 * A decrement of the previous epoch is dropped, as below. Its ``dec.epoch`` is
-  compared with the epoch in S1, which the cache registers one cycle late, so
-  a decrement taken in either of the two cycles before a boundary is dropped
-  too. This only leaves the count high.
+  compared with the epoch in S2, which the cache registers one cycle late, so
+  a decrement taken in the cycle before a boundary is dropped too. This only
+  leaves the count high.
 
 No increment is dropped without an event. The cache never checks that an
 ``RCC_INC`` follows the ``RCC_INIT`` of its group. A row whose count is in no
@@ -277,30 +277,30 @@ taking the dispatched amount off it could leave the row below its true count.
 Ordering and hazards
 --------------------
 
-Each rank's pipeline has four stages. S0 picks an operation and reads the set
-from every way. The read stage registers the way words as the RAMs return
-them, checked and corrected. S1 compares the tags, and looks the row up in the
-miss entries and the line in the write slots. S2 computes the count with one
-add or subtract, writes the way and creates write-backs, miss entries and
-events. The ways are read in every cycle, and S1 uses the read only for an
-operation that needs it, so the late pick in S0 reaches only the read
-address. The read stage keeps the check of the way words out of S1, which
-starts from flops. S0 is
-``rhm_rcc_issue`` and S1 is ``rhm_rcc_lookup``. The read stage, S2, the way
-RAMs and the scrub stay in ``rhm_rcc_rank``, which also holds the miss entries
+Each rank's pipeline has three stages. S0 picks an operation and reads the set
+from every way. S1 compares the tags, and looks the row up in the miss entries
+and the line in the write slots. S2 computes the count with one add or
+subtract, writes the way and creates write-backs, miss entries and events.
+The ways are read in every cycle, and S1 uses the read only for an operation
+that needs it, so the late pick in S0 reaches only the read address. The
+SECDED check of the way words lies at the start of S1, between the RAM
+outputs and the tag compare. In ``make synth`` of the full build that path
+from the macros to S2's registers had about 10 ps of slack at the slow
+corner, where the worst paths of the cache start elsewhere. S0 is
+``rhm_rcc_issue`` and S1 is ``rhm_rcc_lookup``. S2, the way RAMs and the
+scrub stay in ``rhm_rcc_rank``, which also holds the miss entries
 (``rhm_rcc_miss``), the write slots (``rhm_rcc_wbuf``) and the event FIFO with
 the unresolved counts (``rhm_rcc_count``).
 
 * Two operations on the same RCT line are never in S1 and S2 together. S0 holds
-  back an operation whose line is in the read stage. Operations on other lines
-  of the same set follow each other every cycle. The read stage takes the set
-  from the write of S2 in its own cycle and in the cycle of the read, which
-  the RAM read could not see, and S1 from the write of S2 in its cycle.
+  back an operation whose line is in S1. Operations on other lines of the same
+  set follow each other every cycle, and S1 takes the set from the write of S2
+  and from the write of the cycle before, which its RAM read could not see.
 * S1 counts the write-back that S2 creates in the same cycle, and a repair
   placed in the same cycle, as writes to their lines.
 * S0 issues an operation only when the miss entries, write slots and event FIFO
-  have room for it and for every operation ahead of it, so the later stages
-  never stall.
+  have room for it and for every operation ahead of it, so S1 and S2 never
+  stall.
 * S0 takes fills, decrements and the scrub in that order, and alternates
   between them and the GCT stream when both wait, so a GCT operation waits at
   most one cycle for them while resources allow. An ``RCC_INIT`` takes one S0
@@ -325,7 +325,7 @@ before, and when the cache is idle the last event reports them all. Events of
 different rows may come in another order than their operations, because a hit
 can pass a miss. A merged fill sends one event for all its operations. A
 decrement sends an event even when the count does not change. Each event
-leaves ``cnt_valid_o`` at the earliest 4 cycles after its operation was
+leaves ``cnt_valid_o`` at the earliest 3 cycles after its operation was
 accepted.
 
 ``unres_o`` of a bank goes up by one for each accepted GCT operation (an
@@ -413,8 +413,8 @@ GCT holds its ACTs until then.
 Way words
 ~~~~~~~~~
 
-The way RAMs correct a single-bit error in the word they return, so the read
-stage registers the corrected word and the operation goes on as usual. S2
+The way RAMs correct a single-bit error in the word they return, so S1
+compares the corrected word and the operation goes on as usual. S2
 then writes the corrected word back to its way, unless the operation writes
 that way anyway, so that the error is gone from the array too. This covers a
 hit in another way, a victim that is not replaced, a scrub read and every way
@@ -460,21 +460,22 @@ errors: careful sets).
 Throughput
 ----------
 
-S0 takes a GCT operation in every cycle unless its line is in the read stage,
-so on hits the cache keeps up with the fastest ACT stream of a rank (one ACT
-every two cycles). An operation adds to ``unres_o`` of its bank from the cycle after it
-is accepted until the second cycle after its event is taken, 5 cycles for a
+S0 takes a GCT operation in every cycle unless its line is in S1, so on hits
+the cache keeps up with the fastest ACT stream of a rank (one ACT every two
+cycles). An operation adds to ``unres_o`` of its bank from the cycle after it
+is accepted until the second cycle after its event is taken, 4 cycles for a
 hit whose event is taken at once.
 
 ``rhm_mitq`` holds a bank once a second ACT arrives before the bank was idle,
 and a bank is idle only when the GCT, this cache and the queue's own event
-stages hold nothing of it. An ACT keeps its bank busy for about 11 cycles
-(about 4 in the GCT, 4 until its event leaves this cache and 2 in the queue's
-event stages). In the hot-row window of ``top_dr11``, where every hot row hits
-and a bank may see an ACT every 8 cycles, that hold is what lowers act_allow.
-With the read stage the worst bank's act_allow is low on 20.6% of the window
-(10.4% without it), at 0.838 demand ACTs per cycle either way, and the uniform
-window stays at 0%.
+stages hold nothing of it. In the ``top_dr11`` test, where every hot row hits
+and a bank may see an ACT every 8 cycles, that hold is the only one that
+lowers act_allow, because an ACT keeps its bank busy for about 10 cycles
+(about 4 in the GCT, 3 until its event leaves this cache and 2 in the queue's
+event stages), and the test reaches 0.58 demand ACTs per cycle. Offering an
+event from S2 when the FIFO is empty saves one of those cycles, and in a trial
+raised the rate to 0.60, which is not enough, so the cache keeps its 3-cycle
+event latency.
 
 Model
 -----
