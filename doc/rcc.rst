@@ -37,9 +37,10 @@ Sizes
      - 4
      - 4
 
-A cache entry holds a valid bit, the epoch bit of its count, a dirty bit, a tag
-and the 8-bit count. Each way is one ``rhm_ram_1r1w`` of ``RCC_SETS`` words, so
-every entry has its own parity bit. The set of row ``row`` in rank-local bank
+A cache entry holds a valid bit, the epoch bit of its count, a dirty bit, a
+careful bit (see Errors), a tag and the 8-bit count, 25 bits in the full size.
+Each way is one ``rhm_ram_1r1w`` of ``RCC_SETS`` words with ``ECC`` set, so
+every entry has its own SECDED check bits (6 in the full size). The set of row ``row`` in rank-local bank
 ``bank`` is ``row[SET_W-1:0]`` XOR the bank placed in the top set bits
 (``({bank, SET_W zeros} >> RBANK_W)`` cut to ``SET_W`` bits), and the tag is
 ``{bank, row[ROW_W-1:SET_W]}``. The rows of one RCT line therefore sit in
@@ -102,11 +103,13 @@ Ports
      - per global bank, ACTs accepted whose count event has not been accepted
    * - ``ram_inject_i``
      - in
-     - bit ``RAMI_RCC`` goes to every way RAM
+     - ``multi`` and ``single`` of class ``RAMI_RCC``, with ``bit_pos``, go to
+       every way RAM
    * - ``err_o``, ``stat_o``, ``loss_o``
      - out
      - one-cycle pulses of ``ERR_RCC_PARITY``, ``ERR_RCT_LINE``, ``STAT_RCC_HIT``,
-       ``STAT_RCC_MISS``, ``LOSS_RCC``; every other bit is 0
+       ``STAT_RCC_MISS``, ``STAT_RAM_CORRECTED``, ``STAT_LOSS_LOCAL`` and
+       ``LOSS_RCC``; every other bit is 0
 
 All handshakes are valid/ready. ``op_ready_o`` and ``dec_ready_o`` depend on the
 valid and data of the same port in the same cycle. ``cnt_valid_o``,
@@ -177,7 +180,7 @@ Let c be the row's current count. Counts saturate at 255 (``COUNT_MAX``) and at
      - (row, v), for the row of the op
      - ``GROUP_LINES`` writes of v, without a read
    * - decrement by a, ``dec.epoch`` equal to ``epoch``
-     - max(c - a, 0)
+     - max(c - a, 0), or t_h - 1 when the miss is served from t_h - 1
      - (row, new count)
      - a read of the row's line on a miss
    * - decrement of another epoch
@@ -192,7 +195,7 @@ any epoch (see ``doc/mitigation.rst``: the queue keeps a due row of an
 earlier epoch and dispatches it with its own epoch):
 
 * An ``RCC_INC`` whose row is still held by a cache entry of the previous
-  epoch bit (valid, not yet scrubbed or replaced, no parity error) adds one to
+  epoch bit (valid, not yet scrubbed or replaced, not uncorrectable) adds one to
   that entry, which keeps its epoch bit, and sends the event (row, c + 1) with
   the previous epoch number.
 * Any other ``RCC_INC`` of the previous epoch sends the event (row, t_h') with
@@ -232,7 +235,9 @@ entry dirty.
 A miss is handled by the first rule that applies:
 
 1. The row is in a miss entry. The operation is merged into the entry.
-2. The line has writes in the write slots (queued or not yet acknowledged).
+2. The set is careful (see Errors). The miss is served from t_h - 1 at once,
+   without a read.
+3. The line has writes in the write slots (queued or not yet acknowledged).
    If the only one is an initialization or repair of this epoch whose mask
    covers the row, the miss is served from its value at once, without a read.
    If the only pending write is a repair still waiting for a slot (see Errors),
@@ -241,9 +246,9 @@ A miss is handled by the first rule that applies:
    its fill, until it is placed in a write slot. Otherwise a miss entry is
    allocated that waits until those writes are acknowledged and then reads the
    line.
-3. Another miss entry of this epoch owns a read of the line that has not been
+4. Another miss entry of this epoch owns a read of the line that has not been
    answered. The new entry shares that read.
-4. A new miss entry reads the line.
+5. A new miss entry reads the line.
 
 A miss served from a write is placed in the cache at once, dirty, like a fill.
 When the read comes back, every entry waiting on it takes its row's byte, one
@@ -259,11 +264,15 @@ A fill or a miss served from a write takes a way: the first way with no entry
 of this epoch, else the first clean way, else the next way of a rotating
 pointer. A dirty entry of this epoch that is replaced is written back.
 
-Rule 2 is the fix for a case the review raised. Row Y is served from T_G while
+Rule 3 is the fix for a case the review raised. Row Y is served from T_G while
 its group's initializing write is outstanding, counts up, is evicted, and its
 write-back queues behind the initialization. Without the fix its next miss is
 served from T_G again and its increments are lost. With it the miss waits for
 the write-back and reads the line (test case ``rcc_wb_behind_init``).
+
+A decrement whose miss is served from t_h - 1 (rules 2 and 3) leaves the count
+at t_h - 1. That value stands for a count we lost, which may be above it, and
+taking the dispatched amount off it could leave the row below its true count.
 
 Ordering and hazards
 --------------------
@@ -273,7 +282,11 @@ from every way. S1 compares the tags, and looks the row up in the miss entries
 and the line in the write slots. S2 computes the count with one add or
 subtract, writes the way and creates write-backs, miss entries and events.
 The ways are read in every cycle, and S1 uses the read only for an operation
-that needs it, so the late pick in S0 reaches only the read address. S0 is
+that needs it, so the late pick in S0 reaches only the read address. The
+SECDED check of the way words lies at the start of S1, between the RAM
+outputs and the tag compare. In ``make synth`` of the full build that path
+from the macros to S2's registers had about 10 ps of slack at the slow
+corner, where the worst paths of the cache start elsewhere. S0 is
 ``rhm_rcc_issue`` and S1 is ``rhm_rcc_lookup``. S2, the way RAMs and the
 scrub stay in ``rhm_rcc_rank``, which also holds the miss entries
 (``rhm_rcc_miss``), the write slots (``rhm_rcc_wbuf``) and the event FIFO with
@@ -362,7 +375,8 @@ At ``epoch_i.boundary`` the epoch bit changes, and from then on:
   after an initialization of the new epoch; writes already sent complete, and
   a new write to their line waits for them,
 * a scrub walks every set in free S0 cycles and invalidates entries of the old
-  epoch bit, so that no entry survives to alias two epochs later.
+  epoch bit, careful entries included, so that no entry survives to alias two
+  epochs later.
 
 The scrub needs ``RCC_SETS`` free S0 cycles. The next boundary must not come
 before it is done, which an assertion checks. If it does, ``LOSS_RCC`` pulses and
@@ -388,19 +402,60 @@ A write acknowledgement with a failing status also pulses ``ERR_RCT_LINE``. A
 write of this epoch is then turned into a repair in its own slot, with max(t_h
 - 1, its value) in every byte except the bytes of other write-backs of the
 line, and sent again after every write to the line queued before the failure.
-If a repair fails in turn, ``LOSS_RCC`` pulses and the slot is freed. A failed
-write of an old epoch is freed.
+A repair that fails is turned into a repair again in the same way, as often as
+it takes. Until it lands it serves the misses of its line like any repair, so
+the rows of that line, and no others, are reported at t_h - 1 or above when
+they are next touched. A failed write of an old epoch is freed. Note that a
+line whose writes fail every time (a region error, say) keeps its slot until
+the next boundary, and if every slot is held so, S0 takes no operation and the
+GCT holds its ACTs until then.
 
-A way read with a parity error pulses ``ERR_RCC_PARITY`` and ``LOSS_RCC`` in the
-cycle its operation is in S2, and the entry is rewritten as valid, dirty and of
-this epoch, with its tag as read and count t_h - 1. If its tag matches the
-operation's row, the operation uses t_h - 1 as c. If the operation replaces
-that way instead (the rotating choice), the entry is written back with
-t_h - 1 for the row of its tag as read, like any dirty entry, so that its
-next miss does not read an older count from the RCT (case ``rcc_parity``,
-which found it once the RAM wrappers began to hold an injection until each
-way's next write). ``LOSS_RCC`` is raised because
-the flipped bit may be in the tag, and then some other row's count is gone.
+Way words
+~~~~~~~~~
+
+The way RAMs correct a single-bit error in the word they return, so S1
+compares the corrected word and the operation goes on as usual. S2
+then writes the corrected word back to its way, unless the operation writes
+that way anyway, so that the error is gone from the array too. This covers a
+hit in another way, a victim that is not replaced, a scrub read and every way
+that an operation only looks at. ``STAT_RAM_CORRECTED`` pulses once for the
+operation in S2, however many of its ways were corrected. The next operation
+on the set sees the written-back word through the forwarding, so one error is
+counted once. No count is lost.
+
+A word with two bits wrong is uncorrectable and pulses ``ERR_RCC_PARITY`` and
+``STAT_LOSS_LOCAL`` in the cycle its operation is in S2. We cannot trust its
+tag, so the row it held is unknown: it is one of the rows whose set is this
+set in this rank (with 512 sets, 8,192 of the rank's 4,194,304 rows in the
+full size). We bound the loss to those rows rather than enter the fail-safe.
+S2 writes the way as an empty entry with the careful bit set and the epoch
+bit of this epoch, and from then on the set is careful: a miss in it that no
+miss entry holds is served from t_h - 1 at once (rule 2 of Hits and misses). A
+row that is cached in another way, or in flight, keeps its own count, because
+the lost row was cached in the bad way and so was in neither place. An
+operation does not hit the bad way, and a fill or a served miss may take it.
+Every entry that S2 writes into a careful set carries the careful bit, so the
+mark survives replacements until the epoch bit changes. After a boundary the
+careful entries count as stale, and the scrub clears them with the other old
+entries.
+
+This costs at most one extra mitigation for each row of the set that is
+touched again in the epoch, where the fail-safe would run victim refreshes for
+every bank. ``LOSS_RCC`` therefore pulses only for a scrub that was not done
+before a boundary (Epoch boundary).
+
+``STAT_LOSS_LOCAL`` also pulses for every failed write acknowledgement of this
+epoch, a repair included, because its line then holds counts we no longer
+know. A failed read does not pulse it. The two ranks share each bit, so losses
+of both ranks in one cycle show as one pulse.
+
+An injection (``ram_inject_i``) is held by every way RAM of both ranks until
+its next write. ``bit_pos`` counts the stored word from the count's bit 0: the
+count is bits 0 to 7, the tag 8 to 20, then careful (21), dirty (22), the
+epoch bit (23), valid (24) and the check bits (25 to 30), in the full size.
+The unit cases are ``rcc_ecc_single`` (single-bit errors at random positions:
+counts exact, every correction counted once) and ``rcc_parity`` (double-bit
+errors: careful sets).
 
 Throughput
 ----------
@@ -451,7 +506,7 @@ for the lost count. With that fix the model at 3 ACTs explores 526,429 states
 with no error in about 200 s. At 4 ACTs it ran past 10 minutes without an
 error, which is past the model budget. The smaller
 run without decrements, errors and boundaries (129,885 states) passes with and
-without the fix of rule 2, because two write slots cannot hold both
+without the fix of rule 3, because two write slots cannot hold both
 initializing writes and the write-back, so the review case is covered by the
 smoke test rather than by the model.
 
@@ -464,7 +519,7 @@ What the model found, each now a test case:
      - Fix
      - Case
    * - the miss served from T_G a second time (rule without the fix)
-     - rule 2 of Hits and misses
+     - rule 3 of Hits and misses
      - ``rcc_wb_behind_init``
    * - a failed read waited for a write slot while holding the response
        register, and the acknowledgements that free slots were behind it
@@ -500,7 +555,7 @@ and Operations): it still drops an operation of the previous epoch, which
 its checks allow because they follow one epoch. The unit testbench checks
 the late reports instead (``rcc_epoch``, ``rcc_smoke``).
 
-The model leaves out: more than one set or way and the victim choice, parity
+The model leaves out: more than one set or way and the victim choice, way word
 errors, a second rank and the shared request register, ``RCC_INIT`` with t_h -
 1 and repeated initializations, partial group masks, the count-event FIFO and
 its back-pressure (events are taken at once), back-pressure on the request
