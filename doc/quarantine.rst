@@ -45,11 +45,10 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
      - Action
      - Waits for
    * - 1 Hold
-     - rhm_remap parks every new request to X and every request to X that
-       reaches a compare point (see below). A walk of X in flight is marked
-       to be discarded.
-     - no request to X left in the three pipeline stages, for at most
-       ``HOLD_TIMEOUT`` (512) cycles
+     - The job leaves for victim refresh (see Jobs). rhm_remap parks every
+       new request to X and every request to X that reaches a compare point
+       (see below). A walk of X in flight is marked to be discarded.
+     - no request to X left in the three pipeline stages
    * - 2 Copy read
      - P is read as one row burst into the copy buffer. The front end
        performs it after every earlier request-path transfer to P.
@@ -75,18 +74,24 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
    * - 8 Old RPT
      - If P is a slot, RPT[P] is cleared in both copies.
      - both acknowledgements
-   * - 9 Victims
-     - The victims of P are refreshed once.
-     -
 
-A request to X that has reached ``req_o`` stays there until the front end
-takes it, and the front end may hold it back while its own queue is full of
-demand for X's bank, which waits for act_allow and so for this very move. To
-avoid that deadlock, a move that has waited ``HOLD_TIMEOUT`` cycles at step 1
-is abandoned as under Copy below, before anything is copied: the install
-names X's present location, the hold is dropped, and a job goes to victim
-refresh, which needs only the injection port. An abandoned return is tried
-again by the drain.
+The victims of P are refreshed at step 1 and not after the move, because
+of the request path. A request to X that has reached ``req_o`` stays there
+until the front end takes it, and the front end may hold it back while its
+queue is full of demand for X's bank. That demand waits for act_allow, which
+rhm_mitq keeps low while the job is in flight. Once the job's refresh ACTs
+are seen, the job retires, the bank's demand goes on and the front end takes
+the request, so the hold ends. The install of step 6 waits on the request
+path in the same way, because rhm_remap writes X's filter bit only while its
+first stage is empty. Neither wait has a time limit. For example, a row
+hammered back to back is due with 64 requests to its bank queued in the front
+end and one more to the row on ``req_o``: its move holds the row, its
+refresh runs, the queue drains and the copy starts a few hundred cycles
+later.
+
+The copy read of P, and any demand ACT of X that was queued in the front end,
+now follow the refresh. The tracker counts them toward P's next mitigation
+like any other ACT.
 
 Pointer writes and their acknowledgements may complete in any order, and
 rhm_meta may hold any of them for a long time because its table row is due.
@@ -235,11 +240,21 @@ Jobs
 
 ``job_take_o`` is a register that is 1 when all of the following held in
 the previous cycle: the start has ended, fail-safe mode is off,
-``quar_cfg_i.enable`` is 1, the job register is empty, the sequencer is idle,
-the current half takes migrations and is not full, and the admission test
-below passes. rhm_mitq then routes a due job here instead of to rhm_vref.
-A job is taken into a one-entry register whenever ``job_ready_o`` is 1, and
-it waits there while a move or a return is running.
+``quar_cfg_i.enable`` is 1, the job register is empty and no job arrived,
+the sequencer is idle and starts no other work, the current half takes
+migrations and is not full, and the admission test below passes. rhm_mitq
+then routes a due job here instead of to rhm_vref, and the job arrives in
+the one-entry job register one cycle after the take.
+
+Because of that cycle, the sequencer starts a repair, a clear or a drain
+step only in a cycle in which ``job_take_o`` is 0 and no job arrives. When
+such work is waiting, ``job_take_o`` is 1 for one cycle and then 0 for one
+cycle before the work starts (it is not raised at all while no move is
+allowed), so jobs still get in between the returns of a drain. A job is
+therefore never in the register while the engine runs other work. This
+matters because a job in flight keeps act_allow of its bank low, and a clear
+or a return can wait for the front end to take a request, which may need
+that bank's demand to go on first.
 
 The job's bank and row name the location P that is due. A row in
 ``[quar_base, quar_base + 2 * QUAR_ROWS_PER_HALF)`` is slot ``s = (row -
@@ -273,9 +288,11 @@ mode is off, ``quar_cfg_i.enable`` is 1, the current half is free or in use
 and not full, and the admission test passes. Otherwise the job goes to
 victim refresh and ``STAT_QUAR_REFUSED`` pulses. A job that goes to victim
 refresh leaves on ``vref_o`` unchanged except for kind ``MIT_VREF``. A job
-whose move runs leaves on ``vref_o`` in the same form at step 9, after the
-old RPT entry is cleared. So every job that is taken leaves on ``vref_o``
-exactly once, and rhm_vref's retirement of its id retires it in rhm_mitq.
+whose move runs leaves on ``vref_o`` in the same form at step 1 of its move,
+as soon as the output register is free, and the move goes on without
+waiting for it. The move ends only after the job has left. So every job that
+is taken leaves on ``vref_o`` exactly once, and rhm_vref's retirement of its
+id retires it in rhm_mitq, usually while the move is still copying.
 
 The victim-refresh output is a register. The engine's own jobs go first and
 rhm_mitq's pass-through jobs take the other cycles. The engine sends at most
@@ -376,8 +393,9 @@ and it is not read again. A read answered ``CRSP_TIMEOUT`` or
 have been answered: the pointer writes are skipped, the install names the
 row's present location (``INSTALL_RETURN`` for a home row, ``INSTALL_MOVE``
 with P for a slot), and the hold is released. The slot taken for it stays
-unused. A job then goes to victim refresh. A return is tried again at once,
-because the drain reads the same RPT line again after every return.
+unused, and the job has already left for victim refresh at step 1. A return
+is tried again at once, because the drain reads the same RPT line again after
+every return.
 
 Pointer accesses
 ~~~~~~~~~~~~~~~~
@@ -417,8 +435,8 @@ sequencer is idle, and a job waiting in the job register goes first.
 
 A return is a move with S = X's home and no step 4: the copy, FPT[X] cleared
 in both copies, ``INSTALL_RETURN``, the release and RPT[s] cleared in both
-copies. It has no job and no step 9, because the slot is an ordinary row for
-the tracker. ``STAT_RETURN`` pulses when it ends.
+copies. It has no job and so no victim refresh, because the slot is an
+ordinary row for the tracker. ``STAT_RETURN`` pulses when it ends.
 
 Reports
 ~~~~~~~
@@ -429,7 +447,8 @@ Reports
    * - Bit
      - Pulses when
    * - ``STAT_MIGRATE``
-     - a migration or onward move reaches step 9
+     - a migration or onward move ends, after step 8 and after its job has
+       left
    * - ``STAT_RETURN``
      - a return clears its old RPT entry
    * - ``STAT_PTR_REPAIR``
@@ -468,8 +487,6 @@ Errors
      - the line is written to S with ``poison`` set
    * - copy line timed out or refused, or copy write not acknowledged OK
      - the move is abandoned before its pointer writes, as under Copy
-   * - row still in the request path ``HOLD_TIMEOUT`` cycles after the hold
-     - the move is abandoned before its copy, as under Steps of a move
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
        name them, and the halves concerned are lost

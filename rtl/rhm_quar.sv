@@ -2,10 +2,10 @@
 //
 // Jobs from rhm_mitq name a due location. We read what it holds and either
 // move its row into the next slot of the current half or send the job to
-// victim refresh. A move holds the row in rhm_remap, copies it through the
-// copy buffer, writes the pointer tables in the order that keeps a warm start
-// safe, installs the new translation and releases the row, and a job leaves
-// for victim refresh only after its move. Between jobs the sequencer rewrites
+// victim refresh. A move sends the job to victim refresh first, then holds the
+// row in rhm_remap, copies it through the copy buffer, writes the pointer
+// tables in the order that keeps a warm start safe, installs the new
+// translation and releases the row. Between jobs the sequencer rewrites
 // pointer lines that rhm_remap found bad, clears drained halves and returns
 // the rows of the half drained in this epoch, one move at a time.
 `include "rhm_assert.svh"
@@ -200,19 +200,6 @@ module rhm_quar
 
   assign cur = epoch_i.epoch[0];
 
-  // Take: routing a job here is worth it now
-  logic take_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_q <= 1'b0;
-    end else begin
-      take_q <= open_q && can_move && state_q == Q_IDLE && !job_valid_q && !job_in;
-    end
-  end
-
-  assign job_take_o = take_q;
-
   // Pointer-access unit and copy engine on CLIENT_COPY
   logic ptr_valid;
   logic ptr_ready;
@@ -281,7 +268,7 @@ module rhm_quar
   logic move_failed_q;
   logic moved_q;
   mit_job_t move_mit_q;
-  hold_wait_t hold_wait_q;
+  logic job_owed_q;
   row_addr_t src_row;
   row_addr_t dst_row;
 
@@ -405,6 +392,35 @@ module rhm_quar
   );
 
   assign can_move = !epoch_i.failsafe && quar_cfg_i.enable && half_ok;
+  assign own_push = job_owed_q && !own_busy;
+
+  // Take: routing a job here is worth it now. rhm_mitq answers a take one
+  // cycle late, so other work starts only in a cycle after take has fallen
+  // and no job came. A job then never waits in the register while the engine
+  // waits on the request path, which that job's bank may be holding up.
+  logic take_q;
+  logic take_last_q;
+  logic other_work;
+  logic other_start;
+  logic take_d;
+
+  assign other_work = repair_valid_q || clear_pick || drain_pick;
+  assign other_start = state_q == Q_IDLE && open_q && !job_valid_q && !job_in && !take_q &&
+      other_work && (take_last_q || !can_move);
+  assign take_d = open_q && can_move && state_q == Q_IDLE && !job_valid_q && !job_in &&
+      !other_start && !(take_q && other_work);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q      <= 1'b0;
+      take_last_q <= 1'b0;
+    end else begin
+      take_q      <= take_d;
+      take_last_q <= take_q;
+    end
+  end
+
+  assign job_take_o = take_q;
 
   always_comb begin
     state_d = state_q;
@@ -413,7 +429,6 @@ module rhm_quar
     copy_start = 1'b0;
     copy_op = COPY_READ;
     copy_row = src_row;
-    own_push = 1'b0;
     stat_refused = 1'b0;
     stat_migrate = 1'b0;
     stat_return = 1'b0;
@@ -424,11 +439,11 @@ module rhm_quar
       Q_IDLE: begin
         if (open_q && job_valid_q) begin
           state_d = Q_LOOKUP;
-        end else if (open_q && repair_valid_q) begin
+        end else if (other_start && repair_valid_q) begin
           state_d = Q_REPAIR;
-        end else if (open_q && clear_pick) begin
+        end else if (other_start && clear_pick) begin
           state_d = Q_CLEAR;
-        end else if (open_q && drain_pick) begin
+        end else if (other_start) begin
           state_d = Q_DRAIN;
         end
       end
@@ -454,14 +469,10 @@ module rhm_quar
         end
       end
 
-      // A request to the row that the front end does not take can wait on
-      // this very move through act_allow, so the move gives up after a while
       Q_HOLD: begin
         if (hold_empty_i) begin
           copy_start = 1'b1;
           state_d = Q_COPY_READ;
-        end else if (hold_wait_q == hold_wait_t'(HOLD_TIMEOUT)) begin
-          state_d = Q_INSTALL;
         end
       end
 
@@ -537,14 +548,11 @@ module rhm_quar
         end
       end
 
-      // Step 9, or victim refresh instead of a move
+      // End of a move, or victim refresh instead of one
       Q_VICTIM: begin
-        if (!move_job_q) begin
-          stat_return = moved_q && !move_failed_q;
-          state_d = Q_IDLE;
-        end else if (!own_busy) begin
-          own_push = 1'b1;
-          stat_migrate = moved_q && !move_failed_q;
+        if (!job_owed_q || !own_busy) begin
+          stat_return = !move_job_q && moved_q && !move_failed_q;
+          stat_migrate = move_job_q && moved_q && !move_failed_q;
           state_d = Q_IDLE;
         end
       end
@@ -635,7 +643,7 @@ module rhm_quar
       move_failed_q   <= 1'b0;
       moved_q         <= 1'b0;
       move_mit_q      <= '0;
-      hold_wait_q     <= '0;
+      job_owed_q      <= 1'b0;
       copy_sel_q      <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -666,10 +674,15 @@ module rhm_quar
       if (state_q inside {Q_COPY_READ, Q_COPY_WRITE} && copy_done && copy_failed) begin
         move_failed_q <= 1'b1;
       end
-      if (state_q == Q_HOLD && state_d == Q_INSTALL) begin
-        move_failed_q <= 1'b1;
+
+      // The job's victim refresh leaves as soon as the job is decided, before
+      // the move waits on anything. Its bank's demand may be what keeps the
+      // row in the request path, and the refresh lets that demand go on.
+      if (state_q == Q_LOOKUP_WAIT && ptr_done) begin
+        job_owed_q <= 1'b1;
+      end else if (own_push) begin
+        job_owed_q <= 1'b0;
       end
-      hold_wait_q <= (state_q == Q_HOLD) ? hold_wait_q + 1'b1 : '0;
 
       // A drain read that finds a row starts its return
       if (drain_read_done && !ptr_lost && drain_found) begin
@@ -720,5 +733,7 @@ module rhm_quar
   `RHM_ASSERT_IMPLY(no_take_in_failsafe, epoch_i.failsafe && $past(epoch_i.failsafe), !job_take_o)
   `RHM_ASSERT_IMPLY(copy_one_user, copy_sel_q, !ptr_req_valid)
   `RHM_ASSERT_IMPLY(closed_idle, !open_q, state_q == Q_IDLE)
+  `RHM_ASSERT_IMPLY(job_in_idle, job_in, state_q == Q_IDLE)
+  `RHM_ASSERT_IMPLY(owed_job_taken, job_owed_q, move_job_q)
 
 endmodule

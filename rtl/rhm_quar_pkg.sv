@@ -21,11 +21,6 @@ package rhm_quar_pkg;
   // Writes of one line in a cold start before it is given up
   localparam int unsigned COLD_TRIES = 4;
 
-  // Cycles a move waits for its row to leave the request path before it is
-  // abandoned
-  localparam int unsigned HOLD_TIMEOUT = 512;
-  typedef logic [$clog2(HOLD_TIMEOUT+1)-1:0] hold_wait_t;
-
   // Copy buffer and the line counters of a row burst
   localparam int unsigned LINE_CNT_W = $clog2(LINES_PER_ROW + 1);
   typedef logic [LINE_CNT_W-1:0] line_cnt_t;

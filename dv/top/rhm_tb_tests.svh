@@ -528,10 +528,20 @@ task automatic migrate_rows(input int unsigned bank, input int unsigned rows[$],
   int unsigned t_h;
   t_h = rhm_model_t_h();
   end_cycle = cycle + limit;
-  foreach (rows[i]) begin
-    if (!is_away(bank, rows[i])) hammer_row(bank, rows[i], t_h + 4);
+
+  // A row that became due while the engine was busy went to victim refresh
+  // instead (job_take_o is high only while the engine is idle), so the rows
+  // still at home are hammered again, up to twice
+  for (int round = 0; round < 3 && cycle < end_cycle; round++) begin
+    foreach (rows[i]) begin
+      if (!is_away(bank, rows[i])) hammer_row(bank, rows[i], t_h + 4);
+    end
+    wait_host_empty(limit);
+    wait_cycles(3000);
+    moved = 0;
+    foreach (rows[i]) moved += is_away(bank, rows[i]);
+    if (moved == rows.size()) break;
   end
-  wait_host_empty(limit);
   moved = 0;
   while (cycle < end_cycle) begin
     moved = 0;
@@ -604,7 +614,10 @@ task automatic test_q_half_double();
   int unsigned rows[$];
   int unsigned moved;
   quar_knobs();
-  knobs.refs_per_epoch = 64;
+  // Hammering 24 rows one after another takes about 130,000 cycles. The
+  // epoch must hold that and the attack, because the half is drained at the
+  // next boundary and the budget refuses moves in the epoch's last REFs.
+  knobs.refs_per_epoch = 128;
   knobs.traffic_percent = 10;
   knobs.blast = 2;
   knobs.device_radius = 2;

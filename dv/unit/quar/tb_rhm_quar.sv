@@ -305,6 +305,7 @@ module tb_rhm_quar;
   bit job_enable;
   bit refs_enable;
   bit check_neg_latency;
+  bit fe_block;
   bad_kind_e bad_kind;
   int unsigned failsafe_boundaries;
 
@@ -393,6 +394,8 @@ module tb_rhm_quar;
   bit mv_to_known;
   bit mv_abandoned;
   bit mv_hold_empty;
+  bit mv_vref_seen;
+  bit mv_boundary_seen;
   bit mv_released;
   bit mv_installed;
   longint unsigned mv_install_cycle;

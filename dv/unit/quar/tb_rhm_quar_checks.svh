@@ -192,7 +192,7 @@ endtask
 task automatic request_front_end();
   // The front end may hold transfers back, but not without limit
   if (fe_xfers.size() != 0 && (chance(p_perform) || fe_xfers.size() > 64)) perform_xfer(0);
-  out_ready <= chance(p_out_ready);
+  out_ready <= chance(p_out_ready) && !fe_block;
 endtask
 
 // Front end of the metadata port
@@ -378,6 +378,7 @@ task automatic model_boundary(epoch_t value);
              half_state[1].name());
   end
   foreach (qjobs[id]) qjobs[id].boundary_seen = 1'b1;
+  mv_boundary_seen = 1'b1;
 endtask
 
 // Jobs playing rhm_mitq, and the victim-refresh sink playing rhm_vref
@@ -518,11 +519,13 @@ task automatic vref_sink();
       expected.kind = MIT_VREF;
       if (vref != expected) fail($sformatf("job %0d left changed", id));
       if (entry.moved) begin
-        if (!entry.done) fail($sformatf("job %0d left before its move ended", id));
+        if (!entry.done) fail($sformatf("job %0d left outside its move", id));
       end else begin
         // A refusal is legal only when the model allows it
         refusals++;
-        if (mv_active && mv_job == id) fail($sformatf("job %0d left during its move", id));
+        if (mv_active && mv_job == id && !mv_vref_seen) begin
+          fail($sformatf("job %0d left during its move", id));
+        end
         if (entry.admit && entry.holds) begin
           fail($sformatf("job %0d for %h refused with room and time left", id, place));
         end
@@ -643,8 +646,8 @@ task automatic copy_client_request(meta_creq_t req);
     // A job for P that arrived after a return of P's row was chosen
     if (!mv_to_known && mv_kind == MOVE_ONWARD && row == mv_row &&
         half_state[mv_from_slot/SLOTS_PER_HALF] == HALF_DRAIN) begin
-      qjobs[mv_job].moved = 1'b0;
-      mv_job = -1;
+      if (qjobs.exists(mv_job)) qjobs[mv_job].moved = 1'b0;
+      mv_job  = -1;
       mv_kind = MOVE_RETURN;
     end
     if (!mv_to_known) begin
@@ -680,7 +683,7 @@ task automatic check_target();
           epoch.epoch
       ) && !(half == half_of_epoch(
           mv_epoch
-      ) && qjobs[mv_job].boundary_seen)) begin
+      ) && mv_boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in epoch %0d", mv_row, half, epoch.epoch));
   end
   if (!ok)
@@ -702,7 +705,7 @@ task automatic check_target();
   end
   // A move chosen before a boundary may still go into the half that began to drain there
   if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE &&
-      !(half_state[half] == HALF_DRAIN && mv_job >= 0 && qjobs[mv_job].boundary_seen)) begin
+      !(half_state[half] == HALF_DRAIN && mv_job >= 0 && mv_boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in state %s", mv_row, half, half_state[half].name()));
   end
   if (occ.exists(mv_to_slot)) fail($sformatf("slot %0d taken while occupied", mv_to_slot));
@@ -792,6 +795,8 @@ task automatic start_move();
   mv_abandoned = 1'b0;
   mv_to_slot = -1;
   mv_hold_empty = 1'b0;
+  mv_vref_seen = 1'b0;
+  mv_boundary_seen = 1'b0;
   mv_released = 1'b0;
   mv_installed = 1'b0;
   mv_rd_issued = 0;
@@ -819,6 +824,7 @@ task automatic start_move();
   if (found >= 0) begin
     mv_job = found;
     mv_epoch = qjobs[found].epoch;
+    mv_boundary_seen = qjobs[found].boundary_seen;
     qjobs[found].moved = 1'b1;
     mv_kind = (mv_from_slot >= 0) ? MOVE_ONWARD : MOVE_MIGRATE;
     if (!qcfg.enable) fail($sformatf("migration of %h with migrations disabled", hold_row));
@@ -916,20 +922,22 @@ task automatic watch_control();
     end
   end
 
+  // The job's victim refresh leaves from the start of its move on. Its id is
+  // free again after that, so a later job may reuse it during the move.
+  if (mv_active && mv_job >= 0 && !mv_vref_seen && vref_valid && vref_ready &&
+      int'(vref.id) == mv_job) begin
+    mv_vref_seen = 1'b1;
+    qjobs[mv_job].done = 1'b1;
+  end
+
   // The move ends with its old RPT clears and its victim job
   if (mv_active && mv_released) begin
     bit old_done;
     old_done = (mv_from_slot < 0) || (mv_old_acked >= 2) || mv_abandoned;
-    if (old_done && mv_job >= 0 && vref_valid && vref_ready && int'(vref.id) == mv_job) begin
-      qjobs[mv_job].done = 1'b1;
+    if (old_done && (mv_job < 0 || mv_vref_seen)) begin
       step_event(9);
       moves_done[mv_kind]++;
       mv_active = 1'b0;
-    end else if (old_done && mv_job < 0) begin
-      moves_done[mv_kind]++;
-      mv_active = 1'b0;
-    end else if (mv_job >= 0 && vref_valid && vref_ready && int'(vref.id) == mv_job) begin
-      fail($sformatf("victim job %0d of the move left before the old RPT clears", mv_job));
     end
   end
 

@@ -31,6 +31,7 @@ task automatic traffic_defaults();
   expect_cut_at = -1;
   due_after_reset = 1'b0;
   reset_no_wait = 1'b0;
+  fe_block = 1'b0;
 endtask
 
 // Hot rows in a few banks, below the reserved region
@@ -537,6 +538,65 @@ task automatic test_murphi(string name);
   drain_all();
 endtask
 
+// The front end takes nothing from req_o while the moved row's job is open,
+// as when its queue is full of that bank's demand and act_allow is low. A
+// request to the row waits on req_o when the job comes, so the hold can only
+// end after the job's victim refresh, and the move must still complete.
+task automatic test_hold_blocked();
+  row_addr_t   row;
+  int unsigned waited;
+  pick_hot_rows(1);
+  row = hot_rows[0];
+  failsafe_boundaries = 0;
+  p_job = 0;
+  p_pass_job = 0;
+  p_reserved = 0;
+  p_hot = 100;
+  p_host = 100;
+  job_patience = 20000;
+  wait_open(200000);
+  next_epoch();
+  run_cycles(500);
+
+  // A request to the row on req_o, refused from here on
+  fe_block = 1'b1;
+  waited   = 0;
+  while (!(out_valid && make_row(
+      bank_of(out_req.rank, out_req.bg, out_req.ba), out_req.row
+  ) == row)) begin
+    @(negedge clk);
+    if (++waited > 1000) $fatal(1, "no request to %h reached req_o", row);
+  end
+  one_job(row);
+
+  // The job leaves for victim refresh before the hold can end
+  waited = 0;
+  while (!(mv_active && mv_vref_seen)) begin
+    @(negedge clk);
+    if (++waited > 20000)
+      $fatal(1, "the job of %h did not leave for victim refresh during its move", row);
+  end
+  if (mv_hold_empty) fail("hold_empty_o while the request to the row waited on req_o");
+  if (mv_kind != MOVE_MIGRATE || mv_row != row) fail($sformatf("no migration of %h", row));
+
+  // Refused well past the 512 cycles after which the move used to give up
+  repeat (3000) @(negedge clk);
+  if (!mv_active || mv_installed || mv_rd_issued != 0) begin
+    fail("the move went on while its row waited on req_o");
+  end
+  fe_block = 1'b0;
+
+  waited   = 0;
+  while (moves_done[MOVE_MIGRATE] == 0) begin
+    @(negedge clk);
+    if (++waited > 50000) $fatal(1, "the move of %h did not end", row);
+  end
+  if (abandoned != 0) fail($sformatf("%0d moves abandoned", abandoned));
+  if (location_of(row) == row) fail($sformatf("row %h still at home after its move", row));
+  run_cycles(2000);
+  drain_all();
+endtask
+
 initial begin
   test_name = `TB_STRING(`TB_TEST);
   void'($value$plusargs("test=%s", test_name));
@@ -642,6 +702,7 @@ initial begin
     "hammer": test_hammer();
     "pointer_order", "warm_fpt_mirror", "warm_rpt_mirror", "onward_reset", "warm_repair_reset":
     test_murphi(test_name);
+    "hold_blocked": test_hold_blocked();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 
