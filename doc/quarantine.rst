@@ -81,17 +81,25 @@ until the front end takes it, and the front end may hold it back while its
 queue is full of demand for X's bank. That demand waits for act_allow, which
 rhm_mitq keeps low while the job is in flight. Once the job's refresh ACTs
 are seen, the job retires, the bank's demand goes on and the front end takes
-the request, so the hold ends. The install of step 6 waits on the request
-path in the same way, because rhm_remap writes X's filter bit only while its
-first stage is empty. Neither wait has a time limit. For example, a row
+the request, so the hold ends. The wait has no time limit. For example, a row
 hammered back to back is due with 64 requests to its bank queued in the front
 end and one more to the row on ``req_o``: its move holds the row, its
 refresh runs, the queue drains and the copy starts a few hundred cycles
-later.
+later. The pointer writes of steps 4, 5 and 8 gain in the same way. rhm_meta
+holds a write to a table row that is due, and rhm_mitq dispatches a due
+table row of the job's bank only after the job has retired.
 
-The copy read of P, and any demand ACT of X that was queued in the front end,
-now follow the refresh. The tracker counts them toward P's next mitigation
-like any other ACT.
+We do not refresh P's victims a second time after the move. The mitigation
+specification bounds the ACTs of a location between two restorations of its
+victims by ``T_H + slack - 1``, whatever their source, and the early refresh
+keeps that bound. A copy read of P issued before the refresh has taken effect
+is covered by the migration term of the slack (``MIGRATION_ACTS``). Every
+later ACT of P, the copy read and the demand for X still queued in the front
+end included, is added by the tracker to P's count less the job's decrement,
+and that remainder already holds every ACT of P since the dispatch. So P
+becomes due again, and its victims are restored again, before it can pass
+the bound. After the release the requests of X go to S, and P sees only
+refreshes and later moves, which are counted like any other ACT.
 
 Pointer writes and their acknowledgements may complete in any order, and
 rhm_meta may hold any of them for a long time because its table row is due.
@@ -244,7 +252,8 @@ the previous cycle: the start has ended, fail-safe mode is off,
 the sequencer is idle and starts no other work, the current half takes
 migrations and is not full, and the admission test below passes. rhm_mitq
 then routes a due job here instead of to rhm_vref, and the job arrives in
-the one-entry job register one cycle after the take.
+the one-entry job register one cycle after the take. rhm_mitq never
+dispatches in two cycles in a row, so at most one job comes per take.
 
 Because of that cycle, the sequencer starts a repair, a clear or a drain
 step only in a cycle in which ``job_take_o`` is 0 and no job arrives. When
