@@ -579,7 +579,7 @@ task automatic test_hold_blocked();
   if (mv_hold_empty) fail("hold_empty_o while the request to the row waited on req_o");
   if (mv_kind != MOVE_MIGRATE || mv_row != row) fail($sformatf("no migration of %h", row));
 
-  // Refused well past the 512 cycles after which the move used to give up
+  // Still refused 3,000 cycles later: the move waits, neither copying nor giving up
   repeat (3000) @(negedge clk);
   if (!mv_active || mv_installed || mv_rd_issued != 0) begin
     fail("the move went on while its row waited on req_o");
