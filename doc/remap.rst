@@ -120,9 +120,11 @@ So a negative request costs no throughput, a hit closes ``req_ready_o`` for
 one cycle (while it is in S2), and a released request for one cycle.
 Because of these conditions, a request accepted while ``req_ready_i`` stays
 high always finds S1 free and leaves at its target latency. Under
-backpressure S1 can hold its request for some cycles. It does so only while
-``req_ready_o`` is low, so nothing new is read and the RAM outputs that S1
-uses stay valid.
+backpressure S1 can hold its request for some cycles, and it does so only
+while ``req_ready_o`` is low. S1 keeps its two filter results in a register
+after its first cycle, because an install may read the filter RAMs while S1
+waits. The cache RAM is read only by accepted requests, so its output stays
+valid.
 
 Filters and hashes
 ------------------
@@ -385,10 +387,12 @@ Install port
 
 ``install_ready_o`` is high when the install register is empty and the
 start-up clear has ended. An install that sets filter bits first reads the
-two words of its row in the filter of the slot's half. It does so in a cycle
-in which S1 is empty and the half is not being cleared, and ``req_ready_o``
-is low from the cycle after the install is taken until that read, so that no
-request uses the read port. The words arrive in the next cycle and are kept
+two words of its row in the filter of the slot's half. It does so in the
+first cycle in which the half is not being cleared, and ``req_ready_o`` is
+low from the cycle after the install is taken until that read, so that no
+request uses the read port. The read does not wait for S1 to empty, because
+a request in S1 can wait for the front end, and the front end can wait
+through ``act_allow_o`` for the move that sent the install. The words arrive in the next cycle and are kept
 in a register. From the cycle after that, the install writes the words with
 the row's bits set, and the cache entry, in the first cycle in which no fill
 writes the cache. An ``INSTALL_RETURN`` needs no read and is done in the

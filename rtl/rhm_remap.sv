@@ -115,6 +115,8 @@ module rhm_remap
   logic s1_reserved_q;
   logic s1_pc_forward_q;
   pc_entry_t s1_pc_word_q;
+  logic s1_fresh_q;
+  logic [1:0] s1_bloom_q;
   logic s2_valid_q;
   req_t s2_req_q;
   logic s2_negative_q;
@@ -297,9 +299,9 @@ module rhm_remap
       .err_inject_i(ram_inject_i[RAMI_PCACHE])
   );
 
-  // Install: reads the filter words of its row while S1 is empty and no
-  // request is accepted, then writes them and the cache entry once no fill
-  // takes the cache write port
+  // Install: reads the filter words of its row in a cycle in which no request
+  // is accepted, then writes them and the cache entry once no fill takes the
+  // cache write port
   logic inst_read_q;
   logic inst_word_q;
   logic inst_read_want;
@@ -307,7 +309,7 @@ module rhm_remap
   assign inst_half = upper_half(inst_q.slot);
   assign inst_sets_bit = inst_q.kind != INSTALL_RETURN;
   assign inst_read_want = inst_valid_q && inst_sets_bit && !inst_read_q && !clearing[inst_half];
-  assign inst_set_read = inst_read_want && !s1_valid_q;
+  assign inst_set_read = inst_read_want;
   assign inst_exec = inst_valid_q && !fill && (!inst_sets_bit || inst_word_q);
   assign inst_dest = (inst_q.kind == INSTALL_MOVE) ? slot_location(
       inst_q.slot, quar_base_q
@@ -341,6 +343,7 @@ module rhm_remap
 
   // S1: filter and cache results, compare with held and parked rows
   logic s1_held;
+  logic [1:0] s1_bloom;
   logic s1_positive;
   pc_entry_t s1_pc_word;
   pc_tag_t s1_tag;
@@ -356,7 +359,11 @@ module rhm_remap
   assign s1_row = '{rank: s1_req_q.rank, bg: s1_req_q.bg, ba: s1_req_q.ba, row: s1_req_q.row};
   assign s1_held = (hold_q && (s1_row == hold_row_q)) ||
       (inst_hold_q && (s1_row == inst_hold_row_q));
-  assign s1_positive = |bloom_positive;
+  // A request waiting in S1 keeps its filter result, because an install may
+  // read the filter words meanwhile. Otherwise the install would wait for a
+  // front end that can itself wait for the install's move.
+  assign s1_bloom = s1_fresh_q ? bloom_positive : s1_bloom_q;
+  assign s1_positive = |s1_bloom;
   assign s1_pc_word = s1_pc_forward_q ? s1_pc_word_q : pc_read_word;
   assign s1_tag = pc_tag(s1_row);
   assign s1_hit = (s1_pc_forward_q || !pc_read_error) && s1_pc_word.valid &&
@@ -412,11 +419,15 @@ module rhm_remap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q   <= 1'b0;
+      s1_fresh_q   <= 1'b0;
+      s1_bloom_q   <= '0;
       s2_valid_q   <= 1'b0;
       s3_valid_q   <= 1'b0;
       skid_valid_q <= 1'b0;
     end else begin
       s1_valid_q   <= accept || (s1_valid_q && !s1_advance);
+      s1_fresh_q   <= accept;
+      s1_bloom_q   <= s1_bloom;
       s2_valid_q   <= s1_to_s2 || (s2_valid_q && !s2_advance);
       s3_valid_q   <= s2_advance || rel_take || (s3_valid_q && !s3_advance);
       skid_valid_q <= to_skid || (skid_valid_q && !req_ready_i);
