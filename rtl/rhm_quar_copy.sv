@@ -1,14 +1,14 @@
 // Row copy through the copy buffer
 //
-// A read copies one row into the 128-line buffer as one row burst, and a
-// write sends the buffer to another row as one row burst. The ctag of a line
-// is its column mod 64, and a line goes out only when the line 64 columns
-// earlier has been answered. For the write the buffer is read ahead into a
-// two-entry queue, which sends two lines every three cycles, more than
-// rhm_meta takes from one client. A read line that is uncorrectable or poisoned, or a buffer parity
-// error, makes its written line poisoned. A time-out or refusal, or a write
-// acknowledged with an error, marks the copy as failed once every line has
-// been answered.
+// A read copies one row into the 128-line buffer as one row burst, and the
+// write that follows sends the buffer to another row as one row burst. The
+// read reports done once its last line is sent, so the write can start while
+// read data is still arriving, and both bursts share one run of 256 transfers
+// and 64 ctags. Transfer n uses ctag n mod 64 and goes out only when transfer
+// n - 64 has been answered, which also means that the line a write sends has
+// been read. A line read bad goes to the new row with poison set, and a line
+// that timed out or was refused, or a write acknowledged with an error, fails
+// the copy once every transfer has been answered.
 `include "rhm_assert.svh"
 
 module rhm_quar_copy
@@ -20,7 +20,7 @@ module rhm_quar_copy
     input logic rst_ni,
     input logic ram_inject_i,
 
-    // Command: read a row into the buffer or write the buffer to a row
+    // Command: read a row into the buffer, then write the buffer to a row
     input  logic      start_i,
     input  copy_op_e  op_i,
     input  row_addr_t row_i,
@@ -36,18 +36,28 @@ module rhm_quar_copy
 );
 
   localparam int unsigned CTAGS = 1 << META_CTAG_W;
+  localparam int unsigned XFERS = 2 * LINES_PER_ROW;
+  localparam int unsigned XFER_W = $clog2(XFERS);
+  localparam int unsigned PHASE_W = XFER_W - META_CTAG_W;
   localparam int unsigned QUEUE_W = 2;
 
   typedef logic [META_CTAG_W-1:0] ctag_t;
+  typedef logic [XFER_W:0] xfer_cnt_t;
+  typedef logic [PHASE_W-1:0] phase_t;
+
+  localparam xfer_cnt_t LAST_READ = xfer_cnt_t'(LINES_PER_ROW - 1);
+  localparam xfer_cnt_t ALL_READS = xfer_cnt_t'(LINES_PER_ROW);
+  localparam xfer_cnt_t ALL_XFERS = xfer_cnt_t'(XFERS);
 
   logic busy_q;
-  copy_op_e op_q;
+  logic writing_q;
   row_addr_t row_q;
   logic failed_q;
-  line_cnt_t sent_q;
-  line_cnt_t answered_q;
+  xfer_cnt_t sent_q;
+  xfer_cnt_t answered_q;
   logic [CTAGS-1:0] outstanding_q;
-  logic [CTAGS-1:0] upper_q;
+  phase_t [CTAGS-1:0] phase_q;
+  logic [LINES_PER_ROW-1:0] filled_q;
   logic [LINES_PER_ROW-1:0] poison_q;
 
   // Buffer
@@ -80,6 +90,8 @@ module rhm_quar_copy
   ctag_t rsp_ctag_q;
   crsp_status_e rsp_status_q;
   line_t rsp_data_q;
+  phase_t rsp_phase;
+  logic rsp_write;
   col_t rsp_col;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,14 +114,16 @@ module rhm_quar_copy
     end
   end
 
-  assign rsp_col = col_t'({upper_q[rsp_ctag_q], rsp_ctag_q});
+  assign rsp_phase = phase_q[rsp_ctag_q];
+  assign rsp_write = rsp_phase[PHASE_W-1];
+  assign rsp_col = col_t'({rsp_phase, rsp_ctag_q});
 
   // Read data into the buffer
-  assign ram_we = rsp_valid_q && op_q == COPY_READ;
+  assign ram_we = rsp_valid_q && !rsp_write;
   assign ram_waddr = rsp_col;
   assign ram_wdata = rsp_data_q;
 
-  // Read-ahead queue of the write
+  // Read-ahead queue of the write, filled as soon as each line is in
   typedef struct packed {
     col_t  col;
     line_t data;
@@ -125,27 +139,28 @@ module rhm_quar_copy
   logic queue_pop;
   queued_t queue_in;
 
-  assign ram_re = busy_q && op_q == COPY_WRITE && fetched_q < line_cnt_t'(LINES_PER_ROW) &&
-      (queue_count_q + 2'(ram_pending_q) < 2'(QUEUE_W));
   assign ram_raddr = col_t'(fetched_q);
+  assign ram_re = busy_q && fetched_q < line_cnt_t'(LINES_PER_ROW) && filled_q[ram_raddr] &&
+      (queue_count_q + 2'(ram_pending_q) < 2'(QUEUE_W));
   assign queue_push = ram_pending_q;
   assign queue_in = '{col: ram_col_q, data: ram_rdata, poison: ram_rerr || poison_q[ram_col_q]};
 
-  // Request of the next line
-  col_t issue_col;
-  logic issue_ready;
-  logic issue;
+  // Request of the next transfer
+  col_t  issue_col;
+  ctag_t issue_ctag;
+  logic  issue_ready;
+  logic  issue;
 
-  assign issue_col = (op_q == COPY_READ) ? col_t'(sent_q) : queue_q[0].col;
-  assign issue_ready = (op_q == COPY_READ) ? sent_q < line_cnt_t'(LINES_PER_ROW) :
-      queue_count_q != '0;
-  assign req_valid_o = busy_q && issue_ready && !outstanding_q[ctag_t'(issue_col)];
+  assign issue_col = writing_q ? queue_q[0].col : col_t'(sent_q);
+  assign issue_ctag = ctag_t'(sent_q);
+  assign issue_ready = writing_q ? queue_count_q != '0 : sent_q < ALL_READS;
+  assign req_valid_o = busy_q && issue_ready && !outstanding_q[issue_ctag];
   assign issue = req_valid_o && req_ready_i;
-  assign queue_pop = issue && op_q == COPY_WRITE;
+  assign queue_pop = issue && writing_q;
 
   always_comb begin
     req_o = '0;
-    req_o.op = (op_q == COPY_READ) ? META_RD : META_WR;
+    req_o.op = writing_q ? META_WR : META_RD;
     req_o.addr = '{
         rank: row_q.rank,
         bg: row_q.bg,
@@ -153,7 +168,7 @@ module rhm_quar_copy
         row: row_q.row,
         col: issue_col
     };
-    if (op_q == COPY_WRITE) begin
+    if (writing_q) begin
       req_o.data   = queue_q[0].data;
       req_o.mask   = '1;
       req_o.poison = queue_q[0].poison;
@@ -165,28 +180,34 @@ module rhm_quar_copy
     end else begin
       req_o.burst = BURST_NEXT;
     end
-    req_o.ctag = ctag_t'(issue_col);
+    req_o.ctag = issue_ctag;
   end
 
-  // Line bookkeeping
+  // Transfer bookkeeping
+  logic rsp_bad_read;
   logic rsp_failed;
+  logic write_start;
+  logic reads_sent;
   logic finish;
 
-  assign rsp_failed = (op_q == COPY_READ) ?
-      (rsp_status_q inside {CRSP_TIMEOUT, CRSP_REFUSED}) :
-      !(rsp_status_q inside {CRSP_OK, CRSP_CORRECTED});
-  assign finish = busy_q && answered_q == line_cnt_t'(LINES_PER_ROW);
+  assign rsp_bad_read = !rsp_write && !(rsp_status_q inside {CRSP_OK, CRSP_CORRECTED});
+  assign rsp_failed = rsp_write ? !(rsp_status_q inside {CRSP_OK, CRSP_CORRECTED}) :
+      (rsp_status_q inside {CRSP_TIMEOUT, CRSP_REFUSED});
+  assign write_start = start_i && op_i == COPY_WRITE;
+  assign reads_sent = issue && !writing_q && sent_q == LAST_READ;
+  assign finish = busy_q && writing_q && answered_q == ALL_XFERS;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q        <= 1'b0;
-      op_q          <= COPY_READ;
+      writing_q     <= 1'b0;
       row_q         <= '0;
       failed_q      <= 1'b0;
       sent_q        <= '0;
       answered_q    <= '0;
       outstanding_q <= '0;
-      upper_q       <= '0;
+      phase_q       <= '0;
+      filled_q      <= '0;
       poison_q      <= '0;
       queue_count_q <= '0;
       ram_pending_q <= 1'b0;
@@ -195,28 +216,32 @@ module rhm_quar_copy
       done_o        <= 1'b0;
       failed_o      <= 1'b0;
     end else begin
-      done_o   <= finish;
+      done_o   <= reads_sent || finish;
       failed_o <= finish && failed_q;
       if (finish) begin
-        busy_q <= 1'b0;
+        busy_q    <= 1'b0;
+        writing_q <= 1'b0;
       end
 
-      if (start_i) begin
+      if (start_i && op_i == COPY_READ) begin
         busy_q     <= 1'b1;
-        op_q       <= op_i;
+        writing_q  <= 1'b0;
         row_q      <= row_i;
         failed_q   <= 1'b0;
         sent_q     <= '0;
         answered_q <= '0;
+        filled_q   <= '0;
+        poison_q   <= '0;
         fetched_q  <= '0;
-        if (op_i == COPY_READ) begin
-          poison_q <= '0;
-        end
       end else begin
+        if (write_start) begin
+          writing_q <= 1'b1;
+          row_q     <= row_i;
+        end
         if (issue) begin
           sent_q <= sent_q + 1'b1;
-          outstanding_q[ctag_t'(issue_col)] <= 1'b1;
-          upper_q[ctag_t'(issue_col)] <= issue_col[COL_W-1];
+          outstanding_q[issue_ctag] <= 1'b1;
+          phase_q[issue_ctag] <= phase_t'(sent_q >> META_CTAG_W);
         end
         if (rsp_valid_q) begin
           answered_q <= answered_q + 1'b1;
@@ -224,7 +249,10 @@ module rhm_quar_copy
           if (rsp_failed) begin
             failed_q <= 1'b1;
           end
-          if (op_q == COPY_READ && rsp_status_q inside {CRSP_UNCORR, CRSP_POISONED}) begin
+          if (!rsp_write) begin
+            filled_q[rsp_col] <= 1'b1;
+          end
+          if (rsp_bad_read) begin
             poison_q[rsp_col] <= 1'b1;
           end
         end
@@ -256,8 +284,11 @@ module rhm_quar_copy
   `RHM_ASSERT_INIT(buffer_lines, LINES_PER_ROW == 2 * CTAGS)
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
-  `RHM_ASSERT_IMPLY(start_idle, start_i, !busy_q)
+  `RHM_ASSERT_IMPLY(read_start_idle, start_i && op_i == COPY_READ, !busy_q)
+  `RHM_ASSERT_IMPLY(write_after_reads, write_start, busy_q && !writing_q && sent_q == ALL_READS)
   `RHM_ASSERT_IMPLY(rsp_owned, rsp_valid_q, outstanding_q[rsp_ctag_q])
+  `RHM_ASSERT_IMPLY(write_line_read, queue_push, filled_q[ram_col_q])
+  `RHM_ASSERT_IMPLY(write_in_order, queue_pop, xfer_cnt_t'(queue_q[0].col) + ALL_READS == sent_q)
   `RHM_ASSERT(queue_bound, queue_count_q <= 2'(QUEUE_W))
 
 endmodule
