@@ -90,9 +90,11 @@ A request accepted in cycle t goes through the following stages.
 A request is therefore compared with the held and parked rows exactly once, in
 S1, whatever its filter result. Positive and negative requests meet that
 compare in arrival order, so one row's requests cannot pass each other on the
-way to it (rule 1 of the remap ordering). Only S1 parks requests, one per
+way to it (rule 1 of the remap ordering). Only S1 parks new requests, one per
 cycle, so a row parked by one request is seen by the next request's compare in
-the following cycle (rule 3).
+the following cycle (rule 3). The one exception is a request to a held row
+that the hold finds in S2 or S3, which goes back to the head of its row's
+queue (see "Hold of a moved row").
 
 A request leaves on ``req_o`` from S1 (negative, or reserved with ``error``
 set), from S3 (cache hit, or a parked request being released), or from the
@@ -113,15 +115,15 @@ when all of the following hold:
   is waiting to read its filter words (see "Install port");
 * the skid register and S2 are empty, and S1 and S3 are not both full;
 * no park entry has a request ready to be released;
-* at least two park entries are free, and no queue holds more than two
-  requests.
+* at least two park entries are free;
+* S1 does not hold a request whose row's queue is full.
 
 So a negative request costs no throughput, a hit closes ``req_ready_o`` for
 one cycle (while it is in S2), and a released request for one cycle.
 Because of these conditions, a request accepted while ``req_ready_i`` stays
-high always finds S1 free and leaves at its target latency. Under
-backpressure S1 can hold its request for some cycles, and it does so only
-while ``req_ready_o`` is low. S1 keeps its two filter results in a register
+high and no queue is full always finds S1 free and leaves at its target
+latency. Under backpressure, or when its row's queue is full, S1 can hold its
+request for some cycles, and it does so only while ``req_ready_o`` is low. S1 keeps its two filter results in a register
 after its first cycle, because an install may read the filter RAMs while S1
 waits. The cache RAM is read only by accepted requests, so its output stays
 valid.
@@ -231,8 +233,9 @@ Park entries and walks
 A park entry holds a row id, the state of its walk, the row's translation
 once known, and a queue of up to four requests in arrival order. A row counts
 as parked while its entry is valid. An entry is taken by a request that parks
-in S1 when no entry holds its row, and freed when its queue is empty and no
-walk of it is in flight (a discarded one included).
+in S1 when no entry holds its row, or by a request that a hold takes back,
+and freed when its queue is empty and no walk of it is in flight (a
+discarded one included).
 
 An entry without a translation that is not held issues a walk. One walk
 request is picked per cycle, lowest entry first, into a register that drives
@@ -327,11 +330,19 @@ While the hold is applied:
 
 * a request to X in S1 parks (taking a new entry, without a walk, if X had
   none);
+* a request to X in S2, or in S3 while the skid register is full, is not
+  offered on ``req_o``, so it is taken back and pushed at the head of X's
+  queue, one per cycle and S2 first. It is older than every request queued
+  for X, because X had no queued request when it passed S1. S1 waits in
+  that cycle. A push that would fill the last free entry, or a full queue,
+  leaves the request where it is;
 * the entry of X, if any, releases nothing, issues no walk, and forgets its
   translation in the first cycle of the hold. A walk of X in flight at that
   cycle, or in the walk request register, is marked discarded (rule 7);
 * ``hold_empty_o`` is high, one cycle later, when S2, S3 and the skid
-  register hold no request to X. It is low in the cycle after one in which
+  register hold no request to X. After the pushes above, only a request
+  offered on ``req_o`` (in the skid register, or in S3 with the skid
+  register empty) can keep it low. It is low in the cycle after one in which
   ``hold_valid_i`` is low, so it is first high two cycles after the hold
   rises if no request to X is in flight.
 
@@ -341,13 +352,14 @@ once the hold has ended and any discarded walk has returned. An entry whose
 hold ended without an install walks FPT.
 
 Two limits of the hold should be known. First, X's queue holds at most four
-requests, and ``req_ready_o`` is low while any queue holds three or more,
-because the unit cannot see the row of the next request before accepting
-it. A row that is hammered during its own move therefore stops all host
-traffic from its third held request until the release, which is the length
-of the copy and the pointer writes. Second, ``hold_empty_o`` waits for a
-request to X that is already offered on ``req_o`` (in S3 or the skid
-register), because a valid request cannot be taken back. If the front end
+requests. Requests to other rows keep passing while it fills, but a fifth
+request to X waits in S1 until the release frees a place, and the requests
+behind it wait too, because the port takes requests in order. A row that is
+hammered during its own move can therefore stop host traffic from its fifth
+held request until the release, which is the length of the copy and the
+pointer writes. Second, ``hold_empty_o`` waits for a request to X that is
+already offered on ``req_o``, because a valid request cannot be taken
+back. If the front end
 refuses ``req_o`` until the move ends, for example because its queue is full
 of demand that ``act_allow_o`` holds for this very move, the move cannot
 start its copy. ``rhm_quar`` then abandons the move after ``HOLD_TIMEOUT``

@@ -4,9 +4,9 @@
 // cycle it is accepted. In the next cycle (S1) it is compared with the held
 // and parked rows: a negative request leaves at once, a hit goes on through S2
 // (slot to location) and S3 (output register), and anything else parks. Only
-// S1 parks, so one row's requests meet the compare in arrival order. A skid
-// register takes the request that req_ready_i refuses, and req_ready_o depends
-// on no input but open_i.
+// S1 parks new requests, so one row's requests meet the compare in arrival
+// order. A skid register takes the request that req_ready_i refuses, and
+// req_ready_o depends on no input but open_i.
 `include "rhm_assert.svh"
 
 module rhm_remap
@@ -191,9 +191,13 @@ module rhm_remap
   // Park entries and walks
   row_addr_t s1_row;
   logic s1_parked;
+  logic s1_full;
   logic park_push;
   logic park_push_ok;
   logic park_room;
+  logic front_push;
+  req_t front_req;
+  logic front_ok;
   logic rel_valid;
   req_out_t rel_req;
   row_addr_t rel_home;
@@ -219,7 +223,11 @@ module rhm_remap
       .push_i         (park_push),
       .push_req_i     (s1_req_q),
       .push_ok_o      (park_push_ok),
+      .cmp_full_o     (s1_full),
       .room_o         (park_room),
+      .front_i        (front_push),
+      .front_req_i    (front_req),
+      .front_ok_o     (front_ok),
       .hold_i         (hold_q),
       .hold_row_i     (hold_row_q),
       .inst_hold_i    (inst_hold_q),
@@ -390,20 +398,51 @@ module rhm_remap
   logic s3_advance;
   logic s3_free;
   logic s2_advance;
+  logic s2_free;
   logic to_skid;
   row_addr_t out_home;
+  logic s2_held;
+  logic s3_held;
+  logic s2_to_park;
+  logic s3_to_park;
 
   assign req_valid_o = skid_valid_q || s3_valid_q || (s1_valid_q && s1_leave_want);
   assign req_o = skid_valid_q ? skid_req_q : (s3_valid_q ? s3_req_q : s1_out);
   assign out_home = skid_valid_q ? skid_home_q : (s3_valid_q ? s3_home_q : s1_row);
   assign to_skid = req_valid_o && !req_ready_i && !skid_valid_q;
 
+  // Requests to the held row in S2, or in S3 behind a full skid register,
+  // are not yet offered on req_o, so they go back to the head of the row's
+  // park queue, S2 first because it is the younger. Only the skid register
+  // and an offered S3 then keep hold_empty_o low.
+  assign s2_held = hold_q && s2_valid_q && (s2_row == hold_row_q);
+  assign s3_held = hold_q && s3_valid_q && skid_valid_q && (s3_home_q == hold_row_q);
+  assign front_push = (s2_held || s3_held) && front_ok;
+  assign s2_to_park = front_push && s2_held;
+  assign s3_to_park = front_push && !s2_held;
+
+  always_comb begin
+    front_req = s2_req_q;
+    if (!s2_held) begin
+      front_req = '{
+          rank: s3_home_q.rank,
+          bg: s3_home_q.bg,
+          ba: s3_home_q.ba,
+          row: s3_home_q.row,
+          col: s3_req_q.col,
+          tag: s3_req_q.tag,
+          write: s3_req_q.write
+      };
+    end
+  end
+
   assign s3_advance = s3_valid_q && !skid_valid_q;
   assign s3_free = !s3_valid_q || s3_advance;
-  assign s2_advance = s2_valid_q && (!s3_valid_q || s3_advance);
+  assign s2_advance = s2_valid_q && !s2_to_park && (!s3_valid_q || s3_advance);
+  assign s2_free = !s2_valid_q || s2_advance || s2_to_park;
   assign s1_leave = s1_valid_q && s1_leave_want && !skid_valid_q && !s3_valid_q;
-  assign s1_to_s2 = s1_valid_q && s1_hit_want && (!s2_valid_q || s2_advance);
-  assign park_push = s1_valid_q && s1_park_want && park_push_ok;
+  assign s1_to_s2 = s1_valid_q && s1_hit_want && s2_free;
+  assign park_push = s1_valid_q && s1_park_want && park_push_ok && !front_push;
   assign s1_advance = s1_leave || s1_to_s2 || park_push;
   // S3 always moves on while the skid register is empty, so a release can
   // follow the previous one in the next cycle
@@ -412,7 +451,8 @@ module rhm_remap
   // Ready from registers and open_i
   logic pipe_blocked;
 
-  assign pipe_blocked = skid_valid_q || s2_valid_q || (s1_valid_q && s3_valid_q) || rel_valid;
+  assign pipe_blocked = skid_valid_q || s2_valid_q || (s1_valid_q && s3_valid_q) || rel_valid ||
+      (s1_valid_q && s1_full);
   assign req_ready_o = open_i && open_q && !init_busy && !clear_pend_q && !pipe_blocked &&
       park_room && !inst_read_want;
 
@@ -428,8 +468,8 @@ module rhm_remap
       s1_valid_q   <= accept || (s1_valid_q && !s1_advance);
       s1_fresh_q   <= accept;
       s1_bloom_q   <= s1_bloom;
-      s2_valid_q   <= s1_to_s2 || (s2_valid_q && !s2_advance);
-      s3_valid_q   <= s2_advance || rel_take || (s3_valid_q && !s3_advance);
+      s2_valid_q   <= s1_to_s2 || (s2_valid_q && !s2_advance && !s2_to_park);
+      s3_valid_q   <= s2_advance || rel_take || (s3_valid_q && !s3_advance && !s3_to_park);
       skid_valid_q <= to_skid || (skid_valid_q && !req_ready_i);
     end
   end
@@ -559,7 +599,8 @@ module rhm_remap
   `RHM_ASSERT_HANDSHAKE(Install, install_valid_i, install_ready_o, install_i)
   `RHM_ASSERT_HANDSHAKE(Clear, clear_valid_i, clear_ready_o, clear_half_i)
   `RHM_ASSERT_IMPLY(AcceptIntoFreeS1, accept, !s1_valid_q || s1_advance)
-  `RHM_ASSERT_IMPLY(ParkNeverRefused, s1_valid_q && s1_park_want, park_push_ok)
+  `RHM_ASSERT_IMPLY(S1WaitsOnOwnRow, s1_valid_q && s1_park_want && !park_push_ok, s1_parked)
+  `RHM_ASSERT_IMPLY(FrontNotOffered, s3_to_park, skid_valid_q && !s2_to_park)
   `RHM_ASSERT_IMPLY(HoldRowStable, hold_valid_i && hold_q, hold_row_i == hold_row_q)
   `RHM_ASSERT_IMPLY(NoAcceptClosed, accept, open_q)
   `RHM_ASSERT_KNOWN(ReqValidKnown, req_valid_o)

@@ -1,7 +1,9 @@
 // Park entries of the remap: one per row that waits, with its FPT walk
 //
 // A request that misses in the pointer cache, or meets a held or parked row,
-// joins the queue of its row's entry. An entry without a translation walks
+// joins the queue of its row's entry. A request to the held row that is taken
+// back from the cache stages joins at the head instead, because it is older
+// than every request queued for its row. An entry without a translation walks
 // the primary FPT line and, when that read is bad, the mirror. A walk in
 // flight when its row's hold starts is discarded on return, and the install of
 // the move gives the translation instead. An entry releases its requests in
@@ -29,7 +31,13 @@ module rhm_remap_park
     input  logic      push_i,
     input  req_t      push_req_i,
     output logic      push_ok_o,
+    output logic      cmp_full_o,
     output logic      room_o,
+
+    // Push at the head of the held row's queue
+    input  logic front_i,
+    input  req_t front_req_i,
+    output logic front_ok_o,
 
     // Held rows: the move's hold and the install being written
     input logic      hold_i,
@@ -76,7 +84,6 @@ module rhm_remap_park
 
   localparam int unsigned PTR_BITS = PTR_BYTES * 8;
   localparam count_t FULL_COUNT = count_t'(DEPTH);
-  localparam count_t ROOM_COUNT = count_t'(DEPTH - 2);
 
   `RHM_ASSERT_INIT(EntriesPow2, ENTRIES >= 2 && (1 << INDEX_W) == ENTRIES)
   `RHM_ASSERT_INIT(DepthPow2, DEPTH >= 2 && (1 << PTR_W) == DEPTH)
@@ -141,23 +148,33 @@ module rhm_remap_park
   assign push_idx   = cmp_hit_o ? match_idx : free_idx;
   assign full_match = cmp_hit_o && (count_q[match_idx] == FULL_COUNT);
   assign push_ok_o  = cmp_hit_o ? !full_match : !(&valid_q);
+  assign cmp_full_o = full_match;
 
-  // Room for the request in S1 and one more
+  // A free entry for the request in S1 and one more. A full queue of S1's
+  // row makes S1 wait, but never a lack of entries, so a waiting request
+  // always stays in the compare of an entry that cannot be freed before it.
   logic [INDEX_W:0] free_count;
-  logic queue_low;
 
   always_comb begin
     free_count = '0;
-    queue_low  = 1'b1;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       free_count += (INDEX_W + 1)'(!valid_q[entry]);
-      if (count_q[entry] > ROOM_COUNT) begin
-        queue_low = 1'b0;
-      end
     end
   end
 
-  assign room_o = (free_count >= (INDEX_W + 1)'(2)) && queue_low;
+  assign room_o = free_count >= (INDEX_W + 1)'(2);
+
+  // Head push target: the held row's entry, else a free one that leaves one
+  // for S1
+  logic [ENTRIES-1:0] hold_entry;
+  index_t hold_idx;
+  index_t front_idx;
+
+  assign hold_entry = valid_q & hold_match;
+  assign hold_idx = first_set(hold_entry);
+  assign front_idx = (|hold_entry) ? hold_idx : free_idx;
+  assign front_ok_o = hold_i && ((|hold_entry) ? (count_q[hold_idx] != FULL_COUNT) :
+      (free_count >= (INDEX_W + 1)'(2)));
 
   // Release of the lowest ready entry
   index_t rel_idx;
@@ -346,6 +363,21 @@ module rhm_remap_park
         count_d[entry] = count_d[entry] - count_t'(1);
       end
 
+      if (front_i && (front_idx == index_t'(entry))) begin
+        if (!valid_q[entry]) begin
+          valid_d[entry]     = 1'b1;
+          hold_seen_d[entry] = 1'b1;
+          busy_d[entry]      = 1'b0;
+          mirror_d[entry]    = 1'b0;
+          discard_d[entry]   = 1'b0;
+          done_d[entry]      = 1'b0;
+          error_d[entry]     = 1'b0;
+          row_d[entry]       = hold_row_i;
+        end
+        head_d[entry]  = head_q[entry] - ptr_t'(1);
+        count_d[entry] = count_d[entry] + count_t'(1);
+      end
+
       if (push_i && (push_idx == index_t'(entry))) begin
         if (!valid_q[entry]) begin
           valid_d[entry]     = 1'b1;
@@ -402,6 +434,8 @@ module rhm_remap_park
     dest_q <= dest_d;
     if (push_i) begin
       store_q[push_idx][tail_q[push_idx]] <= push_req_i;
+    end else if (front_i) begin
+      store_q[front_idx][head_q[front_idx]-ptr_t'(1)] <= front_req_i;
     end
   end
 
@@ -476,6 +510,8 @@ module rhm_remap_park
   `RHM_ASSERT_HANDSHAKE(Repair, repair_valid_o, repair_ready_i, repair_o)
   `RHM_ASSERT_IMPLY(RepairNeverDropped, repair_push, repair_push_ok)
   `RHM_ASSERT_IMPLY(PushHasRoom, push_i, push_ok_o)
+  `RHM_ASSERT_IMPLY(FrontHasRoom, front_i, front_ok_o)
+  `RHM_ASSERT_IMPLY(OnePushPerCycle, front_i, !push_i && !rel_take_i)
   `RHM_ASSERT_IMPLY(RspTagInRange, walk_rsp_valid_i, 32'(walk_rsp_i.ctag) < ENTRIES)
   `RHM_ASSERT_IMPLY(RspToBusyEntry, walk_rsp_valid_i, busy_q[capture_idx] && valid_q[capture_idx])
   `RHM_ASSERT_IMPLY(ReleaseReady, rel_take_i, rel_valid_o)

@@ -537,6 +537,158 @@ task automatic test_murphi(string name);
   drain_all();
 endtask
 
+// Directed remap cases around a hold, with random traffic and jobs off
+int unsigned pcache_hits = 0;
+
+always @(posedge clk) begin
+  if (rst_ni && remap_stat[STAT_PCACHE_HIT]) pcache_hits++;
+end
+
+function automatic req_t request_to(row_addr_t row, int unsigned col);
+  req_t req;
+  req = '0;
+  req.rank = row.rank;
+  req.bg = row.bg;
+  req.ba = row.ba;
+  req.row = row.row;
+  req.col = col_t'(col);
+  req.write = chance(50);
+  return req;
+endfunction
+
+// A row at home that is neither the given one nor reserved
+function automatic row_addr_t other_row(row_addr_t avoid);
+  row_addr_t row;
+  do begin
+    row = make_row(bank_t'($urandom_range(NUM_BANKS - 1)),
+                   row_t'($urandom_range(int'(cfg.quar_base) - 1)));
+  end while (row == avoid || loc.exists(row_key(row)));
+  return row;
+endfunction
+
+task automatic hold_test_setup();
+  failsafe_boundaries = 0;
+  refs_enable = 1'b0;
+  job_enable = 1'b0;
+  p_pass_job = 0;
+  job_patience = 20000;
+  pick_hot_rows(1);
+  wait_open(200000);
+  next_epoch();
+  host_enable = 1'b0;
+endtask
+
+task automatic wait_move_end(int unsigned moves_before, int unsigned abandoned_before);
+  int unsigned waited;
+  waited = 0;
+  while (moves_done[MOVE_MIGRATE] + moves_done[MOVE_ONWARD] == moves_before &&
+         abandoned == abandoned_before && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+  end
+  while (mv_active && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= 20000) fail("the move did not end within 20000 cycles");
+endtask
+
+// The moved row's request waits in S3 behind a request to another row that
+// the front end refuses. The hold must take it back into the park queue and
+// complete, so the move runs while the front end still refuses.
+task automatic test_hold_take_back();
+  row_addr_t row;
+  hold_test_setup();
+  row = hot_rows[0];
+  migrate_hot();
+  wait_quiet(100000);
+  for (int unsigned round = 0; round < 4; round++) begin
+    int unsigned moves_before;
+    int unsigned abandoned_before;
+    int unsigned hits_before;
+    int unsigned waited;
+    p_out_ready = 0;
+    repeat (4) @(negedge clk);
+    hits_before = pcache_hits;
+    host_queue.push_back(request_to(other_row(row), $urandom_range(LINES_PER_ROW - 1)));
+    host_queue.push_back(request_to(row, round));
+    waited = 0;
+    while ((host_queue.size() != 0 || host_outstanding != 2) && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (10) @(negedge clk);
+    if (host_outstanding != 2 || !out_valid || pcache_hits != hits_before + 1 ||
+        make_row(bank_of(out_req.rank, out_req.bg, out_req.ba), out_req.row) == row) begin
+      fail($sformatf("scenario not reached in round %0d: %0d requests inside, %0d cache hits",
+                     round, host_outstanding, pcache_hits - hits_before));
+    end
+    moves_before = moves_done[MOVE_MIGRATE] + moves_done[MOVE_ONWARD];
+    abandoned_before = abandoned;
+    one_job(location_of(row));
+    wait_move_end(moves_before, abandoned_before);
+    if (abandoned != abandoned_before) begin
+      fail($sformatf("round %0d: move of %h abandoned behind a refused request", round, row));
+    end
+    if (host_outstanding != 2) fail("a request left while the front end refused every one");
+    p_out_ready = 100;
+    waited = 0;
+    while (host_outstanding != 0 && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+  end
+endtask
+
+// Four requests to the held row fill its park queue, and requests to other
+// rows must keep leaving during the move. A fifth one then waits in S1.
+task automatic test_hold_others_pass();
+  row_addr_t row;
+  hold_test_setup();
+  row = hot_rows[0];
+  p_out_ready = 100;
+  for (int unsigned round = 0; round < 3; round++) begin
+    int unsigned moves_before;
+    int unsigned abandoned_before;
+    int unsigned left_before;
+    int unsigned waited;
+    moves_before = moves_done[MOVE_MIGRATE] + moves_done[MOVE_ONWARD];
+    abandoned_before = abandoned;
+    one_job(location_of(row));
+    waited = 0;
+    while (!(mv_active && hold_valid && mv_row == row) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 5000) fail("the hold of the row did not start");
+    repeat (2) @(negedge clk);
+    left_before = host_left;
+    for (int unsigned k = 0; k < 4; k++) host_queue.push_back(request_to(row, k));
+    for (int unsigned k = 0; k < 8; k++) begin
+      host_queue.push_back(request_to(other_row(row), $urandom_range(LINES_PER_ROW - 1)));
+    end
+    waited = 0;
+    while (host_left - left_before < 8 && !mv_released && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (host_left - left_before != 8 || mv_released) begin
+      fail($sformatf("round %0d: %0d of 8 requests to other rows left before the release",
+                     round, host_left - left_before));
+    end
+    host_queue.push_back(request_to(row, 4));
+    host_queue.push_back(request_to(other_row(row), 0));
+    wait_move_end(moves_before, abandoned_before);
+    if (abandoned != abandoned_before) fail($sformatf("round %0d: move abandoned", round));
+    waited = 0;
+    while ((host_outstanding != 0 || host_queue.size() != 0) && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (host_outstanding != 0) fail("requests still inside after the move");
+  end
+endtask
+
 initial begin
   test_name = `TB_STRING(`TB_TEST);
   void'($value$plusargs("test=%s", test_name));
@@ -642,6 +794,8 @@ initial begin
     "hammer": test_hammer();
     "pointer_order", "warm_fpt_mirror", "warm_rpt_mirror", "onward_reset", "warm_repair_reset":
     test_murphi(test_name);
+    "hold_take_back": test_hold_take_back();
+    "hold_others_pass": test_hold_others_pass();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 
