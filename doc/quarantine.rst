@@ -357,15 +357,25 @@ Copy
 
 The copy buffer is 128 lines of 512 bits in a ``rhm_ram_1r1w``. The read of P
 is one row burst of 128 line reads, the first ``BURST_FIRST``, the last
-``BURST_LAST``, in column order. The ctag of a line is its column mod 64, and
-a line is sent only when the line 64 columns earlier has been answered, so
-at most 64 lines are outstanding and every ctag names one line. A response
-writes its line into the buffer in the cycle after it arrives. When all 128
-are in, the write of S follows the same way: the buffer is read ahead into a
-two-entry queue in front of the request, which offers two lines every three
-cycles, more than the one every two cycles that rhm_meta takes from a client. Each line goes out with a full byte
-mask. A move takes about 256 metadata transfers, and its ACTs (one for P,
-one for S) are counted by the tracker like any other.
+``BURST_LAST``, in column order, and the write of S is a second burst of 128
+line writes in the same order, each with a full byte mask. The read reports
+done once its last line is sent, so the engine starts the write while read
+data is still arriving. The two bursts form one run of 256 transfers, and
+transfer n uses ctag n mod 64 and is sent only when transfer n - 64 has been
+answered. At most 64 transfers are outstanding, every ctag names one of them,
+and a line is always in the buffer before its write is sent, because its read
+was answered before the transfer between them was sent. A response writes its
+line into the buffer in the cycle after it arrives, and a two-entry queue
+reads the buffer ahead of the write requests.
+
+rhm_meta grants one line every two cycles to a client, which matches the
+64 bytes per two cycles of the subchannel, so the copy takes 512 cycles plus
+one metadata latency. A move also costs its ACTs (one for P, one for S),
+which the tracker counts like any other. In ``top_q_dr12`` (reduced
+configuration, metadata latency 8 to 60 cycles, seed 1) a migration took
+764 cycles on average from its dispatch to its second FPT acknowledgement,
+of which 258 cycles passed between the first copy read and the first copy
+write, and back-to-back moves started every 976 cycles.
 
 A read line answered ``CRSP_UNCORR`` or ``CRSP_POISONED`` is written to S with
 ``poison`` set, so the host sees the same error at the new location. A
@@ -373,8 +383,10 @@ parity error on the buffer read likewise sends the line with ``poison`` set,
 and it is not read again. A read answered ``CRSP_TIMEOUT`` or
 ``CRSP_REFUSED``, or a write acknowledged with any status other than
 ``CRSP_OK`` or ``CRSP_CORRECTED``, abandons the move after all its lines
-have been answered: the pointer writes are skipped, the install names the
-row's present location (``INSTALL_RETURN`` for a home row, ``INSTALL_MOVE``
+have been answered. Such a read line is still written to S, with ``poison``
+set, because the write may already be under way. The pointer writes are
+skipped, the install names the row's present location (``INSTALL_RETURN``
+for a home row, ``INSTALL_MOVE``
 with P for a slot), and the hold is released. The slot taken for it stays
 unused. A job then goes to victim refresh. A return is tried again at once,
 because the drain reads the same RPT line again after every return.
