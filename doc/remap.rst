@@ -359,12 +359,11 @@ hammered during its own move can therefore stop host traffic from its fifth
 held request until the release, which is the length of the copy and the
 pointer writes. Second, ``hold_empty_o`` waits for a request to X that is
 already offered on ``req_o``, because a valid request cannot be taken
-back. If the front end
-refuses ``req_o`` until the move ends, for example because its queue is full
-of demand that ``act_allow_o`` holds for this very move, the move cannot
-start its copy. ``rhm_quar`` then abandons the move after ``HOLD_TIMEOUT``
-cycles (quarantine specification, Steps of a move), and the unit sees the
-install of the row's present location, as after a failed copy.
+back. The front end may refuse ``req_o`` for a while, for example while its
+queue is full of demand that ``act_allow_o`` holds. This cannot last through
+a move, because ``rhm_quar`` sends the job's victim refresh before the hold,
+so the held demand goes on and the front end takes the request (quarantine
+specification, Steps of a move).
 
 Filter clear
 ------------
