@@ -101,10 +101,10 @@ set), from S3 (cache hit, or a parked request being released), or from the
 skid register. When ``req_ready_i`` is low, the request that would have left
 moves into the skid register, and the skid register leaves first once
 ``req_ready_i`` is high. While the skid register is full, no other request
-leaves, and S1, S2 and S3 move on only into free stages. A negative request and a hit never compete for ``req_o``
-without backpressure, because ``req_ready_o`` is low in the cycle in which S2
-holds a hit (see below). When backpressure makes them compete, the older
-request (S3) leaves first.
+leaves, and S1, S2 and S3 move on only into free stages. A negative request
+and a hit never compete for ``req_o`` without backpressure, because
+``req_ready_o`` is low in the cycle in which S2 holds a hit (see below).
+When backpressure makes them compete, the older request (S3) leaves first.
 
 ``req_ready_o`` is a function of registers and ``open_i`` only. It is high
 when all of the following hold:
@@ -123,10 +123,10 @@ one cycle (while it is in S2), and a released request for one cycle.
 Because of these conditions, a request accepted while ``req_ready_i`` stays
 high and no queue is full always finds S1 free and leaves at its target
 latency. Under backpressure, or when its row's queue is full, S1 can hold its
-request for some cycles, and it does so only while ``req_ready_o`` is low. S1 keeps its two filter results in a register
-after its first cycle, because an install may read the filter RAMs while S1
-waits. The cache RAM is read only by accepted requests, so its output stays
-valid.
+request for some cycles, and it does so only while ``req_ready_o`` is low.
+S1 keeps its two filter results in a register after its first cycle, because
+an install may read the filter RAMs while S1 waits. The cache RAM is read
+only by accepted requests, so its output stays valid.
 
 Filters and hashes
 ------------------
@@ -157,13 +157,12 @@ would be linear, and two rows would collide under every key or under none, so
 rows chosen to collide would stay false positives across re-keying. With it,
 which rows collide depends on the key. Bit i from 15 up is folded onto bit
 i - 8 (bits 7 to 14 in the full size) rather than onto bit i - 15, so that no
-single term of step 2 reaches two bits that fold together. Row ids that differ in one bit therefore never
-collide. One step of chi still leaves some pairs more likely to collide than
-random ones: two row ids that differ in bits i and i+8 (i from 7 to 14 in the
-full size) share an index in a part for up to one key in four, against one in
-32,768 for a random pair.
-A false positive costs only a walk, so we accept this for a hash of a few
-gate levels.
+single term of step 2 reaches two bits that fold together. Row ids that differ
+in one bit therefore never collide. One step of chi still leaves some pairs
+more likely to collide than random ones: two row ids that differ in bits i and
+i+8 (i from 7 to 14 in the full size) share an index in a part for up to one
+key in four, against one in 32,768 for a random pair. A false positive costs
+only a walk, so we accept this for a hash of a few gate levels.
 
 We use two hash functions. For n rows in a half, the rate of false positives
 of a half is about ``(1 - exp(-n / 32768))^2``. At the sustainable 18,750
@@ -324,7 +323,7 @@ S1 compare in the cycle after those writes, as rule 5 of the remap ordering
 asks, also when the install had to wait for a fill. For example, with the
 install handshake of a move in cycle i and ``hold_valid_i`` low from i+1,
 the filter words are read in i+1, written with the cache entry in i+3 (or
-later, behind a fill or a busy S1), and the hold is applied up to i+4.
+later, behind a fill), and the hold is applied up to i+4.
 
 While the hold is applied:
 
@@ -332,10 +331,10 @@ While the hold is applied:
   none);
 * a request to X in S2, or in S3 while the skid register is full, is not
   offered on ``req_o``, so it is taken back and pushed at the head of X's
-  queue, one per cycle and S2 first. It is older than every request queued
-  for X, because X had no queued request when it passed S1. S1 waits in
-  that cycle. A push that would fill the last free entry, or a full queue,
-  leaves the request where it is;
+  queue, one per cycle and S2 first. It passed S1 before every request still
+  queued for X, or it was the head of that queue, so the head is its place.
+  S1 waits in that cycle. The push is not made into a full queue or into the
+  last free entry, and the request then stays where it is;
 * the entry of X, if any, releases nothing, issues no walk, and forgets its
   translation in the first cycle of the hold. A walk of X in flight at that
   cycle, or in the walk request register, is marked discarded (rule 7);
@@ -397,20 +396,20 @@ Install port
 ------------
 
 ``install_ready_o`` is high when the install register is empty and the
-start-up clear has ended. An install that sets filter bits first reads the
-two words of its row in the filter of the slot's half. It does so in the
-first cycle in which the half is not being cleared, and ``req_ready_o`` is
-low from the cycle after the install is taken until that read, so that no
-request uses the read port. The read does not wait for S1 to empty, because
-a request in S1 can wait for the front end, and the front end can wait
-through ``act_allow_o`` for the move that sent the install. The words arrive in the next cycle and are kept
-in a register. From the cycle after that, the install writes the words with
-the row's bits set, and the cache entry, in the first cycle in which no fill
-writes the cache. An ``INSTALL_RETURN`` needs no read and is done in the
+start-up clear has ended. An install that sets filter bits first reads the two
+words of its row in the filter of the slot's half. It does so in the first
+cycle in which the half is not being cleared, and ``req_ready_o`` is low from
+the cycle after the install is taken until that read, so that no request uses
+the read port. The read does not wait for S1 to empty, because a request in S1
+can wait for the front end, and the front end can wait through ``act_allow_o``
+for the move that sent the install. The words arrive in the next cycle and are
+kept in a register. From the cycle after that, the install writes the words
+with the row's bits set, and the cache entry, in the first cycle in which no
+fill writes the cache. An ``INSTALL_RETURN`` needs no read and is done in the
 first cycle without a fill. A filter clear does not start while the install
-register is full, so the words cannot change between the read and the
-write. With no fill and no clear, an install is done three cycles after it
-is taken, and the hold is applied up to the cycle after that.
+register is full, so the words cannot change between the read and the write.
+With no fill and no clear, an install is done three cycles after it is taken,
+and the hold is applied up to the cycle after that.
 
 .. list-table::
    :header-rows: 1
