@@ -689,6 +689,64 @@ task automatic test_hold_others_pass();
   end
 endtask
 
+// Copy time, from the first read the copy client hands to rhm_meta to the
+// last of its 256 answers. rhm_meta grants a client one line every two
+// cycles, so a copy at the port rate takes 512 cycles, one front-end
+// latency and the fixed stages of rhm_meta in and out.
+localparam int unsigned COPY_STAGES = 16;
+
+bit copy_timing = 1'b0;
+longint unsigned copy_started = 0;
+int unsigned copy_answers = 0;
+int unsigned copy_runs = 0;
+longint unsigned copy_cycles_max = 0;
+
+always @(posedge clk) begin
+  if (!rst_ni || !copy_timing) begin
+    copy_started = 0;
+  end else if (copy_started == 0) begin
+    if (creq_valid[CLIENT_COPY] && creq_ready[CLIENT_COPY] && creq[CLIENT_COPY].op == META_RD &&
+        creq[CLIENT_COPY].burst == BURST_FIRST) begin
+      copy_started = cycle;
+      copy_answers = 0;
+    end
+  end else if (crsp_valid[CLIENT_COPY] && crsp_ready[CLIENT_COPY]) begin
+    copy_answers++;
+    if (copy_answers == 2 * LINES_PER_ROW) begin
+      if (cycle - copy_started > copy_cycles_max) copy_cycles_max = cycle - copy_started;
+      copy_runs++;
+      copy_started = 0;
+    end
+  end
+end
+
+task automatic test_copy_rate();
+  longint unsigned limit;
+  failsafe_boundaries = 0;
+  refs_enable = 1'b0;
+  job_enable = 1'b0;
+  p_pass_job = 0;
+  p_fe_ready = 100;
+  pick_hot_rows(6);
+  wait_open(200000);
+  next_epoch();
+  host_enable = 1'b0;
+  copy_timing = 1'b1;
+  migrate_hot();
+  wait_quiet(100000);
+  copy_timing = 1'b0;
+  limit = 2 * 2 * LINES_PER_ROW + 6 + max_latency + COPY_STAGES;
+  $display("%0d copies, the longest %0d cycles, limit %0d", copy_runs, copy_cycles_max, limit);
+  if (copy_runs == 0 || copy_runs != moves_done[MOVE_MIGRATE]) begin
+    fail($sformatf("scenario not reached: %0d copies timed for %0d migrations", copy_runs,
+                   moves_done[MOVE_MIGRATE]));
+  end
+  if (copy_cycles_max > limit) begin
+    fail($sformatf("a copy took %0d cycles, more than the port rate allows (%0d)",
+                   copy_cycles_max, limit));
+  end
+endtask
+
 initial begin
   test_name = `TB_STRING(`TB_TEST);
   void'($value$plusargs("test=%s", test_name));
@@ -796,6 +854,7 @@ initial begin
     test_murphi(test_name);
     "hold_take_back": test_hold_take_back();
     "hold_others_pass": test_hold_others_pass();
+    "copy_rate": test_copy_rate();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 
