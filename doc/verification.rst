@@ -619,6 +619,16 @@ admission test from the REF units, and checks each step against them.
        ``migration_warm_repair_reset``
      - the model's cases, with pointer writes held inside ``rhm_meta`` by due
        table rows
+   * - ``quar_hold_take_back``
+     - a request to the moved row in S3 behind a request that the front end
+       refuses: the hold takes it back, and the move runs while the front
+       end still refuses
+   * - ``quar_hold_others_pass``
+     - four requests to the held row fill its queue, and requests to other
+       rows keep leaving during the move
+   * - ``quar_copy_rate``
+     - each copy, with the metadata port always ready, ends within 512
+       cycles, one front-end latency and 16 cycles of fixed stages
 
 The testbench does not inject RAM parity errors (``ram_inject_i`` is 0),
 bad copy lines or pointer lines bad in the warm start, and it never sends a
