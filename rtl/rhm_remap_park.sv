@@ -2,12 +2,13 @@
 //
 // A request that misses in the pointer cache, or meets a held or parked row,
 // joins the queue of its row's entry. A request to the held row that is taken
-// back from the cache stages joins at the head instead, because it is older
-// than every request queued for its row. An entry without a translation walks
-// the primary FPT line and, when that read is bad, the mirror. A walk in
-// flight when its row's hold starts is discarded on return, and the install of
-// the move gives the translation instead. An entry releases its requests in
-// order once it has a translation, no walk in flight, and its row is not held.
+// back from the cache stages joins at the head instead, because it passed S1
+// ahead of every request still queued for its row. An entry without a
+// translation walks the primary FPT line and, when that read is bad, the
+// mirror. A walk in flight when its row's hold starts is discarded on return,
+// and the install of the move gives the translation instead. An entry releases
+// its requests in order once it has a translation, no walk in flight, and its
+// row is not held.
 `include "rhm_assert.svh"
 
 module rhm_remap_park
