@@ -45,9 +45,9 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
      - Action
      - Waits for
    * - 1 Hold
-     - The job leaves for victim refresh (see Jobs). rhm_remap parks every
-       new request to X and every request to X that reaches a compare point
-       (see below). A walk of X in flight is marked to be discarded.
+     - rhm_remap parks every new request to X and every request to X that
+       reaches a compare point (see below). A walk of X in flight is marked
+       to be discarded.
      - no request to X left in the three pipeline stages
    * - 2 Copy read
      - P is read as one row burst into the copy buffer. The front end
@@ -75,19 +75,22 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
      - If P is a slot, RPT[P] is cleared in both copies.
      - both acknowledgements
 
-The victims of P are refreshed at step 1 and not after the move, because
-of the request path. A request to X that has reached ``req_o`` stays there
-until the front end takes it, and the front end may hold it back while its
-queue is full of demand for X's bank. That demand waits for act_allow, which
-rhm_mitq keeps low while the job is in flight. Once the job's refresh ACTs
-are seen, the job retires, the bank's demand goes on and the front end takes
-the request, so the hold ends. The wait has no time limit. For example, a row
-hammered back to back is due with 64 requests to its bank queued in the front
-end and one more to the row on ``req_o``: its move holds the row, its
-refresh runs, the queue drains and the copy starts a few hundred cycles
-later. The pointer writes of steps 4, 5 and 8 gain in the same way. rhm_meta
-holds a write to a table row that is due, and rhm_mitq dispatches a due
-table row of the job's bank only after the job has retired.
+The victims of P are refreshed when the job is taken, before its lookup and
+its move (see Jobs), and not after the move, because the move waits on the
+request path and on table rows. A request to X that has reached ``req_o``
+stays there until the front end takes it, and the front end may hold it back
+while its queue is full of demand for X's bank. That demand waits for
+act_allow, which rhm_mitq keeps low while the job is in flight. Once the
+job's refresh ACTs are seen, the job retires, the bank's demand goes on and
+the front end takes the request, so the hold ends. The wait has no time
+limit. For example, a row hammered back to back is due with 64 requests to
+its bank queued in the front end and one more to the row on ``req_o``: its
+move holds the row, its refresh runs, the queue drains and the copy starts a
+few hundred cycles later. The lookup read and the pointer writes of steps
+4, 5 and 8 go to table rows, some of them in the job's own bank. rhm_meta
+holds an access to a table row that is due, and rhm_mitq dispatches a due
+table row of a bank only after that bank's job has retired, so these
+accesses would wait for the job's refresh too.
 
 We do not refresh P's victims a second time after the move. The mitigation
 specification bounds the ACTs of a location between two restorations of its
@@ -296,12 +299,15 @@ A migration or onward move also needs, when it is chosen, that fail-safe
 mode is off, ``quar_cfg_i.enable`` is 1, the current half is free or in use
 and not full, and the admission test passes. Otherwise the job goes to
 victim refresh and ``STAT_QUAR_REFUSED`` pulses. A job that goes to victim
-refresh leaves on ``vref_o`` unchanged except for kind ``MIT_VREF``. A job
-whose move runs leaves on ``vref_o`` in the same form at step 1 of its move,
-as soon as the output register is free, and the move goes on without
-waiting for it. The move ends only after the job has left. So every job that
-is taken leaves on ``vref_o`` exactly once, and rhm_vref's retirement of its
-id retires it in rhm_mitq, usually while the move is still copying.
+refresh leaves on ``vref_o`` unchanged except for kind ``MIT_VREF``.
+
+Every job leaves on ``vref_o`` in that form as soon as the engine takes it
+from the register, before its lookup, whatever the lookup then decides. The
+victims of a due location are the right refresh for either outcome. The
+lookup and the move go on without waiting for the output register, but a
+job ends (in the sequencer) only after it has left. So every job that is
+taken leaves on ``vref_o`` exactly once, and rhm_vref's retirement of its id
+retires it in rhm_mitq, usually while the move is still copying.
 
 The victim-refresh output is a register. The engine's own jobs go first and
 rhm_mitq's pass-through jobs take the other cycles. The engine sends at most
@@ -414,7 +420,7 @@ set, because the write may already be under way. The pointer writes are
 skipped, the install names the row's present location (``INSTALL_RETURN``
 for a home row, ``INSTALL_MOVE``
 with P for a slot), and the hold is released. The slot taken for it stays
-unused, and the job has already left for victim refresh at step 1. A return
+unused, and the job has already left for victim refresh. A return
 is tried again at once, because the drain reads the same RPT line again after
 every return.
 

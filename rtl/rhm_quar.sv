@@ -1,11 +1,11 @@
 // Migration engine of the quarantine
 //
-// Jobs from rhm_mitq name a due location. We read what it holds and either
-// move its row into the next slot of the current half or send the job to
-// victim refresh. A move sends the job to victim refresh first, then holds the
-// row in rhm_remap, copies it through the copy buffer, writes the pointer
-// tables in the order that keeps a warm start safe, installs the new
-// translation and releases the row. Between jobs the sequencer rewrites
+// Jobs from rhm_mitq name a due location. We send each job to victim refresh
+// as soon as we take it, then read what the location holds and, if a row may
+// move, move it into the next slot of the current half. A move holds the row
+// in rhm_remap, copies it through the copy buffer, writes the pointer tables
+// in the order that keeps a warm start safe, installs the new translation and
+// releases the row. Between jobs the sequencer rewrites
 // pointer lines that rhm_remap found bad, clears drained halves and returns
 // the rows of the half drained in this epoch, one move at a time.
 `include "rhm_assert.svh"
@@ -675,10 +675,10 @@ module rhm_quar
         move_failed_q <= 1'b1;
       end
 
-      // The job's victim refresh leaves as soon as the job is decided, before
-      // the move waits on anything. Its bank's demand may be what keeps the
-      // row in the request path, and the refresh lets that demand go on.
-      if (state_q == Q_LOOKUP_WAIT && ptr_done) begin
+      // The job's victim refresh leaves as soon as the job is taken, before
+      // its lookup. Until the job retires its bank's demand waits, and the
+      // lookup, the pointer writes and the hold can all be waiting on that.
+      if (state_q == Q_IDLE && state_d == Q_LOOKUP) begin
         job_owed_q <= 1'b1;
       end else if (own_push) begin
         job_owed_q <= 1'b0;

@@ -74,12 +74,13 @@ module tb_rhm_quar;
     mit_job_t job;
     epoch_t epoch;
     bit moved;
-    bit done;
     bit admit;
     bit refuse;
     bit holds;
     bit boundary_seen;
     bit taken;
+    bit left;
+    bit refused;
     int unsigned holds_at_take;
   } qjob_t;
 

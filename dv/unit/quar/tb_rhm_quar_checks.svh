@@ -414,7 +414,7 @@ endtask
 task automatic update_jobs();
   row_addr_t home;
   foreach (qjobs[id]) begin
-    if (qjobs[id].moved) continue;
+    if (qjobs[id].moved || qjobs[id].refused) continue;
     qjobs[id].admit &= admit_sure();
     qjobs[id].refuse &= refuse_sure();
     qjobs[id].holds &= holds_data(make_row(qjobs[id].job.bank, qjobs[id].job.row), home);
@@ -439,12 +439,13 @@ task automatic job_drive();
     entry.job = job;
     entry.epoch = epoch.epoch;
     entry.moved = 1'b0;
-    entry.done = 1'b0;
     entry.admit = admit_sure();
     entry.refuse = refuse_sure();
     entry.holds = holds_data(make_row(job.bank, job.row), home);
     entry.boundary_seen = 1'b0;
     entry.taken = 1'b0;
+    entry.left = 1'b0;
+    entry.refused = 1'b0;
     entry.holds_at_take = 0;
     qjobs[int'(job.id)] = entry;
     register_job = int'(job.id);
@@ -518,24 +519,44 @@ task automatic vref_sink();
       expected = entry.job;
       expected.kind = MIT_VREF;
       if (vref != expected) fail($sformatf("job %0d left changed", id));
+      // The job leaves once, as soon as the engine takes it, whatever it decides
+      if (entry.left) fail($sformatf("job %0d left twice", id));
+      if (!entry.taken) fail($sformatf("job %0d left before the engine took it", id));
+      qjobs[id].left = 1'b1;
       if (entry.moved) begin
-        if (!entry.done) fail($sformatf("job %0d left outside its move", id));
-      end else begin
-        // A refusal is legal only when the model allows it
-        refusals++;
-        if (mv_active && mv_job == id && !mv_vref_seen) begin
-          fail($sformatf("job %0d left during its move", id));
-        end
-        if (entry.admit && entry.holds) begin
-          fail($sformatf("job %0d for %h refused with room and time left", id, place));
-        end
+        if (mv_active && mv_job == id) mv_vref_seen = 1'b1;
+        else fail($sformatf("job %0d left after its move ended", id));
+      end else if (entry.refused) begin
+        refused_job(id);
       end
-      qjobs.delete(id);
     end else begin
       fail($sformatf("job %0d left but was never taken", id));
     end
   end
   vref_ready <= chance(p_vref_ready);
+endtask
+
+// A refusal is legal only when the model allows it
+task automatic refused_job(int id);
+  row_addr_t place;
+  place = make_row(qjobs[id].job.bank, qjobs[id].job.row);
+  refusals++;
+  if (qjobs[id].admit && qjobs[id].holds) begin
+    fail($sformatf("job %0d for %h refused with room and time left", id, place));
+  end
+  qjobs.delete(id);
+endtask
+
+// The engine decides a job when the lookup read of its location completes.
+// Only the moment and the job are taken from inside; the model judges the
+// decision.
+task automatic watch_decision();
+  int id;
+  if (u_quar.state_q != 2 || !u_quar.ptr_done) return;
+  id = int'(u_quar.move_mit_q.id);
+  if (!qjobs.exists(id) || u_quar.allocate) return;
+  qjobs[id].refused = 1'b1;
+  if (qjobs[id].left) refused_job(id);
 endtask
 
 // Warm-start repairs: every FPT repair is acknowledged before an RPT repair
@@ -812,7 +833,7 @@ task automatic start_move();
   found = -1;
   // Only a job taken from the register since the last hold can own this one
   foreach (qjobs[id]) begin
-    if (found < 0 && !qjobs[id].moved && qjobs[id].taken &&
+    if (found < 0 && !qjobs[id].moved && !qjobs[id].refused && qjobs[id].taken &&
         qjobs[id].holds_at_take == holds_started && make_row(
             qjobs[id].job.bank, qjobs[id].job.row
         ) == mv_from) begin
@@ -825,6 +846,7 @@ task automatic start_move();
     mv_job = found;
     mv_epoch = qjobs[found].epoch;
     mv_boundary_seen = qjobs[found].boundary_seen;
+    mv_vref_seen = qjobs[found].left;
     qjobs[found].moved = 1'b1;
     mv_kind = (mv_from_slot >= 0) ? MOVE_ONWARD : MOVE_MIGRATE;
     if (!qcfg.enable) fail($sformatf("migration of %h with migrations disabled", hold_row));
@@ -922,19 +944,12 @@ task automatic watch_control();
     end
   end
 
-  // The job's victim refresh leaves from the start of its move on. Its id is
-  // free again after that, so a later job may reuse it during the move.
-  if (mv_active && mv_job >= 0 && !mv_vref_seen && vref_valid && vref_ready &&
-      int'(vref.id) == mv_job) begin
-    mv_vref_seen = 1'b1;
-    qjobs[mv_job].done = 1'b1;
-  end
-
   // The move ends with its old RPT clears and its victim job
   if (mv_active && mv_released) begin
     bit old_done;
     old_done = (mv_from_slot < 0) || (mv_old_acked >= 2) || mv_abandoned;
     if (old_done && (mv_job < 0 || mv_vref_seen)) begin
+      if (mv_job >= 0) qjobs.delete(mv_job);
       step_event(9);
       moves_done[mv_kind]++;
       mv_active = 1'b0;
@@ -1252,6 +1267,7 @@ always @(posedge clk) begin
     watch_clients();
     check_repair_reports();
     watch_control();
+    watch_decision();
     check_output();
     host_drive();
     host_generate();
