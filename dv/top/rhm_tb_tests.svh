@@ -990,7 +990,10 @@ task automatic test_q_dr12();
   longint unsigned moves_start;
   longint unsigned moves;
   quar_knobs();
-  knobs.refs_per_epoch = 128;
+  // Admission starts move m + 1 only while the REFs left budget 4.5 moves
+  // each for it, so at about 1,000 cycles a move the half of 256 fills only
+  // in an epoch well past 128 REFs
+  knobs.refs_per_epoch = 256;
   knobs.traffic_percent = 0;
   knobs.t_rh = T_RH_MIN;
   knobs.slack = SLACK_MIN;
@@ -999,9 +1002,9 @@ task automatic test_q_dr12();
   knobs.timing.rc = 10;
   knobs.timing.ras = 6;
   knobs.timing.rp = 4;
-  watchdog_limit = 1_800_000;
+  watchdog_limit = 2_400_000;
   start_env(1'b1);
-  wait_boundaries(1, 400_000);
+  wait_boundaries(1, 800_000);
   for (int unsigned b = 0; b < NUM_BANKS; b++) begin
     for (int k = 0; k < 8; k++) rows[b].push_back(100 + 131 * k + 17 * b);
   end
