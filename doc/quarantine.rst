@@ -252,8 +252,10 @@ Jobs
 ``job_take_o`` is a register that is 1 when all of the following held in
 the previous cycle: the start has ended, fail-safe mode is off,
 ``quar_cfg_i.enable`` is 1, the job register is empty and no job arrived,
-the sequencer is idle and starts no other work, the current half takes
-migrations and is not full, and the admission test below passes. rhm_mitq
+the sequencer is idle and starts no other work, and the current half either
+takes migrations, has room and passes the admission test below, or is full.
+Jobs keep coming while the half is full so that the lookup refuses those that
+need a move and ``STAT_QUAR_REFUSED`` counts them. rhm_mitq
 then routes a due job here instead of to rhm_vref, and the job arrives in
 the one-entry job register one cycle after the take. rhm_mitq never
 dispatches in two cycles in a row, so at most one job comes per take.
@@ -481,8 +483,10 @@ Reports
    * - ``STAT_PTR_REPAIR``
      - a bad pointer line is rewritten from its good copy
    * - ``STAT_QUAR_REFUSED``
-     - a job that needed a move goes to victim refresh because of fail-safe
-       mode, a disabled or unavailable half, a full half or the admission test
+     - a job that needed a move goes to victim refresh because of a full half,
+       or because fail-safe mode, a disabled or unavailable half or the
+       admission test stopped it between the take and the lookup (otherwise
+       ``job_take_o`` is low and the job goes to rhm_vref directly)
    * - ``LOSS_PTR``, ``ERR_PTR_FATAL``
      - a pointer line is bad in both copies, the warm start finds a table
        fault, or the cold start gives up a line

@@ -193,7 +193,9 @@ module rhm_quar
   logic clear_pick;
   logic clear_half;
   logic half_ok;
+  logic half_full;
   logic can_move;
+  logic can_refuse;
   slot_t next_slot;
   logic drain_end;
   logic drain_lost;
@@ -388,11 +390,16 @@ module rhm_quar
       .clear_half_o    (clear_half),
       .half_o          (half),
       .next_slot_o     (next_slot),
-      .move_ok_o       (half_ok)
+      .move_ok_o       (half_ok),
+      .full_o          (half_full)
   );
 
-  assign can_move = !epoch_i.failsafe && quar_cfg_i.enable && half_ok;
-  assign own_push = job_owed_q && !own_busy;
+  assign can_move   = !epoch_i.failsafe && quar_cfg_i.enable && half_ok;
+
+  // Jobs keep coming while the current half is full, so that the lookup
+  // refuses them and the refusal is counted
+  assign can_refuse = !epoch_i.failsafe && quar_cfg_i.enable && half_full;
+  assign own_push   = job_owed_q && !own_busy;
 
   // Take: routing a job here is worth it now. rhm_mitq answers a take one
   // cycle late, so other work starts only in a cycle after take has fallen
@@ -406,9 +413,9 @@ module rhm_quar
 
   assign other_work = repair_valid_q || clear_pick || drain_pick;
   assign other_start = state_q == Q_IDLE && open_q && !job_valid_q && !job_in && !take_q &&
-      other_work && (take_last_q || !can_move);
-  assign take_d = open_q && can_move && state_q == Q_IDLE && !job_valid_q && !job_in &&
-      !other_start && !(take_q && other_work);
+      other_work && (take_last_q || !(can_move || can_refuse));
+  assign take_d = open_q && (can_move || can_refuse) && state_q == Q_IDLE && !job_valid_q &&
+      !job_in && !other_start && !(take_q && other_work);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -40,7 +40,8 @@ module rhm_quar_halves
     output logic        clear_half_o,
     output half_e [1:0] half_o,
     output slot_t       next_slot_o,
-    output logic        move_ok_o
+    output logic        move_ok_o,
+    output logic        full_o
 );
 
   localparam int unsigned BPG_W = $clog2(BANKS_PER_GROUP);
@@ -247,6 +248,7 @@ module rhm_quar_halves
   // The admission test follows the current half a few cycles late, so nothing
   // is allocated in the boundary cycle
   assign move_ok_o = !epoch_i.boundary && !skip_q && half_open && !half_full && admit_q;
+  assign full_o = half_open && half_full;
   assign half_o = half_q;
   assign next_slot_o = slot_q[cur];
 
