@@ -48,8 +48,7 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
      - rhm_remap parks every new request to X and every request to X that
        reaches a compare point (see below). A walk of X in flight is marked
        to be discarded.
-     - no request to X left in the three pipeline stages, for at most
-       ``HOLD_TIMEOUT`` (512) cycles
+     - no request to X left in the three pipeline stages
    * - 2 Copy read
      - P is read as one row burst into the copy buffer. The front end
        performs it after every earlier request-path transfer to P.
@@ -75,18 +74,35 @@ A move of row X from P to S runs as follows. For a return, S is X's home row.
    * - 8 Old RPT
      - If P is a slot, RPT[P] is cleared in both copies.
      - both acknowledgements
-   * - 9 Victims
-     - The victims of P are refreshed once.
-     -
 
-A request to X that has reached ``req_o`` stays there until the front end
-takes it, and the front end may hold it back while its own queue is full of
-demand for X's bank, which waits for act_allow and so for this very move. To
-avoid that deadlock, a move that has waited ``HOLD_TIMEOUT`` cycles at step 1
-is abandoned as under Copy below, before anything is copied: the install
-names X's present location, the hold is dropped, and a job goes to victim
-refresh, which needs only the injection port. An abandoned return is tried
-again by the drain.
+The victims of P are refreshed when the job is taken, before its lookup and
+its move (see Jobs), and not after the move, because the move waits on the
+request path and on table rows. A request to X that has reached ``req_o``
+stays there until the front end takes it, and the front end may hold it back
+while its queue is full of demand for X's bank. That demand waits for
+act_allow, which rhm_mitq keeps low while the job is in flight. Once the
+job's refresh ACTs are seen, the job retires, the bank's demand goes on and
+the front end takes the request, so the hold ends. The wait has no time
+limit. For example, a row hammered back to back is due with 64 requests to
+its bank queued in the front end and one more to the row on ``req_o``: its
+move holds the row, its refresh runs, the queue drains and the copy starts a
+few hundred cycles later. The lookup read and the pointer writes of steps
+4, 5 and 8 go to table rows, some of them in the job's own bank. rhm_meta
+holds an access to a table row that is due, and rhm_mitq dispatches a due
+table row of a bank only after that bank's job has retired, so these
+accesses would wait for the job's refresh too.
+
+We do not refresh P's victims a second time after the move. The mitigation
+specification bounds the ACTs of a location between two restorations of its
+victims by ``T_H + slack - 1``, whatever their source, and the early refresh
+keeps that bound. A copy read of P issued before the refresh has taken effect
+is covered by the migration term of the slack (``MIGRATION_ACTS``). Every
+later ACT of P, the copy read and the demand for X still queued in the front
+end included, is added by the tracker to P's count less the job's decrement,
+and that remainder already holds every ACT of P since the dispatch. So P
+becomes due again, and its victims are restored again, before it can pass
+the bound. After the release the requests of X go to S, and P sees only
+refreshes and later moves, which are counted like any other ACT.
 
 Pointer writes and their acknowledgements may complete in any order, and
 rhm_meta may hold any of them for a long time because its table row is due.
@@ -235,11 +251,24 @@ Jobs
 
 ``job_take_o`` is a register that is 1 when all of the following held in
 the previous cycle: the start has ended, fail-safe mode is off,
-``quar_cfg_i.enable`` is 1, the job register is empty, the sequencer is idle,
-the current half takes migrations and is not full, and the admission test
-below passes. rhm_mitq then routes a due job here instead of to rhm_vref.
-A job is taken into a one-entry register whenever ``job_ready_o`` is 1, and
-it waits there while a move or a return is running.
+``quar_cfg_i.enable`` is 1, the job register is empty and no job arrived,
+the sequencer is idle and starts no other work, and the current half either
+takes migrations, has room and passes the admission test below, or is full.
+Jobs keep coming while the half is full so that the lookup refuses those that
+need a move and ``STAT_QUAR_REFUSED`` counts them. rhm_mitq
+then routes a due job here instead of to rhm_vref, and the job arrives in
+the one-entry job register one cycle after the take. rhm_mitq never
+dispatches in two cycles in a row, so at most one job comes per take.
+
+Because of that cycle, the sequencer starts a repair, a clear or a drain
+step only in a cycle in which ``job_take_o`` is 0 and no job arrives. When
+such work is waiting, ``job_take_o`` is 1 for one cycle and then 0 for one
+cycle before the work starts (it is not raised at all while no move is
+allowed), so jobs still get in between the returns of a drain. A job is
+therefore never in the register while the engine runs other work. This
+matters because a job in flight keeps act_allow of its bank low, and a clear
+or a return can wait for the front end to take a request, which may need
+that bank's demand to go on first.
 
 The job's bank and row name the location P that is due. A row in
 ``[quar_base, quar_base + 2 * QUAR_ROWS_PER_HALF)`` is slot ``s = (row -
@@ -272,10 +301,15 @@ A migration or onward move also needs, when it is chosen, that fail-safe
 mode is off, ``quar_cfg_i.enable`` is 1, the current half is free or in use
 and not full, and the admission test passes. Otherwise the job goes to
 victim refresh and ``STAT_QUAR_REFUSED`` pulses. A job that goes to victim
-refresh leaves on ``vref_o`` unchanged except for kind ``MIT_VREF``. A job
-whose move runs leaves on ``vref_o`` in the same form at step 9, after the
-old RPT entry is cleared. So every job that is taken leaves on ``vref_o``
-exactly once, and rhm_vref's retirement of its id retires it in rhm_mitq.
+refresh leaves on ``vref_o`` unchanged except for kind ``MIT_VREF``.
+
+Every job leaves on ``vref_o`` in that form as soon as the engine takes it
+from the register, before its lookup, whatever the lookup then decides. The
+victims of a due location are the right refresh for either outcome. The
+lookup and the move go on without waiting for the output register, but a
+job ends (in the sequencer) only after it has left. So every job that is
+taken leaves on ``vref_o`` exactly once, and rhm_vref's retirement of its id
+retires it in rhm_mitq, usually while the move is still copying.
 
 The victim-refresh output is a register. The engine's own jobs go first and
 rhm_mitq's pass-through jobs take the other cycles. The engine sends at most
@@ -357,15 +391,25 @@ Copy
 
 The copy buffer is 128 lines of 512 bits in a ``rhm_ram_1r1w``. The read of P
 is one row burst of 128 line reads, the first ``BURST_FIRST``, the last
-``BURST_LAST``, in column order. The ctag of a line is its column mod 64, and
-a line is sent only when the line 64 columns earlier has been answered, so
-at most 64 lines are outstanding and every ctag names one line. A response
-writes its line into the buffer in the cycle after it arrives. When all 128
-are in, the write of S follows the same way: the buffer is read ahead into a
-two-entry queue in front of the request, which offers two lines every three
-cycles, more than the one every two cycles that rhm_meta takes from a client. Each line goes out with a full byte
-mask. A move takes about 256 metadata transfers, and its ACTs (one for P,
-one for S) are counted by the tracker like any other.
+``BURST_LAST``, in column order, and the write of S is a second burst of 128
+line writes in the same order, each with a full byte mask. The read reports
+done once its last line is sent, so the engine starts the write while read
+data is still arriving. The two bursts form one run of 256 transfers, and
+transfer n uses ctag n mod 64 and is sent only when transfer n - 64 has been
+answered. At most 64 transfers are outstanding, every ctag names one of them,
+and a line is always in the buffer before its write is sent, because its read
+was answered before the transfer between them was sent. A response writes its
+line into the buffer in the cycle after it arrives, and a two-entry queue
+reads the buffer ahead of the write requests.
+
+rhm_meta grants one line every two cycles to a client, which matches the
+64 bytes per two cycles of the subchannel, so the copy takes 512 cycles plus
+one metadata latency. A move also costs its ACTs (one for P, one for S),
+which the tracker counts like any other. In ``top_q_dr12`` (reduced
+configuration, metadata latency 8 to 60 cycles, seed 1) a migration took
+764 cycles on average from its dispatch to its second FPT acknowledgement,
+of which 258 cycles passed between the first copy read and the first copy
+write, and back-to-back moves started every 976 cycles.
 
 A read line answered ``CRSP_UNCORR`` or ``CRSP_POISONED`` is written to S with
 ``poison`` set, so the host sees the same error at the new location. A
@@ -373,11 +417,14 @@ parity error on the buffer read likewise sends the line with ``poison`` set,
 and it is not read again. A read answered ``CRSP_TIMEOUT`` or
 ``CRSP_REFUSED``, or a write acknowledged with any status other than
 ``CRSP_OK`` or ``CRSP_CORRECTED``, abandons the move after all its lines
-have been answered: the pointer writes are skipped, the install names the
-row's present location (``INSTALL_RETURN`` for a home row, ``INSTALL_MOVE``
+have been answered. Such a read line is still written to S, with ``poison``
+set, because the write may already be under way. The pointer writes are
+skipped, the install names the row's present location (``INSTALL_RETURN``
+for a home row, ``INSTALL_MOVE``
 with P for a slot), and the hold is released. The slot taken for it stays
-unused. A job then goes to victim refresh. A return is tried again at once,
-because the drain reads the same RPT line again after every return.
+unused, and the job has already left for victim refresh. A return
+is tried again at once, because the drain reads the same RPT line again after
+every return.
 
 Pointer accesses
 ~~~~~~~~~~~~~~~~
@@ -417,8 +464,8 @@ sequencer is idle, and a job waiting in the job register goes first.
 
 A return is a move with S = X's home and no step 4: the copy, FPT[X] cleared
 in both copies, ``INSTALL_RETURN``, the release and RPT[s] cleared in both
-copies. It has no job and no step 9, because the slot is an ordinary row for
-the tracker. ``STAT_RETURN`` pulses when it ends.
+copies. It has no job and so no victim refresh, because the slot is an
+ordinary row for the tracker. ``STAT_RETURN`` pulses when it ends.
 
 Reports
 ~~~~~~~
@@ -429,14 +476,17 @@ Reports
    * - Bit
      - Pulses when
    * - ``STAT_MIGRATE``
-     - a migration or onward move reaches step 9
+     - a migration or onward move ends, after step 8 and after its job has
+       left
    * - ``STAT_RETURN``
      - a return clears its old RPT entry
    * - ``STAT_PTR_REPAIR``
      - a bad pointer line is rewritten from its good copy
    * - ``STAT_QUAR_REFUSED``
-     - a job that needed a move goes to victim refresh because of fail-safe
-       mode, a disabled or unavailable half, a full half or the admission test
+     - a job that needed a move goes to victim refresh because of a full half,
+       or because fail-safe mode, a disabled or unavailable half or the
+       admission test stopped it between the take and the lookup (otherwise
+       ``job_take_o`` is low and the job goes to rhm_vref directly)
    * - ``LOSS_PTR``, ``ERR_PTR_FATAL``
      - a pointer line is bad in both copies, the warm start finds a table
        fault, or the cold start gives up a line
@@ -468,8 +518,6 @@ Errors
      - the line is written to S with ``poison`` set
    * - copy line timed out or refused, or copy write not acknowledged OK
      - the move is abandoned before its pointer writes, as under Copy
-   * - row still in the request path ``HOLD_TIMEOUT`` cycles after the hold
-     - the move is abandoned before its copy, as under Steps of a move
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
        name them, and the halves concerned are lost

@@ -90,19 +90,21 @@ A request accepted in cycle t goes through the following stages.
 A request is therefore compared with the held and parked rows exactly once, in
 S1, whatever its filter result. Positive and negative requests meet that
 compare in arrival order, so one row's requests cannot pass each other on the
-way to it (rule 1 of the remap ordering). Only S1 parks requests, one per
+way to it (rule 1 of the remap ordering). Only S1 parks new requests, one per
 cycle, so a row parked by one request is seen by the next request's compare in
-the following cycle (rule 3).
+the following cycle (rule 3). The one exception is a request to a held row
+that the hold finds in S2 or S3, which goes back to the head of its row's
+queue (see "Hold of a moved row").
 
 A request leaves on ``req_o`` from S1 (negative, or reserved with ``error``
 set), from S3 (cache hit, or a parked request being released), or from the
 skid register. When ``req_ready_i`` is low, the request that would have left
 moves into the skid register, and the skid register leaves first once
 ``req_ready_i`` is high. While the skid register is full, no other request
-leaves, and S1, S2 and S3 move on only into free stages. A negative request and a hit never compete for ``req_o``
-without backpressure, because ``req_ready_o`` is low in the cycle in which S2
-holds a hit (see below). When backpressure makes them compete, the older
-request (S3) leaves first.
+leaves, and S1, S2 and S3 move on only into free stages. A negative request
+and a hit never compete for ``req_o`` without backpressure, because
+``req_ready_o`` is low in the cycle in which S2 holds a hit (see below).
+When backpressure makes them compete, the older request (S3) leaves first.
 
 ``req_ready_o`` is a function of registers and ``open_i`` only. It is high
 when all of the following hold:
@@ -113,16 +115,18 @@ when all of the following hold:
   is waiting to read its filter words (see "Install port");
 * the skid register and S2 are empty, and S1 and S3 are not both full;
 * no park entry has a request ready to be released;
-* at least two park entries are free, and no queue holds more than two
-  requests.
+* at least two park entries are free;
+* S1 does not hold a request whose row's queue is full.
 
 So a negative request costs no throughput, a hit closes ``req_ready_o`` for
 one cycle (while it is in S2), and a released request for one cycle.
 Because of these conditions, a request accepted while ``req_ready_i`` stays
-high always finds S1 free and leaves at its target latency. Under
-backpressure S1 can hold its request for some cycles. It does so only while
-``req_ready_o`` is low, so nothing new is read and the RAM outputs that S1
-uses stay valid.
+high and no queue is full always finds S1 free and leaves at its target
+latency. Under backpressure, or when its row's queue is full, S1 can hold its
+request for some cycles, and it does so only while ``req_ready_o`` is low.
+S1 keeps its two filter results in a register after its first cycle, because
+an install may read the filter RAMs while S1 waits. The cache RAM is read
+only by accepted requests, so its output stays valid.
 
 Filters and hashes
 ------------------
@@ -153,13 +157,12 @@ would be linear, and two rows would collide under every key or under none, so
 rows chosen to collide would stay false positives across re-keying. With it,
 which rows collide depends on the key. Bit i from 15 up is folded onto bit
 i - 8 (bits 7 to 14 in the full size) rather than onto bit i - 15, so that no
-single term of step 2 reaches two bits that fold together. Row ids that differ in one bit therefore never
-collide. One step of chi still leaves some pairs more likely to collide than
-random ones: two row ids that differ in bits i and i+8 (i from 7 to 14 in the
-full size) share an index in a part for up to one key in four, against one in
-32,768 for a random pair.
-A false positive costs only a walk, so we accept this for a hash of a few
-gate levels.
+single term of step 2 reaches two bits that fold together. Row ids that differ
+in one bit therefore never collide. One step of chi still leaves some pairs
+more likely to collide than random ones: two row ids that differ in bits i and
+i+8 (i from 7 to 14 in the full size) share an index in a part for up to one
+key in four, against one in 32,768 for a random pair. A false positive costs
+only a walk, so we accept this for a hash of a few gate levels.
 
 We use two hash functions. For n rows in a half, the rate of false positives
 of a half is about ``(1 - exp(-n / 32768))^2``. At the sustainable 18,750
@@ -229,8 +232,9 @@ Park entries and walks
 A park entry holds a row id, the state of its walk, the row's translation
 once known, and a queue of up to four requests in arrival order. A row counts
 as parked while its entry is valid. An entry is taken by a request that parks
-in S1 when no entry holds its row, and freed when its queue is empty and no
-walk of it is in flight (a discarded one included).
+in S1 when no entry holds its row, or by a request that a hold takes back,
+and freed when its queue is empty and no walk of it is in flight (a
+discarded one included).
 
 An entry without a translation that is not held issues a walk. One walk
 request is picked per cycle, lowest entry first, into a register that drives
@@ -319,17 +323,25 @@ S1 compare in the cycle after those writes, as rule 5 of the remap ordering
 asks, also when the install had to wait for a fill. For example, with the
 install handshake of a move in cycle i and ``hold_valid_i`` low from i+1,
 the filter words are read in i+1, written with the cache entry in i+3 (or
-later, behind a fill or a busy S1), and the hold is applied up to i+4.
+later, behind a fill), and the hold is applied up to i+4.
 
 While the hold is applied:
 
 * a request to X in S1 parks (taking a new entry, without a walk, if X had
   none);
+* a request to X in S2, or in S3 while the skid register is full, is not
+  offered on ``req_o``, so it is taken back and pushed at the head of X's
+  queue, one per cycle and S2 first. It passed S1 before every request still
+  queued for X, or it was the head of that queue, so the head is its place.
+  S1 waits in that cycle. The push is not made into a full queue or into the
+  last free entry, and the request then stays where it is;
 * the entry of X, if any, releases nothing, issues no walk, and forgets its
   translation in the first cycle of the hold. A walk of X in flight at that
   cycle, or in the walk request register, is marked discarded (rule 7);
 * ``hold_empty_o`` is high, one cycle later, when S2, S3 and the skid
-  register hold no request to X. It is low in the cycle after one in which
+  register hold no request to X. After the pushes above, only a request
+  offered on ``req_o`` (in the skid register, or in S3 with the skid
+  register empty) can keep it low. It is low in the cycle after one in which
   ``hold_valid_i`` is low, so it is first high two cycles after the hold
   rises if no request to X is in flight.
 
@@ -339,18 +351,18 @@ once the hold has ended and any discarded walk has returned. An entry whose
 hold ended without an install walks FPT.
 
 Two limits of the hold should be known. First, X's queue holds at most four
-requests, and ``req_ready_o`` is low while any queue holds three or more,
-because the unit cannot see the row of the next request before accepting
-it. A row that is hammered during its own move therefore stops all host
-traffic from its third held request until the release, which is the length
-of the copy and the pointer writes. Second, ``hold_empty_o`` waits for a
-request to X that is already offered on ``req_o`` (in S3 or the skid
-register), because a valid request cannot be taken back. If the front end
-refuses ``req_o`` until the move ends, for example because its queue is full
-of demand that ``act_allow_o`` holds for this very move, the move cannot
-start its copy. ``rhm_quar`` then abandons the move after ``HOLD_TIMEOUT``
-cycles (quarantine specification, Steps of a move), and the unit sees the
-install of the row's present location, as after a failed copy.
+requests. Requests to other rows keep passing while it fills, but a fifth
+request to X waits in S1 until the release frees a place, and the requests
+behind it wait too, because the port takes requests in order. A row that is
+hammered during its own move can therefore stop host traffic from its fifth
+held request until the release, which is the length of the copy and the
+pointer writes. Second, ``hold_empty_o`` waits for a request to X that is
+already offered on ``req_o``, because a valid request cannot be taken
+back. The front end may refuse ``req_o`` for a while, for example while its
+queue is full of demand that ``act_allow_o`` holds. This cannot last through
+a move, because ``rhm_quar`` sends the job's victim refresh before the hold,
+so the held demand goes on and the front end takes the request (quarantine
+specification, Steps of a move).
 
 Filter clear
 ------------
@@ -384,18 +396,20 @@ Install port
 ------------
 
 ``install_ready_o`` is high when the install register is empty and the
-start-up clear has ended. An install that sets filter bits first reads the
-two words of its row in the filter of the slot's half. It does so in a cycle
-in which S1 is empty and the half is not being cleared, and ``req_ready_o``
-is low from the cycle after the install is taken until that read, so that no
-request uses the read port. The words arrive in the next cycle and are kept
-in a register. From the cycle after that, the install writes the words with
-the row's bits set, and the cache entry, in the first cycle in which no fill
-writes the cache. An ``INSTALL_RETURN`` needs no read and is done in the
+start-up clear has ended. An install that sets filter bits first reads the two
+words of its row in the filter of the slot's half. It does so in the first
+cycle in which the half is not being cleared, and ``req_ready_o`` is low from
+the cycle after the install is taken until that read, so that no request uses
+the read port. The read does not wait for S1 to empty, because a request in S1
+can wait for the front end, and the front end can wait through ``act_allow_o``
+for the move that sent the install. The words arrive in the next cycle and are
+kept in a register. From the cycle after that, the install writes the words
+with the row's bits set, and the cache entry, in the first cycle in which no
+fill writes the cache. An ``INSTALL_RETURN`` needs no read and is done in the
 first cycle without a fill. A filter clear does not start while the install
-register is full, so the words cannot change between the read and the
-write. With no fill and no clear, an install is done three cycles after it
-is taken, and the hold is applied up to the cycle after that.
+register is full, so the words cannot change between the read and the write.
+With no fill and no clear, an install is done three cycles after it is taken,
+and the hold is applied up to the cycle after that.
 
 .. list-table::
    :header-rows: 1

@@ -581,10 +581,20 @@ task automatic migrate_rows(input int unsigned bank, input int unsigned rows[$],
   int unsigned t_h;
   t_h = rhm_model_t_h();
   end_cycle = cycle + limit;
-  foreach (rows[i]) begin
-    if (!is_away(bank, rows[i])) hammer_row(bank, rows[i], t_h + 4);
+
+  // A row that became due while the engine was busy went to victim refresh
+  // instead (job_take_o is high only while the engine is idle), so the rows
+  // still at home are hammered again, up to twice
+  for (int round = 0; round < 3 && cycle < end_cycle; round++) begin
+    foreach (rows[i]) begin
+      if (!is_away(bank, rows[i])) hammer_row(bank, rows[i], t_h + 4);
+    end
+    wait_host_empty(limit);
+    wait_cycles(3000);
+    moved = 0;
+    foreach (rows[i]) moved += is_away(bank, rows[i]);
+    if (moved == rows.size()) break;
   end
-  wait_host_empty(limit);
   moved = 0;
   while (cycle < end_cycle) begin
     moved = 0;
@@ -657,7 +667,10 @@ task automatic test_q_half_double();
   int unsigned rows[$];
   int unsigned moved;
   quar_knobs();
-  knobs.refs_per_epoch = 64;
+  // Hammering 24 rows one after another takes about 130,000 cycles. The
+  // epoch must hold that and the attack, because the half is drained at the
+  // next boundary and the budget refuses moves in the epoch's last REFs.
+  knobs.refs_per_epoch = 128;
   knobs.traffic_percent = 10;
   knobs.blast = 2;
   knobs.device_radius = 2;
@@ -1030,7 +1043,10 @@ task automatic test_q_dr12();
   longint unsigned moves_start;
   longint unsigned moves;
   quar_knobs();
-  knobs.refs_per_epoch = 128;
+  // Admission starts move m + 1 only while the REFs left budget 4.5 moves
+  // each for it, so at about 1,000 cycles a move the half of 256 fills only
+  // in an epoch well past 128 REFs
+  knobs.refs_per_epoch = 256;
   knobs.traffic_percent = 0;
   knobs.t_rh = T_RH_MIN;
   knobs.slack = SLACK_MIN;
@@ -1039,9 +1055,9 @@ task automatic test_q_dr12();
   knobs.timing.rc = 10;
   knobs.timing.ras = 6;
   knobs.timing.rp = 4;
-  watchdog_limit = 1_800_000;
+  watchdog_limit = 2_400_000;
   start_env(1'b1);
-  wait_boundaries(1, 400_000);
+  wait_boundaries(1, 800_000);
   for (int unsigned b = 0; b < NUM_BANKS; b++) begin
     for (int k = 0; k < 8; k++) rows[b].push_back(100 + 131 * k + 17 * b);
   end

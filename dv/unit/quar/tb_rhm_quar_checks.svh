@@ -192,7 +192,7 @@ endtask
 task automatic request_front_end();
   // The front end may hold transfers back, but not without limit
   if (fe_xfers.size() != 0 && (chance(p_perform) || fe_xfers.size() > 64)) perform_xfer(0);
-  out_ready <= chance(p_out_ready);
+  out_ready <= chance(p_out_ready) && !fe_block;
 endtask
 
 // Front end of the metadata port
@@ -378,6 +378,7 @@ task automatic model_boundary(epoch_t value);
              half_state[1].name());
   end
   foreach (qjobs[id]) qjobs[id].boundary_seen = 1'b1;
+  mv_boundary_seen = 1'b1;
 endtask
 
 // Jobs playing rhm_mitq, and the victim-refresh sink playing rhm_vref
@@ -413,7 +414,7 @@ endtask
 task automatic update_jobs();
   row_addr_t home;
   foreach (qjobs[id]) begin
-    if (qjobs[id].moved) continue;
+    if (qjobs[id].moved || qjobs[id].refused) continue;
     qjobs[id].admit &= admit_sure();
     qjobs[id].refuse &= refuse_sure();
     qjobs[id].holds &= holds_data(make_row(qjobs[id].job.bank, qjobs[id].job.row), home);
@@ -438,12 +439,13 @@ task automatic job_drive();
     entry.job = job;
     entry.epoch = epoch.epoch;
     entry.moved = 1'b0;
-    entry.done = 1'b0;
     entry.admit = admit_sure();
     entry.refuse = refuse_sure();
     entry.holds = holds_data(make_row(job.bank, job.row), home);
     entry.boundary_seen = 1'b0;
     entry.taken = 1'b0;
+    entry.left = 1'b0;
+    entry.refused = 1'b0;
     entry.holds_at_take = 0;
     qjobs[int'(job.id)] = entry;
     register_job = int'(job.id);
@@ -517,22 +519,44 @@ task automatic vref_sink();
       expected = entry.job;
       expected.kind = MIT_VREF;
       if (vref != expected) fail($sformatf("job %0d left changed", id));
+      // The job leaves once, as soon as the engine takes it, whatever it decides
+      if (entry.left) fail($sformatf("job %0d left twice", id));
+      if (!entry.taken) fail($sformatf("job %0d left before the engine took it", id));
+      qjobs[id].left = 1'b1;
       if (entry.moved) begin
-        if (!entry.done) fail($sformatf("job %0d left before its move ended", id));
-      end else begin
-        // A refusal is legal only when the model allows it
-        refusals++;
-        if (mv_active && mv_job == id) fail($sformatf("job %0d left during its move", id));
-        if (entry.admit && entry.holds) begin
-          fail($sformatf("job %0d for %h refused with room and time left", id, place));
-        end
+        if (mv_active && mv_job == id) mv_vref_seen = 1'b1;
+        else fail($sformatf("job %0d left after its move ended", id));
+      end else if (entry.refused) begin
+        refused_job(id);
       end
-      qjobs.delete(id);
     end else begin
       fail($sformatf("job %0d left but was never taken", id));
     end
   end
   vref_ready <= chance(p_vref_ready);
+endtask
+
+// A refusal is legal only when the model allows it
+task automatic refused_job(int id);
+  row_addr_t place;
+  place = make_row(qjobs[id].job.bank, qjobs[id].job.row);
+  refusals++;
+  if (qjobs[id].admit && qjobs[id].holds) begin
+    fail($sformatf("job %0d for %h refused with room and time left", id, place));
+  end
+  qjobs.delete(id);
+endtask
+
+// The engine decides a job when the lookup read of its location completes.
+// Only the moment and the job are taken from inside; the model judges the
+// decision.
+task automatic watch_decision();
+  int id;
+  if (u_quar.state_q != 2 || !u_quar.ptr_done) return;
+  id = int'(u_quar.move_mit_q.id);
+  if (!qjobs.exists(id) || u_quar.allocate) return;
+  qjobs[id].refused = 1'b1;
+  if (qjobs[id].left) refused_job(id);
 endtask
 
 // Warm-start repairs: every FPT repair is acknowledged before an RPT repair
@@ -643,8 +667,8 @@ task automatic copy_client_request(meta_creq_t req);
     // A job for P that arrived after a return of P's row was chosen
     if (!mv_to_known && mv_kind == MOVE_ONWARD && row == mv_row &&
         half_state[mv_from_slot/SLOTS_PER_HALF] == HALF_DRAIN) begin
-      qjobs[mv_job].moved = 1'b0;
-      mv_job = -1;
+      if (qjobs.exists(mv_job)) qjobs[mv_job].moved = 1'b0;
+      mv_job  = -1;
       mv_kind = MOVE_RETURN;
     end
     if (!mv_to_known) begin
@@ -680,7 +704,7 @@ task automatic check_target();
           epoch.epoch
       ) && !(half == half_of_epoch(
           mv_epoch
-      ) && qjobs[mv_job].boundary_seen)) begin
+      ) && mv_boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in epoch %0d", mv_row, half, epoch.epoch));
   end
   if (!ok)
@@ -702,7 +726,7 @@ task automatic check_target();
   end
   // A move chosen before a boundary may still go into the half that began to drain there
   if (half_state[half] != HALF_FREE && half_state[half] != HALF_USE &&
-      !(half_state[half] == HALF_DRAIN && mv_job >= 0 && qjobs[mv_job].boundary_seen)) begin
+      !(half_state[half] == HALF_DRAIN && mv_job >= 0 && mv_boundary_seen)) begin
     fail($sformatf("move of %h into half %0d in state %s", mv_row, half, half_state[half].name()));
   end
   if (occ.exists(mv_to_slot)) fail($sformatf("slot %0d taken while occupied", mv_to_slot));
@@ -792,6 +816,8 @@ task automatic start_move();
   mv_abandoned = 1'b0;
   mv_to_slot = -1;
   mv_hold_empty = 1'b0;
+  mv_vref_seen = 1'b0;
+  mv_boundary_seen = 1'b0;
   mv_released = 1'b0;
   mv_installed = 1'b0;
   mv_rd_issued = 0;
@@ -807,7 +833,7 @@ task automatic start_move();
   found = -1;
   // Only a job taken from the register since the last hold can own this one
   foreach (qjobs[id]) begin
-    if (found < 0 && !qjobs[id].moved && qjobs[id].taken &&
+    if (found < 0 && !qjobs[id].moved && !qjobs[id].refused && qjobs[id].taken &&
         qjobs[id].holds_at_take == holds_started && make_row(
             qjobs[id].job.bank, qjobs[id].job.row
         ) == mv_from) begin
@@ -819,6 +845,8 @@ task automatic start_move();
   if (found >= 0) begin
     mv_job = found;
     mv_epoch = qjobs[found].epoch;
+    mv_boundary_seen = qjobs[found].boundary_seen;
+    mv_vref_seen = qjobs[found].left;
     qjobs[found].moved = 1'b1;
     mv_kind = (mv_from_slot >= 0) ? MOVE_ONWARD : MOVE_MIGRATE;
     if (!qcfg.enable) fail($sformatf("migration of %h with migrations disabled", hold_row));
@@ -920,16 +948,11 @@ task automatic watch_control();
   if (mv_active && mv_released) begin
     bit old_done;
     old_done = (mv_from_slot < 0) || (mv_old_acked >= 2) || mv_abandoned;
-    if (old_done && mv_job >= 0 && vref_valid && vref_ready && int'(vref.id) == mv_job) begin
-      qjobs[mv_job].done = 1'b1;
+    if (old_done && (mv_job < 0 || mv_vref_seen)) begin
+      if (mv_job >= 0) qjobs.delete(mv_job);
       step_event(9);
       moves_done[mv_kind]++;
       mv_active = 1'b0;
-    end else if (old_done && mv_job < 0) begin
-      moves_done[mv_kind]++;
-      mv_active = 1'b0;
-    end else if (mv_job >= 0 && vref_valid && vref_ready && int'(vref.id) == mv_job) begin
-      fail($sformatf("victim job %0d of the move left before the old RPT clears", mv_job));
     end
   end
 
@@ -1244,6 +1267,7 @@ always @(posedge clk) begin
     watch_clients();
     check_repair_reports();
     watch_control();
+    watch_decision();
     check_output();
     host_drive();
     host_generate();
