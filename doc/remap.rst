@@ -175,7 +175,7 @@ parts for a small further gain.
 A parity error on a filter read counts as a set bit, so the request looks up
 the cache. A parity error on the read of an install makes the install write
 the whole word with ones, which only adds false positives until the next
-clear. ``ram_inject_i[RAMI_BLOOM]`` is given to all four filter RAMs.
+clear. The injection of class ``RAMI_BLOOM`` is given to all four filter RAMs.
 
 Keys
 ----

@@ -106,6 +106,19 @@ is entered in these cases:
 Errors that name their rows are counted in ``STAT_LOSS_LOCAL`` instead, and
 ``STAT_FAILSAFE`` counts the entries to the global mode.
 
+The global mode keeps the estimate above the true count when no count is
+known, and it is costly. The first ACT of every group takes the careful case,
+so every row that is activated becomes due at once and its refresh ACTs make
+its neighbours due in turn. The chain runs through each bank that demand
+touches until the next boundary. ``top_ecc_chain`` measures
+it in the reduced configuration, from a reset without a cold-boot exit and one
+demand ACT to bank 1: 4.03 injected ACTs and about 187 cycles per row (2,235
+rows and 9,000 injected ACTs in the 417,130 cycles before the chain stopped on
+the due table row cycle of the metadata document). The chain's bank was held
+on nearly every cycle and the other banks never. At full size the same rates
+give a bank about 102,700 rows and 414,000 injected ACTs by the first
+boundary, 19.2 million cycles (32 ms) after reset.
+
 Ports
 ~~~~~
 

@@ -528,7 +528,7 @@ These results come from one run of every ``tests.list`` line in the
 simulators it names (``make test``), seed 1 unless the line gives more.
 Every failing test is listed in ``dv/known_issues.list`` with its first
 failure. No oracle violation or device flip was seen in any top-level test
-that reached its summary (59 of the 63).
+that reached its summary (67 of the 68).
 
 .. list-table::
    :header-rows: 1
@@ -538,17 +538,15 @@ that reached its summary (59 of the 63).
      - Top-level tests
      - Failing
    * - Without both (``rtl/rhm_base.f``)
-     - 17 of 18 pass
-     - ``top_meta_errors`` (the cache's metadata traffic stops after the
-       poisoned RCT reads)
+     - 21 of 23 pass
+     - ``top_dr08_rcc`` and ``top_ecc_chain`` (after a block reset the
+       row-count cache waits on writes to due RCT rows, whose jobs wait for
+       injection credits held by ACTs queued for the cache)
    * - Without PRAC (``rtl/rhm_noprac.f``)
-     - 22 of 30 pass
-     - ``top_q_half_double``, ``top_q_ptr_errors`` and ``top_q_dr12`` (no
-       row hammered back to back is moved, because its move is abandoned at
-       the hold time-out, and moves are too slow to fill a half),
-       ``top_q_reset_cold``, ``top_thresholds_quar`` and ``top_dr09_quar``
-       (host traffic stops), ``top_dr11_quar`` (act_allow low on 13.4% of
-       cycles), ``top_meta_errors_quar``
+     - 28 of 30 pass
+     - ``top_q_ptr_errors`` (the warm start after the reset waits in the same
+       cycle), ``top_dr11_quar`` (act_allow low on 13.4% of cycles after the
+       first boundary)
    * - Without the quarantine (``rtl/rhm_noquar.f``)
      - 11 of 11 pass
      -
@@ -650,8 +648,8 @@ admission test from the REF units, and checks each step against them.
      - mixed traffic with migrations, onward moves, drains and clears, with
        slow ports, and with late and lost metadata responses
    * - ``quar_reset_steps``
-     - a reset at each of the nine steps of a move, each followed by a warm
-       start
+     - a reset at each of the eight steps of a move and at its end, each
+       followed by a warm start
    * - ``quar_ptr_one_bad_*``, ``quar_ptr_both_bad``
      - a walk of a row whose pointer-cache entry another row's move has
        evicted, with its FPT primary bad in each response class, or both
