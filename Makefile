@@ -75,8 +75,9 @@ elab-%: FORCE
 	  echo "error: rtl/$*.f has reads past the end of an array"; exit 1; \
 	fi
 
-# One result file per test, so that -j runs them side by side
-test: test-run
+# One result file per test, run JOBS at a time
+test:
+	@$(MAKE) --no-print-directory -j$(JOBS) test-run
 	@dv/scripts/test_summary.sh $(BUILD) $(TEST_NAMES)
 
 test-run: $(TEST_NAMES:%=$(BUILD)/%/result)
