@@ -500,26 +500,31 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-``make ci`` was measured once, on a clean clone with 8 cores, while seven
-other team members loaded the same machine (load average 28 to 64, 46 on
-average). It took 50 minutes (3,024 seconds) and 4,290 CPU-seconds: 3,700
-for the tests (the sum of the ``cpu`` fields of ``BUILD/NAME/seconds``,
-against 18,660 seconds of their wall-clock time), 540 for the 30 mutants and
-50 for lint and elaboration. Every mutant was killed or waived, and every
-test passed or failed as ``dv/known_issues.list`` says, except
-``top_uniform``. That run still limited the Verilator runs by wall-clock
-time, and the first ``top_uniform`` seed timed out after 600 seconds. It
-also compiled the 125,000-line function of the quarantine unit model at -O2,
-which took 2,800 seconds of the run and 300 CPU-seconds. With both fixed,
-``top_uniform`` passed on its own (150 CPU-seconds for its four runs) and
-the quarantine unit model built in 85 CPU-seconds.
+``.ci/run`` was measured on clean clones of the same commit, each run
+passing with 191 tests passed, 4 known failures and 30 of 32 mutants killed
+(the other two waived):
 
-From those figures, about 4,000 CPU-seconds, we estimate that ``make ci``
-takes about 9 minutes on 8 free cores. The chain of a top-level model
-(300 CPU-seconds, of which Verilator and the -O0 file take 90 in one job)
-and its Verilator run (85 seconds) is well inside that. On 2 cores (``taskset -c 0,1 make ci JOBS=2``) we
-estimate about 35 minutes. Neither estimate was measured on a free machine,
-and no run on 2 cores was made.
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Wall-clock time
+     - Conditions
+   * - 8
+     - 647 seconds (10 min 47 s)
+     - the machine otherwise idle
+   * - 6 (``taskset -c 2-7``)
+     - 734 seconds
+     - beside the 2-core run on the other two cores
+   * - 2 (``taskset -c 0,1``)
+     - 1,941 seconds (32 min)
+     - beside the 6-core run for its first 12 minutes
+
+On 8 cores the run is just over the ten-minute aim. Its critical path is
+``top_uniform_full``, whose Verilator build of the full top model takes
+277 seconds and whose runs take 308, while the rest of the pool (about
+4,800 CPU-seconds in all) finishes earlier. On 2 cores it stays well inside the
+120-minute limit.
 
 Results on the design
 ---------------------
