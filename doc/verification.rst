@@ -500,9 +500,10 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-``.ci/run`` was measured on clean clones of the same commit, each run
-passing with 191 tests passed, 4 known failures and 30 of 32 mutants killed
-(the other two waived):
+``.ci/run`` was measured on clean clones, the 8-core run one commit later
+than the other two (a change to ``make test`` that ``make ci`` does not
+use). Each run passed with 191 tests passed, 4 known failures and 30 of 32
+mutants killed (the other two waived):
 
 .. list-table::
    :header-rows: 1
