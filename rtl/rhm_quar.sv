@@ -491,14 +491,14 @@ module rhm_quar
         end
       end
 
+      // The read is done once its last line is sent, and a line that came
+      // back bad is reported with the write's done
       Q_COPY_READ: begin
-        if (copy_done && !copy_failed) begin
+        if (copy_done) begin
           copy_start = 1'b1;
           copy_op = COPY_WRITE;
           copy_row = dst_row;
           state_d = Q_COPY_WRITE;
-        end else if (copy_done) begin
-          state_d = Q_INSTALL;
         end
       end
 
@@ -686,7 +686,7 @@ module rhm_quar
         move_dst_q <= next_slot;
       end
 
-      if (state_q inside {Q_COPY_READ, Q_COPY_WRITE} && copy_done && copy_failed) begin
+      if (state_q == Q_COPY_WRITE && copy_done && copy_failed) begin
         move_failed_q <= 1'b1;
       end
 
@@ -747,6 +747,7 @@ module rhm_quar
   `RHM_ASSERT_IMPLY(hold_row_stable, hold_valid_o && $past(hold_valid_o), $stable(hold_row_o))
   `RHM_ASSERT_IMPLY(no_take_in_failsafe, epoch_i.failsafe && $past(epoch_i.failsafe), !job_take_o)
   `RHM_ASSERT_IMPLY(copy_one_user, copy_sel_q, !ptr_req_valid)
+  `RHM_ASSERT_IMPLY(copy_read_never_fails, state_q == Q_COPY_READ && copy_done, !copy_failed)
   `RHM_ASSERT_IMPLY(closed_idle, !open_q, state_q == Q_IDLE)
   `RHM_ASSERT_IMPLY(job_in_idle, job_in, state_q == Q_IDLE)
   `RHM_ASSERT_IMPLY(owed_job_taken, job_owed_q, move_job_q)
