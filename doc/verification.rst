@@ -512,7 +512,8 @@ mutants killed (the other two waived):
      - Wall-clock time
      - Conditions
    * - 8
-     - 647 seconds (10 min 47 s)
+     - 647 seconds (10 min 47 s), and 570 seconds (9 min 30 s) in a second
+       run two commits later
      - the machine otherwise idle
    * - 6 (``taskset -c 2-7``)
      - 734 seconds
@@ -521,7 +522,8 @@ mutants killed (the other two waived):
      - 1,941 seconds (32 min)
      - beside the 6-core run for its first 12 minutes
 
-On 8 cores the run is just over the ten-minute aim. Its critical path is
+On 8 cores the run is near the ten-minute aim, over it in one run and
+under it in the other. Its critical path is
 ``top_uniform_full``, whose Verilator build of the full top model takes
 277 seconds and whose runs take 308, while the rest of the pool (about
 4,800 CPU-seconds in all) finishes earlier. On 2 cores it stays well inside the
