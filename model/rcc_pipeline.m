@@ -4,8 +4,10 @@
 -- line, SETS sets of 1 way, 2 miss entries and 2 write slots. Counts run 0..3
 -- with T_G = 1 and t_h - 1 = 2.
 --
--- Results with the constants below (rumur v2025.02.02, 4 threads):
---   526,429 states, no error, 207 s on a loaded machine.
+-- Results with the constants below (rumur v2025.02.02, 2 threads):
+--   698,003 states, no error, 239 s on a loaded machine. A write
+--   acknowledgement is registered for one cycle before it frees or requeues
+--   its slot, as in the RTL.
 -- With MAX_ACTS 4 the run found "count below the true count" at 1,116,192
 -- states: a failed read replaced a count above t_h - 1 by t_h - 1, and a
 -- decrement merged into the entry then took the dispatched count off it. The
@@ -132,6 +134,13 @@ type
     wi: wi_t;
   end;
 
+  -- write acknowledgement, registered before it frees or requeues its slot
+  ack_t: record
+    valid: boolean;
+    wi: wi_t;
+    err: boolean;
+  end;
+
   rsp_t: record
     valid: boolean;
     wr: boolean;
@@ -154,6 +163,7 @@ var
   mreq: mreq_t;
   mreq_wr_turn: boolean;
   rsp: rsp_t;
+  ackq: ack_t;
   scrub_active: boolean;
   scrub_set: set_t;
   gct_turn: boolean;
@@ -626,35 +636,47 @@ begin
   endswitch;
 end;
 
+-- The registered acknowledgement of the cycle before. A failed write of the
+-- current epoch is requeued in its slot ahead of the writes created in this
+-- cycle; any other frees its slot after them, so a create cannot take it.
+
+procedure AckRequeue();
+var l: line_t;
+begin
+  if !ackq.valid | !ackq.err | wb[ackq.wi].ebit != ebit_now() then return; endif;
+  if wb[ackq.wi].tried then
+    error "repair write failed twice";
+  endif;
+  -- repair in place: waiters keep waiting on this slot
+  l := wb[ackq.wi].line;
+  NewWrite(ackq.wi, true, l, 0, cnt_max(TH1, wb[ackq.wi].val), wb[ackq.wi].ebit, true, true);
+  undefine ackq;
+  ackq.valid := false;
+end;
+
+procedure AckFree();
+begin
+  if !ackq.valid then return; endif;
+  for m: mi_t do
+    if mf[m].st = M_WAITL then mf[m].wait[ackq.wi] := false; endif;
+  endfor;
+  FreeSlot(ackq.wi);
+  undefine ackq;
+  ackq.valid := false;
+end;
+
 -- Responses: a write acknowledgement, or a read filled into its waiters one per cycle
 
-procedure Response(s2alloc: boolean);
-var l: line_t;
-    found: boolean;
-    b: byte_t;
+procedure Response();
+var found: boolean;
 begin
   if !rsp.valid then return; endif;
   if rsp.wr then
-    if !rsp.err | wb[rsp.wi].ebit != ebit_now() then
-      for m: mi_t do
-        if mf[m].st = M_WAITL then mf[m].wait[rsp.wi] := false; endif;
-      endfor;
-      FreeSlot(rsp.wi);
-      undefine rsp;
-      rsp.valid := false;
-    elsif s2alloc then
-      return;
-    elsif wb[rsp.wi].tried then
-      error "repair write failed twice";
-    else
-      -- repair in place: waiters keep waiting on this slot
-      l := wb[rsp.wi].line;
-      b := 0;
-      if !wb[rsp.wi].full then b := wb[rsp.wi].byte; endif;
-      NewWrite(rsp.wi, true, l, 0, cnt_max(TH1, wb[rsp.wi].val), wb[rsp.wi].ebit, true, true);
-      undefine rsp;
-      rsp.valid := false;
-    endif;
+    ackq.valid := true;
+    ackq.wi := rsp.wi;
+    ackq.err := rsp.err;
+    undefine rsp;
+    rsp.valid := false;
     return;
   endif;
 
@@ -940,9 +962,11 @@ begin
   rgo := repair_now(s2alloc);
   if rgo then ri := repair_idx(); else undefine ri; endif;
   if w2.valid then ram[w2.set] := w2.ent; endif;
+  AckRequeue();
   Stage2(w2);
   Repair(rgo, ri);
-  Response(s2alloc);
+  AckFree();
+  Response();
   Stale();
   WaitDone();
   Request(mr);
@@ -1028,6 +1052,8 @@ begin
   mreq_wr_turn := false;
   undefine rsp;
   rsp.valid := false;
+  undefine ackq;
+  ackq.valid := false;
   scrub_active := false;
   scrub_set := 0;
   gct_turn := true;
@@ -1057,7 +1083,8 @@ endstartstate;
 
 function quiet(): boolean;
 begin
-  if s1.valid | s2.valid | gct_op.valid | dec_op.valid | mreq.valid | rsp.valid | scrub_active then
+  if s1.valid | s2.valid | gct_op.valid | dec_op.valid | mreq.valid | rsp.valid | ackq.valid
+     | scrub_active then
     return false;
   endif;
   for i: mi_t do
