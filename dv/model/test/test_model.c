@@ -752,6 +752,133 @@ static void test_local_careful(void) {
   rhm_model_free();
 }
 
+/* Exact rows, table rows 1016 to 1023 and the two physical rows on each side
+ * of the table's physical block, at both blast radii. The neighbours are
+ * exact whatever the radius, and never count in their group. */
+static void test_exact_rows(void) {
+  int blast;
+  for (blast = 1; blast <= 2; blast++) {
+    int events = 0;
+    int i;
+
+    /* Identity: the block is 1016 to 1023, the neighbours 1015 and 1014, and the bank ends above */
+    small_bank(2, 200, blast);
+    rhm_model_set_table(1016, 8);
+    for (i = 0; i < 3; i++) ACT(1015);
+    CHECK_EQ(EST(1015), 3);
+    CHECK_EQ(EST(1014), 0);
+    CHECK_EQ(EST(900), 0);
+    for (i = 0; i < 2; i++) ACT(1013);
+    CHECK_EQ(EST(1013), 2);
+    CHECK_EQ(EST(900), 2);
+    ACT(1014);
+    CHECK_EQ(EST(1014), 1);
+    CHECK_EQ(EST(900), 2);
+
+    /* Refreshes of table row 1016 land on 1015, 1017 and, at radius 2, 1014 and 1018 */
+    INJECT(1015);
+    INJECT(1017);
+    if (blast == 2) {
+      INJECT(1014);
+      INJECT(1018);
+    }
+    CHECK_EQ(EST(1015), 4);
+    CHECK_EQ(EST(1014), blast == 2 ? 2 : 1);
+    CHECK_EQ(EST(1017), 1);
+    CHECK_EQ(EST(900), 2);
+
+    /* Group 7 turns hot at T_G without its exact rows */
+    for (i = 0; i < 198; i++) events |= ACT(1013);
+    CHECK_EQ(EST(1013), 200);
+    CHECK_EQ(EST(900), 200);
+    CHECK_EQ(EST(1015), 4);
+    CHECK_EQ(EST(1018), blast == 2 ? 1 : 0);
+
+    /* In fail-safe mode a neighbour not seen since the loss starts at T_H - 1 */
+    rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
+    CHECK_EQ(ACT(1014) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+    CHECK_EQ(EST(1014), 242);
+    CHECK_EQ(rhm_model_mitigated(0, 0, 0, 1014, 242), RHM_MODEL_MIT_MATCHED);
+    CHECK_EQ(EST(1014), 0);
+    CHECK_EQ(events & RHM_MODEL_EV_DUE, 0);
+    CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
+
+    /* Swizzle: physical bits 0, 1 and 2 take logical bits 2, 0 and 1, bits 3
+     * and 9 swap, and XOR 0x204. Table row 1016 lands at 508, so the block is
+     * 504 to 511 and the neighbours are 503, 502, 512 and 513, which are
+     * logical 509, 505, 2 and 6. Physical 501 and 514 are just outside. */
+    small_bank(2, 200, blast);
+    rhm_model_set_table(1016, 8);
+    rhm_model_set_swizzle_bit(0, 0, 2);
+    rhm_model_set_swizzle_bit(0, 1, 0);
+    rhm_model_set_swizzle_bit(0, 2, 1);
+    rhm_model_set_swizzle_bit(0, 3, 9);
+    rhm_model_set_swizzle_bit(0, 9, 3);
+    rhm_model_set_swizzle_xor(0, 0x204);
+    CHECK_EQ(rhm_model_phys_row(0, 1016), 508);
+    CHECK_EQ(rhm_model_phys_row(0, 1018), 504);
+    CHECK_EQ(rhm_model_phys_row(0, 1021), 511);
+    CHECK_EQ(rhm_model_logical_row(0, 503), 509);
+    CHECK_EQ(rhm_model_logical_row(0, 502), 505);
+    CHECK_EQ(rhm_model_logical_row(0, 512), 2);
+    CHECK_EQ(rhm_model_logical_row(0, 513), 6);
+    CHECK_EQ(rhm_model_logical_row(0, 501), 508);
+    CHECK_EQ(rhm_model_logical_row(0, 514), 3);
+    ACT(509);
+    ACT(505);
+    ACT(2);
+    ACT(2);
+    ACT(6);
+    CHECK_EQ(EST(509), 1);
+    CHECK_EQ(EST(505), 1);
+    CHECK_EQ(EST(2), 2);
+    CHECK_EQ(EST(6), 1);
+    CHECK_EQ(EST(100), 0);
+    CHECK_EQ(EST(400), 0);
+    ACT(3);
+    ACT(508);
+    CHECK_EQ(EST(3), 1);
+    CHECK_EQ(EST(100), 1);
+    CHECK_EQ(EST(508), 1);
+    CHECK_EQ(EST(400), 1);
+
+    /* Refreshes of the table's edge rows 1018 and 1021 reach only exact rows */
+    events = 0;
+    events |= INJECT(509);
+    events |= INJECT(rhm_model_logical_row(0, 505));
+    events |= INJECT(rhm_model_logical_row(0, 510));
+    events |= INJECT(2);
+    if (blast == 2) {
+      events |= INJECT(505);
+      events |= INJECT(rhm_model_logical_row(0, 506));
+      events |= INJECT(rhm_model_logical_row(0, 509));
+      events |= INJECT(6);
+    }
+    CHECK_EQ(EST(509), 2);
+    CHECK_EQ(EST(505), blast == 2 ? 2 : 1);
+    CHECK_EQ(EST(2), 3);
+    CHECK_EQ(EST(6), blast == 2 ? 2 : 1);
+    CHECK_EQ(EST(100), 1);
+    CHECK_EQ(EST(400), 1);
+    CHECK_EQ(events & RHM_MODEL_EV_DUE, 0);
+
+    /* XOR 0x3F8 puts the block at 0 to 7: only 8 and 9 above it, logical 1008 and 1009 */
+    small_bank(2, 200, blast);
+    rhm_model_set_table(1016, 8);
+    rhm_model_set_swizzle_xor(0, 0x3f8);
+    CHECK_EQ(rhm_model_phys_row(0, 1008), 8);
+    ACT(1008);
+    ACT(1009);
+    ACT(1010);
+    CHECK_EQ(EST(1008), 1);
+    CHECK_EQ(EST(1009), 1);
+    CHECK_EQ(EST(1010), 1);
+    CHECK_EQ(EST(1000), 1);
+    CHECK_EQ(COUNTER(ERRORS), 0);
+    rhm_model_free();
+  }
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -763,6 +890,7 @@ int rhm_model_unit_test(void) {
   test_half_double();
   test_failsafe_chain();
   test_local_careful();
+  test_exact_rows();
   test_remap();
   test_pointer_tables();
   test_full_geometry();
