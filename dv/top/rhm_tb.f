@@ -11,6 +11,7 @@ dv/top/rhm_tb_sched.sv
 dv/top/rhm_tb_meta.sv
 dv/top/rhm_tb_device.sv
 dv/top/rhm_tb_cover.sv
+dv/top/rhm_tb_fault.sv
 dv/top/rhm_tb.sv
 dv/formal/rhm_tracker_sva.sv
 dv/formal/rhm_mitq_sva.sv

@@ -202,6 +202,13 @@ module rhm_tb
     .log_i           (u_dut.log_evt)
   );
 
+  rhm_tb_fault u_fault (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .obs_valid_i(obs_valid),
+    .obs_i      (obs)
+  );
+
   // Outputs in reset, checked at every edge while rst_ni is low
   // Flops with an asynchronous reset are reset by the first edge in reset
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
@@ -283,6 +290,7 @@ module rhm_tb
       run_cov_test();
       found = 1'b1;
     end
+    if (!found) run_loss_tests(TEST, found);
     if (!found) $fatal(1, "%s: no test file has a test of this name", TEST);
   endtask
 

@@ -329,3 +329,168 @@ task automatic run_cov_test();
     default: $fatal(1, "unknown test %s", TEST);
   endcase
 endtask
+
+// Fail-safe entries for the losses that name no rows: the tracker's and the
+// row-count cache's scrub overrunning a boundary, and a parity error in the
+// mitigation queue's slot RAM. The block reports each with the ranks quiet,
+// rhm_tb_fault tells the reference model in the cycle of the report, and
+// traffic then runs through the fail-safe mode to the final checks.
+
+localparam int unsigned ERR_MITQ_PARITY_BIT = 2;
+localparam int unsigned ERR_FAILSAFE_BIT = 11;
+
+task automatic loss_watch_begin(input loss_vec_t causes);
+  u_apb.write(REG_ERR_STATUS, (1 << NUM_ERR) - 1);
+  u_apb.write(reg_stat(STAT_FAILSAFE_INDEX), 0);
+  u_fault.expected = causes;
+  u_fault.watch = 1'b1;
+endtask
+
+// Error bits and fail-safe entries after the losses of a test
+task automatic loss_watch_check(input loss_e cause, input int unsigned err_bits);
+  int unsigned status;
+  int unsigned entries;
+  $display("%s: %0d loss reports in %0d cycles (tracker %0d, cache %0d, queue %0d), %0d with an ACT within 3 cycles",
+           TEST, u_fault.losses[LOSS_GCT] + u_fault.losses[LOSS_RCC] + u_fault.losses[LOSS_MITQ],
+           u_fault.loss_cycles, u_fault.losses[LOSS_GCT], u_fault.losses[LOSS_RCC],
+           u_fault.losses[LOSS_MITQ], u_fault.close_acts);
+  if (u_fault.losses[cause] == 0) begin
+    fail($sformatf("scenario not reached: no loss of cause %s", cause.name()));
+    return;
+  end
+  u_apb.read(REG_ERR_STATUS, status);
+  if ((status & err_bits) != err_bits) begin
+    fail($sformatf("error status %h after the loss, expected bits %h set", status, err_bits));
+  end
+  read_stat(STAT_FAILSAFE_INDEX, entries);
+  if (entries != u_fault.loss_cycles) begin
+    fail($sformatf("STAT_FAILSAFE counted %0d, the block reported losses in %0d cycles", entries,
+                   u_fault.loss_cycles));
+  end
+endtask
+
+// Demand to every bank, then rows of two banks hammered, all in fail-safe mode
+task automatic loss_failsafe_traffic();
+  knobs.traffic = TRAFFIC_UNIFORM;
+  knobs.traffic_percent = 10;
+  wait_cycles(3000);
+  knobs.traffic = TRAFFIC_NONE;
+  for (int n = 0; n < 150; n++) begin
+    hammer_row(1, 3000, 1);
+    hammer_row(1, 3002, 1);
+    hammer_row(6, 5000, 1);
+  end
+  wait_host_empty(200_000);
+endtask
+
+// The scheduler postpones REFs while demand is queued and issues the owed
+// ones back to back, tRFC apart, once it stops. With two REFs an epoch, a
+// burst of four holds an epoch of about 354 cycles, shorter than a scrub
+// pass of the tracker on an idle rank (one cycle per entry, 784 entries).
+task automatic test_cov_loss_gct();
+  knobs.refs_per_epoch = 2;
+  knobs.postpone = 1'b1;
+  knobs.postpone_max = 4;
+  knobs.traffic = TRAFFIC_NONE;
+  watchdog_limit = 400_000;
+  start_env(1'b1);
+  wait_boundaries(2, 30_000);
+  loss_watch_begin(loss_vec_t'(1) << LOSS_GCT);
+
+  // Six tREFI of demand in every bank, a few ACTs to each group
+  for (int unsigned n = 0; n < 480; n++) begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      int unsigned row;
+      row = (n % GROUPS_PER_BANK) * GROUP_ROWS + (n / GROUPS_PER_BANK) * 5 + b;
+      if (row >= QUAR_BASE_DEFAULT) row -= GROUP_ROWS;
+      host_q.push_back(make_req(b, row, $urandom % knobs.col_limit, chance(30)));
+    end
+  end
+  wait_host_empty(200_000);
+  while (u_sched.ref_owed[0] != 0 || u_sched.ref_owed[1] != 0) @(posedge clk);
+  wait_cycles(500);
+  knobs.postpone = 1'b0;
+  loss_watch_check(LOSS_GCT, 1 << ERR_FAILSAFE_BIT);
+  loss_failsafe_traffic();
+  wait_boundaries(2, 40_000);
+endtask
+
+// REFs every 8 cycles make an epoch of 16, shorter than the cache's scrub of
+// RCC_SETS free cycles and the tracker's, so both report a loss at every
+// boundary. The programmed tREFI stays at its default, far above the
+// specification's floor, and the cache's assertion on the scrub is off for
+// those boundaries.
+task automatic test_cov_loss_rcc();
+  knobs.refs_per_epoch = 2;
+  knobs.traffic = TRAFFIC_HOT;
+  knobs.traffic_percent = 20;
+  watchdog_limit = 400_000;
+  add_hot_groups(2, 20);
+  start_env(1'b1);
+  wait_boundaries(2, 30_000);
+  knobs.traffic = TRAFFIC_NONE;
+  wait_host_empty(100_000);
+  while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
+  wait_cycles(200);
+  loss_watch_begin((loss_vec_t'(1) << LOSS_GCT) | (loss_vec_t'(1) << LOSS_RCC));
+
+  $assertoff(0, u_dut.u_rcc);
+  knobs.timing.refi = 8;
+  knobs.timing.rfc = 3;
+  for (int unsigned r = 0; r < NUM_RANKS; r++) u_sched.ref_next[r] = cycle + 2 + r;
+  wait_cycles(160);
+  knobs.timing = ddr5_timing(1'b0);
+  for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+    u_sched.ref_next[r] = cycle + knobs.timing.refi / NUM_RANKS * (r + 1);
+  end
+  wait_cycles(200);
+  $asserton(0, u_dut.u_rcc);
+
+  loss_watch_check(LOSS_RCC, 1 << ERR_FAILSAFE_BIT);
+  if (u_fault.losses[LOSS_GCT] == 0) fail("no LOSS_GCT at the boundaries of the short epochs");
+  loss_failsafe_traffic();
+  wait_boundaries(2, 40_000);
+endtask
+
+// A table neighbour counts exactly, so its ACTs give its bank a valid slot.
+// With row address bit 12 inverted, logical rows 0 and 1 are the neighbours
+// above the table's physical block. A flipped bit in the bank's slot word is
+// found at the next update of the bank.
+task automatic test_cov_loss_mitq();
+  int unsigned bank;
+  int unsigned status;
+  bank = 2;
+  for (int unsigned r = 0; r < NUM_RANKS; r++) swizzle_xor[r] = 1 << 12;
+  knobs.refs_per_epoch = 4;
+  knobs.n_pro = 255;
+  knobs.traffic = TRAFFIC_NONE;
+  watchdog_limit = 400_000;
+  start_env(1'b1);
+  wait_boundaries(2, 40_000);
+  hammer_row(bank, 1, 3);
+  wait_host_empty(20_000);
+  while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
+  wait_cycles(100);
+  loss_watch_begin(loss_vec_t'(1) << LOSS_MITQ);
+
+  // Fault injection: one bit of the stored word
+  @(negedge clk);
+  u_fault.flip_mitq_slot_bit(rank_of_bank(bank), bank % BANKS_PER_RANK, 7);
+  $display("%s: cycle %0d: bit 7 of the slot word of bank %0d flipped", TEST, cycle, bank);
+  hammer_row(bank, 1, 1);
+  wait_host_empty(20_000);
+  wait_cycles(100);
+  loss_watch_check(LOSS_MITQ, (1 << ERR_FAILSAFE_BIT) | (1 << ERR_MITQ_PARITY_BIT));
+  loss_failsafe_traffic();
+  wait_boundaries(2, 60_000);
+endtask
+
+task automatic run_loss_tests(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "top_cov_loss_gct": test_cov_loss_gct();
+    "top_cov_loss_rcc": test_cov_loss_rcc();
+    "top_cov_loss_mitq": test_cov_loss_mitq();
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,66 @@
+// Storage faults that no register can inject, and the watch on the losses they cause
+module rhm_tb_fault
+  import rhm_cfg_pkg::*;
+  import rhm_pkg::*;
+  import rhm_tb_pkg::*;
+  import rhm_model_dpi::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+  input logic obs_valid_i,
+  input obs_t obs_i
+);
+
+  // Losses a test expects. Each one is told to the reference model in the
+  // cycle the block reports it, and any other cause fails.
+  bit watch = 1'b0;
+  loss_vec_t expected = '0;
+  longint unsigned losses[NUM_LOSS];
+  longint unsigned loss_cycles = 0;
+  longint unsigned last_act = 0;
+  longint unsigned close_acts = 0;
+  bit check_level = 1'b0;
+
+  initial foreach (losses[l]) losses[l] = 0;
+
+  always @(posedge clk_i) begin
+    loss_vec_t loss;
+    loss = rhm_tb.u_dut.loss_all;
+
+    // The fail-safe level rises in the cycle after a loss report
+    if (check_level && rst_ni && !rhm_tb.u_dut.epoch.failsafe) begin
+      fail("fail-safe level low in the cycle after a loss report");
+    end
+    check_level = 1'b0;
+
+    if (watch && rst_ni && loss != '0) begin
+      loss_cycles++;
+      check_level = 1'b1;
+      for (int l = 0; l < NUM_LOSS; l++) begin
+        if (!loss[l]) continue;
+        losses[l]++;
+        if (!expected[l]) fail($sformatf("loss of cause %0d reported, not expected", l));
+        rhm_model_failsafe(l);
+      end
+
+      // An ACT this close to the report may be counted on either side of the
+      // fail-safe entry, so the test keeps the ranks quiet here
+      if (cycle - last_act <= 3) close_acts++;
+    end
+    if (obs_valid_i && obs_i.cmd == CMD_ACT) last_act = cycle;
+  end
+
+  // One bit of a bank's word in the mitigation queue's slot RAM of a rank. The
+  // flip stays until the block next writes that word.
+  task automatic flip_mitq_slot_bit(input int unsigned rank, input int unsigned bank_in_rank,
+                                    input int unsigned bit_index);
+    if (rank == 0) begin
+      rhm_tb.u_dut.u_mitq.u_slots.g_rank[0].u_fields.gen_array.mem_q[bank_in_rank][bit_index] =
+          ~rhm_tb.u_dut.u_mitq.u_slots.g_rank[0].u_fields.gen_array.mem_q[bank_in_rank][bit_index];
+    end else begin
+      rhm_tb.u_dut.u_mitq.u_slots.g_rank[1].u_fields.gen_array.mem_q[bank_in_rank][bit_index] =
+          ~rhm_tb.u_dut.u_mitq.u_slots.g_rank[1].u_fields.gen_array.mem_q[bank_in_rank][bit_index];
+    end
+  endtask
+
+endmodule
