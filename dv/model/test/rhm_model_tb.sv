@@ -3,6 +3,7 @@ module rhm_model_tb;
   import rhm_model_dpi::*;
 
   import "DPI-C" function int rhm_model_unit_test();
+  import "DPI-C" function int rhm_model_review_cases();
 
   int errors;
   int events;
@@ -12,7 +13,7 @@ module rhm_model_tb;
   int row;
 
   initial begin
-    errors = rhm_model_unit_test();
+    errors = $test$plusargs("review") ? rhm_model_review_cases() : rhm_model_unit_test();
 
     // 242 ACTs of row 9 make it due at T_H = 500 / 2 - 8
     if (rhm_model_init(1, 1, 1, 1024, 128, 8, 1, 1) != 0) errors++;

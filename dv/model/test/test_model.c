@@ -6,8 +6,10 @@
 
 #ifdef __cplusplus
 extern "C" int rhm_model_unit_test(void);
+extern "C" int rhm_model_review_cases(void);
 #else
 int rhm_model_unit_test(void);
+int rhm_model_review_cases(void);
 #endif
 
 static int failures;
@@ -895,6 +897,34 @@ int rhm_model_unit_test(void) {
   test_pointer_tables();
   test_full_geometry();
   printf("model unit test: %d checks, %d failed\n", checks, failures);
+  return failures;
+}
+
+/* A table row above T_H - 1 when fail-safe mode starts. Its next ACT takes
+ * the careful case, which the tracker specification writes as near_due + 1
+ * whatever the entry held, and the decrement of the dispatched count then
+ * leaves 0. */
+static void test_exact_careful_value(void) {
+  int i;
+  small_bank(1, 200, 1);
+  rhm_model_set_table(1016, 8);
+  for (i = 0; i < 244; i++) ACT(1020);
+  CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
+  rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
+  ACT(1020);
+  CHECK_EQ(EST(1020), 242);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 1020, 242), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(EST(1020), 0);
+  rhm_model_free();
+}
+
+/* Cases where the model and the specification disagree, run apart from the
+ * unit test until the model is mended */
+int rhm_model_review_cases(void) {
+  failures = 0;
+  checks = 0;
+  test_exact_careful_value();
+  printf("model review cases: %d checks, %d failed\n", checks, failures);
   return failures;
 }
 
