@@ -272,7 +272,17 @@ simulators. The cases are computed by hand from the specification: the Hydra
 estimate at T_G and with T_G above T_H - 1, double-sided hammering to due
 with the slack check, T_H - 1 ACTs on each side of an epoch boundary under a
 threshold change, REFsb and self-refresh counting, the rolling refresh,
-Half-Double at blast radius 2 through a swizzle, a fail-safe chain over a
-whole bank with table rows, the pointer tables (write order, onward move,
+Half-Double at blast radius 2 through a swizzle, the exact rows (table rows
+and their neighbours under three swizzles at blast radii 1 and 2, and rows
+just outside that count in their group), a fail-safe chain over a whole bank
+with table rows, the pointer tables (write order, onward move,
 return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.
+
+The entry ``model_exact_careful`` runs, with ``+review``, the cases in which
+the model and the specification disagree. It has one, which fails and is a
+known issue. A table row hammered to 244 in one epoch (due at 242 and not
+yet mitigated) takes one more ACT after a loss. The tracker specification
+writes near_due + 1 = 242 for that careful ACT, so the decrement of the
+dispatched 242 leaves 0. The model keeps its own estimate, 245, and 3 after
+the mitigation, so it can make the row due a few ACTs before the block does.

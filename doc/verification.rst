@@ -509,6 +509,63 @@ RFMs in time, and no ACT of any source after the alert's window or at
        longer than the interval plus tRFC, two row closures and 64 cycles
        without one, or if the rows did not return.
 
+Losses that name no rows
+------------------------
+
+Three causes of the global fail-safe mode have tests of their own in
+``dv/top/rhm_tb_cov_tests.svh``. Each test clears ``IRQ_STATUS`` and
+``STAT_FAILSAFE``, makes the block report the loss while neither rank has an
+ACT in flight, and then runs uniform traffic and two hammered banks through
+the fail-safe mode and two more boundaries to the usual final checks. The
+module ``rhm_tb_fault`` watches the loss reports (``u_dut.loss_all``). It
+tells the reference model of each one with ``rhm_model_failsafe`` in the
+cycle the block reports it, and fails on a cause that the test did not
+expect, or when the fail-safe level (``u_dut.epoch``) is low in the next
+cycle. Each test fails if the loss was never reported, if ``ERR_FAILSAFE``
+(and ``ERR_MITQ_PARITY`` for the queue) is not set, or if ``STAT_FAILSAFE``
+differs from the number of cycles with a loss report.
+
+The quiet ranks matter. An ACT seen within two cycles of the report is
+counted in fail-safe mode by the block, but the model has already counted it
+by the time the report is visible, so the two would disagree on whether the
+ACT takes the careful case. ``rhm_tb_fault`` counts such ACTs and the tests
+print the count, which was 0 in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus
+   * - ``top_cov_loss_gct``
+     - Two REFs an epoch at the default tREFI (4,680 cycles an epoch, above
+       the floor of 3,136 that the tracker specification gives for the
+       reduced size) and REF postponement up to 4. Six tREFI of demand in
+       every bank make the scheduler owe REFs, and when the demand stops it
+       issues them back to back, tRFC apart. An epoch inside that burst
+       lasts about 354 cycles, less than the 784 cycles that the tracker's
+       scrub needs on an idle rank, so ``LOSS_GCT`` is reported once.
+   * - ``top_cov_loss_rcc``
+     - With the ranks idle, the scheduler's tREFI is cut to 8 cycles and
+       tRFC to 3 for 160 cycles, which gives epochs of 16 cycles. Both the
+       row-count cache's scrub (``RCC_SETS`` free cycles) and the tracker's
+       overrun each boundary, and ``LOSS_RCC`` and ``LOSS_GCT`` are
+       reported together. The programmed ``TREFI`` stays at its default.
+       The cache's assertion on the scrub is switched off for this window
+       (``$assertoff`` on ``u_dut.u_rcc``), as in ``rcc_scrub_gap``.
+   * - ``top_cov_loss_mitq``
+     - This is a fault injection, because no register reaches the slot RAM.
+       With ``SWZ_XOR`` bit 12 set, logical rows 0 and 1 are table
+       neighbours. Three ACTs of row 1 in bank 2 give the bank a valid slot,
+       then ``rhm_tb_fault`` inverts bit 7 of the bank's word in the storage
+       array of ``u_dut.u_mitq.u_slots`` (``g_rank[r].u_fields``), and the
+       next ACT of the row makes the update stage read the bad word.
+
+In the second simulator on a loaded machine the three runs took 100, 58 and
+59 seconds. The first found one ``LOSS_GCT``, the second ten cycles of
+reports (ten ``LOSS_GCT`` and nine ``LOSS_RCC``), and the third one
+``LOSS_MITQ``, with no model error and no device flip in any of them.
+
 Register tests of the builds
 ----------------------------
 
@@ -599,7 +656,7 @@ testbench.
 Tests of the coverage run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coverage run takes 29 tests, chosen so that every feature of the default
+The coverage run takes 32 tests, chosen so that every feature of the default
 build is turned on by at least one of them and the run stays short enough
 for CI: the tests of the default build (``top_uniform_quar``,
 ``top_q_migration``, ``top_prac_burst``, ``top_prac_alert_2``), the
