@@ -564,7 +564,11 @@ print the count, which was 0 in every run.
 In the second simulator on a loaded machine the three runs took 100, 58 and
 59 seconds. The first found one ``LOSS_GCT``, the second ten cycles of
 reports (ten ``LOSS_GCT`` and nine ``LOSS_RCC``), and the third one
-``LOSS_MITQ``, with no model error and no device flip in any of them.
+``LOSS_MITQ``, with no model error and no device flip in any of them. They
+also pass in Verilator. A coverage run of the three alone
+(``dv/scripts/coverage.sh top_cov_loss_gct top_cov_loss_rcc
+top_cov_loss_mitq``) hit ``cg_failsafe.cp_cause`` 11 times for the tracker, 9
+for the cache and once for the queue, and ``cp_on.during_failsafe`` 18 times.
 
 Register tests of the builds
 ----------------------------
