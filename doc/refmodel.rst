@@ -279,10 +279,9 @@ with table rows, the pointer tables (write order, onward move,
 return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.
 
-The entry ``model_exact_careful`` runs, with ``+review``, the cases in which
-the model and the specification disagree. It has one, which fails and is a
-known issue. A table row hammered to 244 in one epoch (due at 242 and not
-yet mitigated) takes one more ACT after a loss. The tracker specification
-writes near_due + 1 = 242 for that careful ACT, so the decrement of the
-dispatched 242 leaves 0. The model keeps its own estimate, 245, and 3 after
-the mitigation, so it can make the row due a few ACTs before the block does.
+The entry ``model_exact_careful`` runs, with ``+review``, a case that once
+showed the model and the specification apart. A table row hammered to 244 in
+one epoch (due at 242 and not yet mitigated) takes one more ACT after a loss.
+The tracker specification writes near_due + 1 = 242 for that careful ACT,
+whatever the row held before, so the decrement of the dispatched 242 leaves 0.
+The model now does the same.

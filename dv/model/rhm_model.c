@@ -498,9 +498,9 @@ static int tracker_act(uint32_t bank, uint32_t id) {
       m.row[id].estimate = 0;
       m.row[id].flags |= ROW_EST_VALID;
     }
+    /* The careful case writes near_due + 1 whatever the old count was */
     int careful = take_careful(id);
-    if ((careful || (m.failsafe && !(m.row[id].flags & ROW_SEEN))) &&
-        m.row[id].estimate < m.active.t_h - 1)
+    if (careful || (m.failsafe && !(m.row[id].flags & ROW_SEEN)))
       m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
     m.row[id].flags |= ROW_SEEN;
     m.row[id].estimate++;
