@@ -359,7 +359,12 @@ pass is still running (an epoch shortened by configuration, for example in
 tests), entries of that rank may alias. The rank then drops its seen state
 in the boundary cycle itself, before any such entry is counted, and
 ``LOSS_GCT`` pulses in the next cycle. In the reduced size,
-``refs_per_epoch x trefi`` must exceed 3,136 cycles.
+``refs_per_epoch x trefi`` must exceed 3,136 cycles, and ``refs_per_epoch``
+must be at least 9. The second rule covers postponed REFs, which the
+scheduler may issue tRFC apart after a burst of demand, so that an epoch
+lasts only ``refs_per_epoch`` x 177 cycles and the scrub gets about 88 free
+cycles per REF. The test ``top_cov_loss_gct`` breaks it on purpose with two
+REFs per epoch.
 
 Fail-safe mode and the seen state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
