@@ -724,13 +724,14 @@ module rhm_meta
     logic on_way;
     line_addr_t line;
     logic opens;
+    logic grant_row;
 
     assign on_way = alloc_valid && (alloc_tag == tag_t'(tag));
     assign line = on_way ? alloc.line : ent[tag].line;
     assign opens = on_way ? alloc.opens : ent[tag].opens;
     assign grant_line_match[tag] = ent_valid[tag] && (line == grant_req.addr);
-    assign grant_row_match[tag] = ent_valid[tag] && opens &&
-        (bank_row_of(line) == bank_row_of(grant_req.addr));
+    assign grant_row = bank_row_of(line) == bank_row_of(grant_req.addr);
+    assign grant_row_match[tag] = ent_valid[tag] && opens && grant_row;
     for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
       assign open_match[rank][tag] = ent_valid[tag] && opens && (line.rank == rank_t'(rank));
     end
@@ -745,6 +746,12 @@ module rhm_meta
   end
 
   for (genvar client = 0; client < NC; client++) begin : g_client_check
+    logic alloc_row_same;
+    logic alloc_row_now;
+
+    assign alloc_row_same = bank_row_of(alloc.line) == bank_row_of(head_q[client].addr);
+    assign alloc_row_now  = alloc.opens && alloc_row_same;
+
     `RHM_ASSERT_HANDSHAKE(CreqHandshake, creq_valid_i[client], creq_ready_o[client], creq_i[client])
     `RHM_ASSERT_HANDSHAKE(CrspHandshake, crsp_valid_o[client], crsp_ready_i[client], crsp_o[client])
     `RHM_ASSERT_KNOWN(CreqValidKnown, creq_valid_i[client])
@@ -752,8 +759,7 @@ module rhm_meta
     `RHM_ASSERT_IMPLY(AllocSameCurrent, head_valid_q[client] && alloc_valid,
                       alloc_same_q[client] == (alloc.line == head_q[client].addr))
     `RHM_ASSERT_IMPLY(AllocRowCurrent, head_valid_q[client] && alloc_valid,
-                      alloc_row_q[client] == (alloc.opens &&
-                      (bank_row_of(alloc.line) == bank_row_of(head_q[client].addr))))
+                      alloc_row_q[client] == alloc_row_now)
     `RHM_ASSERT_IMPLY(
         BurstHoldsLock,
         head_valid_q[client] && checked_q[client] && region_ok_q[client] && continues[client],
