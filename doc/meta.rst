@@ -47,10 +47,14 @@ part alone gives a second registered result (``alloc_row_q``) for a pick
 that opens a row. The tag table's compares are split in the same way and
 feed two registers, ``conflict_q`` and ``row_busy_q``. The grant therefore
 sees only registered bits of both checks, and the row check adds one input
-to the AND that forms each client's request, next to the line check. The
-request reaches the front end only in the cycle after the grant, and its
-response passes the response input register, so a real response always finds
-the entry in the table.
+to the AND that forms each client's request, next to the line check. In a
+synthesis of rhm_meta alone (``make synth TOP=rhm_meta``), ``alloc_row_q``
+had at least 319.9 ps of slack and ``alloc_same_q`` 290.9 ps, and the unit's
+worst path (112.5 ps) ran from the response register into the credit counts.
+The same run without the row check gave 136.7 ps on a path from the response
+register into a head register. The request reaches the front end only in the
+cycle after the grant, and its response passes the response input register,
+so a real response always finds the entry in the table.
 
 The unit is split in three modules. rhm_meta holds the client heads, the
 grant, the credits and the response path. rhm_meta_region registers the
