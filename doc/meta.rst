@@ -215,7 +215,8 @@ ACT. The cache's next write to that row waits here, and the cache stops
 taking the tracker's operations for a while. The row's job refreshes its
 neighbors on the table lane meanwhile, whatever the cache holds, and once it
 retires the write goes ahead. In ``top_dr08_rcc`` (``make test``) no tracker
-operation waited longer than 482 cycles for the cache.
+operation waited longer than 2,199 cycles for the cache, 66,807 cycles after
+the fourth reset.
 
 Row bursts
 ----------

@@ -710,8 +710,8 @@ and power-down of its rank, restarts at every retirement of a table job of
 the bank, and must stay within ``TABLE_PROGRESS_CYCLES``. The bound is far
 above what the tests see. In ``top_dr08_rcc`` (``make test``) the longest wait
 of a tracker operation at the cache, which includes the hold of the cache's
-requests to a due RCT row after each of four block resets, was 482 cycles,
-against the test's limit of 4,000.
+requests to a due RCT row after each of four block resets, was 2,199
+cycles, against the test's limit of 4,000.
 
 Limitations
 -----------
