@@ -177,23 +177,22 @@ migrate it.
 
 A table row also takes one row-opening request at a time. The due query can
 see a row only once its due event is in the queue's registers, and the front
-end can hold a request for any time, so a request granted just before then
-may reach the device after the ACT that made the row due. While a request
-that opens a table row is granted and its tag is not yet freed, a later
-request that opens the same row waits, whichever client sent it, and the due
-answer kept with its head is dropped each cycle. Once the tag is freed, the
-head asks the due query again, and by then the ACT of the first request has
-been seen by the tracker for at least the device's access time. At most one
-metadata ACT granted before the due query covers the row can therefore land
-after the row became due, as long as the row's count event does not wait in
-the tracker's table queue for longer than that. The mitigation document
-counts this ACT in the slack (``META_ACTS``) and gives the cycle counts
-(Minimum slack). Requests that
-continue a burst, requests to other rows and requests to rows outside the
-table are not affected. The cost falls on a client that sends several lines
-of one table row one after another, such as the cache's write-backs to one
-RCT row or the pointer-table walks through one FPT row, which now take one
-round trip each.
+end can hold a request for any time, so a request granted just before then may
+reach the device after the ACT that made the row due. While a request that
+opens a table row is granted and its tag is not yet freed, a later request
+that opens the same row waits, whichever client sent it, and the due answer
+kept with its head is dropped each cycle. Once the tag is freed, the head asks
+the due query again, and by then the ACT of the first request has been seen by
+the tracker for at least the device's access time. At most one metadata ACT
+granted before the due query covers the row can therefore land after the row
+became due, as long as the row's count event does not wait in the tracker's
+table queue for longer than that. The mitigation document counts this ACT in
+the slack (``META_ACTS``) and gives the cycle counts (Minimum slack). Requests
+that continue a burst, requests to other rows and requests to rows outside the
+table are not affected. The cost falls on a client that sends several lines of
+one table row one after another, such as the cache's write-backs to one RCT
+row or the pointer-table walks through one FPT row, which now take one round
+trip each.
 
 For example, the row-count cache writes back two lines of RCT row 8064 of a
 bank one after the other. The second write is held in its head until the
