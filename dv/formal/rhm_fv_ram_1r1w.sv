@@ -1,4 +1,11 @@
-// Formal stand-in for rhm_ram_1r1w: a plain array that starts at zero
+// Formal stand-in for rhm_ram_1r1w (pointer cache)
+//
+// The array starts at zero, and only the words that are not zero are kept,
+// each with its address. The proof's requests name two rows, so the pointer
+// cache holds at most two such words and ENTRIES of them are enough; the
+// assertion word_room says so. A read of the word being written returns the
+// free input collide_word_i, which rhm_remap leaves unconnected, as the
+// wrapper returns an undefined word.
 module rhm_ram_1r1w
   import rhm_ram_pkg::*;
 #(
@@ -17,33 +24,71 @@ module rhm_ram_1r1w
     input  logic                         we_i,
     input  logic            [ADDR_W-1:0] waddr_i,
     input  logic            [ WIDTH-1:0] wdata_i,
-    input  ram_err_inject_t              err_inject_i
+    input  ram_err_inject_t              err_inject_i,
+    input  logic            [ WIDTH-1:0] collide_word_i
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  localparam int unsigned ENTRIES = 2;
 
-  // A read of the word being written returns any value, as the wrapper does
-  (* anyseq *) logic [WIDTH-1:0] collide_word;
+  typedef struct packed {
+    logic              valid;
+    logic [ADDR_W-1:0] addr;
+    logic [WIDTH-1:0]  data;
+  } word_t;
 
-  initial begin
-    for (int unsigned addr = 0; addr < DEPTH; addr++) begin
-      mem_q[addr] = '0;
+  word_t [ENTRIES-1:0] word_q;
+
+  // Lookup
+  logic write_hit;
+  logic [ENTRIES-1:0] free;
+  logic [WIDTH-1:0] read_data;
+
+  always_comb begin
+    write_hit = 1'b0;
+    free = '0;
+    read_data = '0;
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      write_hit |= word_q[index].valid && word_q[index].addr == waddr_i;
+      free[index] = !word_q[index].valid;
+      if (word_q[index].valid && word_q[index].addr == raddr_i) begin
+        read_data = word_q[index].data;
+      end
+    end
+  end
+
+  // A word written to zero leaves the store
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= '0;
+    end else if (we_i) begin
+      for (int unsigned index = 0; index < ENTRIES; index++) begin
+        if (word_q[index].valid && word_q[index].addr == waddr_i) begin
+          word_q[index].valid <= wdata_i != '0;
+          word_q[index].data  <= wdata_i;
+        end else if (!write_hit && wdata_i != '0 && free[index] &&
+                     (free & ((ENTRIES'(1) << index) - 1'b1)) == '0) begin
+          word_q[index] <= '{valid: 1'b1, addr: waddr_i, data: wdata_i};
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
     if (re_i) begin
-      rdata_o <= (we_i && waddr_i == raddr_i) ? collide_word : mem_q[raddr_i];
+      rdata_o <= (we_i && waddr_i == raddr_i) ? collide_word_i : read_data;
     end
   end
 
   assign rcorr_o = 1'b0;
   assign rerr_o  = 1'b0;
 
+  always_comb begin
+    if (rst_ni && we_i && wdata_i != '0 && !write_hit) begin
+      word_room : assert (free != '0);
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{rst_ni, err_inject_i};
+  assign unused_inputs = ^{err_inject_i};
 
 endmodule

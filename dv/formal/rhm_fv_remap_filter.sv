@@ -6,7 +6,9 @@
 // of the half, as new keys would. An empty half reads negative, as its zeroed
 // words do. That is a Bloom filter under any keys, without its 64 KiB of RAM.
 // The start-up clear takes one cycle, because the pointer-cache stand-in
-// starts at zero, and a clear lasts any number of cycles.
+// starts at zero, and a clear lasts any number of cycles. The free choices
+// come in on ports that rhm_remap leaves unconnected, which the proof's
+// script flattens into free inputs.
 
 module rhm_remap_filter
   import rhm_cfg_pkg::*;
@@ -40,7 +42,11 @@ module rhm_remap_filter
     output logic       clear_done_o,
 
     output logic              init_busy_o,
-    output logic [ADDR_W-1:0] init_addr_o
+    output logic [ADDR_W-1:0] init_addr_o,
+
+    // Free inputs, which rhm_remap leaves unconnected
+    input logic [(1 << ROWID_W)-1:0] new_keys_i,
+    input logic                      clear_end_i
 );
 
   localparam int unsigned MEMBERS = 2;
@@ -53,16 +59,13 @@ module rhm_remap_filter
 
   localparam int unsigned ROWS = 1 << ROWID_W;
 
-  (* anyseq *) logic [ROWS-1:0] new_keys;
-  (* anyseq *) logic clear_end;
-
   // False positives of the present keys, free at reset
   logic [1:0][ROWS-1:0] false_positive_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned half = 0; half < 2; half++) begin
       if (clear_start_i && clear_half_i == 1'(half)) begin
-        false_positive_q[half] <= new_keys;
+        false_positive_q[half] <= new_keys_i;
       end
     end
   end
@@ -114,7 +117,7 @@ module rhm_remap_filter
       clear_done_q <= 1'b0;
 
       // Clear: members of the half go at once, the half reads negative until done
-      if (clearing_q != '0 && clear_end) begin
+      if (clearing_q != '0 && clear_end_i) begin
         clearing_q   <= '0;
         clear_done_q <= 1'b1;
       end
