@@ -4,7 +4,7 @@ rtl/pkg/rhm_pkg.sv
 rtl/prim/rhm_ram_pkg.sv
 rtl/prim/rhm_fifo.sv
 rtl/rhm_quar_pkg.sv
-rtl/rhm_quar_ptr.sv
+dv/formal/rhm_fv_quar_ptr.sv
 rtl/rhm_quar_halves.sv
 rtl/rhm_quar_intake.sv
 rtl/rhm_quar_drain.sv

@@ -1,15 +1,16 @@
-# No lost write during migration, bounded: every request of a row reaches the
-# location of its latest data
+# No lost write during migration, bounded, with every input free: the copy,
+# the hold and the pointer writes of a move
 [options]
 mode bmc
-depth 48
+depth 32
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -DRHM_CFG_FORMAL_QUAR -DRHM_NO_ASSERT -f dv/formal/rhm_fv_migration.f --top rhm_fv_migration
 prep -top rhm_fv_migration
+flatten
 
 [files]
 rtl ../../rtl

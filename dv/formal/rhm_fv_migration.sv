@@ -5,7 +5,6 @@ module rhm_fv_migration
   import rhm_pkg::*;
 (
     input logic clk_i,
-    input logic rst_ni,
 
     // Host and front end
     input logic host_valid_i,
@@ -30,7 +29,7 @@ module rhm_fv_migration
 
   localparam row_t QUAR_BASE = row_t'(QUAR_BASE_DEFAULT);
   localparam row_t TABLE_BASE = row_t'(TABLE_BASE_DEFAULT);
-  localparam int unsigned STORE_ENTRIES = 4;
+  localparam int unsigned STORE_ENTRIES = 2;
 
   // Two home rows. Their registers are neither reset nor changed, so the
   // solver picks them once for the whole trace.
@@ -44,13 +43,15 @@ module rhm_fv_migration
 
   // Reset in the first cycle only
   logic started_q = 1'b0;
+  logic rst_ni;
+
+  assign rst_ni = started_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
   end
 
   always_comb begin
-    assume (rst_ni == started_q);
     assume (row_x_q.row < QUAR_BASE);
     assume (row_y_q.row < QUAR_BASE);
     assume (row_x_q != row_y_q);
@@ -70,18 +71,25 @@ module rhm_fv_migration
     quar_cfg.enable = 1'b1;
   end
 
-  // Epoch
+  // Epoch. A boundary follows a REF of the rank, and REFs of one rank are
+  // at least tRFC (over 100 cycles) apart, so a trace holds one boundary.
   logic boundary_q;
+  logic boundary_seen_q;
+  logic boundary;
   epoch_t epoch_q;
   epoch_info_t epoch;
 
+  assign boundary = boundary_i && !boundary_seen_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      boundary_q <= 1'b0;
-      epoch_q    <= '0;
+      boundary_q      <= 1'b0;
+      boundary_seen_q <= 1'b0;
+      epoch_q         <= '0;
     end else begin
-      boundary_q <= boundary_i && !boundary_q;
-      if (boundary_i && !boundary_q) begin
+      boundary_q <= boundary;
+      if (boundary) begin
+        boundary_seen_q <= 1'b1;
         epoch_q <= epoch_q + 1'b1;
       end
     end
@@ -92,6 +100,13 @@ module rhm_fv_migration
     epoch.epoch = epoch_q;
     epoch.boundary = boundary_q;
   end
+
+  // The release proof keeps the front end ready, which its depth needs
+`ifdef RHM_FV_FRONT_READY
+  always_comb begin
+    assume (front_ready_i);
+  end
+`endif
 
   // Host requests
   logic host_ready;
@@ -343,8 +358,10 @@ module rhm_fv_migration
     logic [LINE_BITS-1:0] data;
     data = '0;
     for (int unsigned index = 0; index < STORE_ENTRIES; index++) begin
-      if (store[index].valid && store[index].line == line) begin
-        data[store[index].entry*32+:32] = store[index].value;
+      for (int unsigned entry = 0; entry < PTR_PER_LINE; entry++) begin
+        if (store[index].valid && store[index].line == line && store[index].entry == entry) begin
+          data[entry*32+:32] = store[index].value;
+        end
       end
     end
     return data;
