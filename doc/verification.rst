@@ -859,9 +859,10 @@ the default build, where the set-up waits for the quarantine's cold start
 (about 22,000 cycles) before its sequence begins, and the coverage model's
 build (480 seconds) and its 29 runs (6,360 CPU-seconds, 2,606
 seconds of wall-clock time)
-share the same cores. The proof of no lost write runs to its 900-second
-limit. On 2 cores the run would take about four times as long and pass the
-120-minute limit, so a machine of 2 cores needs a shorter suite: for
+share the same cores. The proof of no lost write ran to its 900-second
+limit in that run, and now decides in a few minutes as two proofs (see
+Proof of no lost write). On 2 cores the run would take about four times as
+long and pass the 120-minute limit, so a machine of 2 cores needs a shorter suite: for
 example seeds of the long ``*_quar`` repeats that only rerun a base sequence
 with migrations on, which the default build now covers.
 
@@ -876,25 +877,27 @@ otherwise) or a missing status fails the target, and the summary lists every
 proof with its wall-clock time. A new proof needs only its ``.sby`` file,
 its harness and a file list beside them.
 
-Every proof runs the formal size (``RHM_CFG_FORMAL``): one rank with one
-bank of 8 rows, groups of 4 rows, one table group of 4 rows, a cache of 2
-sets of 2 ways with 2 miss entries and 4 write slots. A harness instantiates
-the units at their ports, drives every input from free values within the
-interface rules, keeps a shadow of what the design must do, and checks it
-with immediate assertions, because the proof tool takes nothing else. It
-resets the design in its first two cycles and leaves every RAM and
-unreset register at an arbitrary value. The tracker harness reads no
-signal inside the units. The queue harness reads the bank's registered
-summaries of both lanes with their stale flags (``u_mitq.summary``,
-``u_mitq.stale``, ``u_mitq.table_summary`` and ``u_mitq.table_stale``). The same properties are written as concurrent assertions in
-checker modules that the top-level testbench binds into the design (see
-Checkers in simulation).
+The tracker and queue proofs run the formal size (``RHM_CFG_FORMAL``): one
+rank with one bank of 8 rows, groups of 4 rows, one table group of 4 rows, a
+cache of 2 sets of 2 ways with 2 miss entries and 4 write slots. The
+migration proofs run a size of their own (see Proof of no lost write). A
+harness instantiates the units at their ports, drives every input from free
+values within the interface rules, keeps a shadow of what the design must
+do, and checks it with immediate assertions, because the proof tool takes
+nothing else. It resets the design in its first one or two cycles and leaves
+every RAM and unreset register at an arbitrary value. The tracker harness
+reads no signal inside the units. The queue harness reads the bank's
+registered summaries of both lanes with their stale flags
+(``u_mitq.summary``, ``u_mitq.stale``, ``u_mitq.table_summary`` and
+``u_mitq.table_stale``). The same properties are written as concurrent
+assertions in checker modules that the top-level testbench binds into the
+design (see Checkers in simulation).
 
 The proofs are bounded. Each proof's depth counts clock cycles from the
 start of reset, and states that no assertion fails in any trace of that many
 cycles. The depth is given in the ``.sby`` file and in the table below.
 Induction (``abc pdr``) had not converged on the queue proof after 6
-minutes, so no proof is unbounded.
+minutes, nor on the migration proof after 8, so no proof is unbounded.
 
 .. list-table::
    :header-rows: 1
@@ -911,29 +914,43 @@ minutes, so no proof is unbounded.
        that reached t_h in an epoch is reported due in it
      - 19
      - ``abc bmc3``
-     - 80 s
+     - 157 s
    * - ``rhm_fv_mitq``
      - ``rhm_mitq``
      - a due row is dispatched once per due event on its own lane, one job
        of each lane per bank, each decrement is its job's own
      - 15
      - ``abc bmc3``
-     - 212 s
+     - 287 s
    * - ``rhm_fv_mitq_progress``
      - ``rhm_mitq``
      - a free bank with a due row dispatches within 6 cycles, and a due row
        waits at most 12 free cycles
      - 19
      - ``abc bmc3``
-     - 186 s
+     - 329 s
+   * - ``rhm_fv_migration``
+     - ``rhm_quar``, ``rhm_remap``
+     - every request of a row leaves for the location of its latest data,
+       every input free (the hold, the copy and the pointer writes of a move)
+     - 32
+     - ``abc bmc3``
+     - 75 s
+   * - ``rhm_fv_migration_release``
+     - ``rhm_quar``, ``rhm_remap``
+     - the same, with the front end always ready (a whole move, its release
+       and the first request at the new location)
+     - 42
+     - ``abc bmc3``
+     - 192 s
 
-The times are wall-clock seconds from one run of ``make formal JOBS=2`` on
-the merged design, on a machine of 8 cores that other work held at a load
-average of about 25, beside one simulation. The tracker proof went from
-depth 17 to 19 with the merge, because the block is now enabled two cycles
-later (see Tracker), which keeps the same cycles after the enable. The
-lost-write proof of the quarantine (``rhm_fv_migration``) is listed as a
-known failure, see Proof of no lost write.
+The times are wall-clock seconds from one run of ``make formal JOBS=2`` (all
+five proved, in about 8 minutes), on a machine of 8 cores that other work
+held at a load average of about 22. They add up to 1,040 seconds, which
+bounds the proofs' CPU time in a CI run. The tracker proof went from depth
+17 to 19 with the merge, because the block is now enabled two cycles later
+(see Tracker), which keeps the same cycles after the enable. The migration
+proofs are described in Proof of no lost write.
 
 Tracker
 ~~~~~~~
@@ -1077,6 +1094,13 @@ before it is dispatched, yet no trace of this depth leaves one. Faults that
 show only after the first job (the reduction switched off, or two jobs
 allowed per bank) pass at this depth, and are left to the unit tests and
 the simulation checkers.
+
+The proof was not deepened. A second dispatch of the bank needs the first
+job's decrement, its retirement and a new due event after it, several
+cycles past step 15, and the steps of this harness grow too fast to get
+there. With a bank allowed any number of jobs, ``abc bmc3`` reached steps
+12, 13 and 14 after 27, 74 and 208 seconds, so each step took about
+2.5 times as long as the one before it, and no assertion had failed.
 
 Faults the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1382,9 +1406,9 @@ that and a tag picked here could still be in flight inside it.
 Proof of no lost write
 ----------------------
 
-A SymbiYosys proof checks that every request of a row leaves ``req_o``
+Two SymbiYosys proofs check that every request of a row leaves ``req_o``
 addressed to the location that holds the row's latest data while the row is
-moved. The harness (``dv/formal/rhm_fv_migration.sv``)
+moved. Their harness (``dv/formal/rhm_fv_migration.sv``)
 connects the real ``rhm_quar`` and ``rhm_remap`` to each other as
 ``rhm_top`` does and drives everything else freely:
 
@@ -1393,7 +1417,10 @@ connects the real ``rhm_quar`` and ``rhm_remap`` to each other as
   cycle, and a front end that takes ``req_o`` in any cycle;
 * a job from dispatch in the cycle after ``job_take_o``, naming the home of
   X or Y, and a victim-refresh sink that takes ``vref_o`` in any cycle;
-* an epoch boundary in any cycle, with no REF on the observed stream;
+* at most one epoch boundary, in any cycle, with no REF on the observed
+  stream. A boundary follows a REF of the rank, and two REFs of one rank are
+  at least tRFC (over 100 cycles) apart, so no trace of the proofs' depths
+  can hold two;
 * the copy and walk clients, each answered in order after any delay, from a
   pointer-table memory that starts empty, as a cold start leaves it, and
   applies a write when it is answered.
@@ -1443,8 +1470,14 @@ because every pointer access names its entry within the line.
 Stand-ins
 ~~~~~~~~~
 
-The harness replaces four modules whose size would bury the proof and
-which the property does not need.
+The harness replaces five modules whose size or latency would bury the
+proof and which the property does not need. Every free choice of a stand-in
+comes in on a port that its parent leaves unconnected, and the proof's
+script flattens the design, so that these ports become free inputs. The
+earlier harness declared these choices as ``(* anyseq *)`` variables, which
+the SystemVerilog reader ties to an undefined constant, so its runs never
+chose the filter's false positives, the end of a clear or the word of a
+colliding read freely.
 
 .. list-table::
    :header-rows: 1
@@ -1459,9 +1492,16 @@ which the property does not need.
        lasts any number of cycles
      - keyed hashes and 64 KiB of RAM
    * - ``rhm_ram_1r1w`` (pointer cache)
-     - an array that starts at zero; a read of the word being written returns
-       any value
-     - the start-up clear of 4,096 cycles
+     - an array that starts at zero and keeps its words that are not zero,
+       two at most (the proof's requests name two rows), with an assertion
+       that there is room; a read of the word being written returns any value
+     - the start-up clear of 4,096 cycles and 64 words of state
+   * - ``rhm_quar_ptr``
+     - one request to the primary line of a command, a masked write or a
+       read, done in any cycle from the second after its answer (the real
+       unit's done comes three or more cycles after its last answer)
+     - the mirror's requests and the response stages, which add a cycle or
+       two to each of the three pointer commands of a move
    * - ``rhm_quar_copy``
      - one line read and one line written, with the real copy's order and
        done pulses
@@ -1470,50 +1510,92 @@ which the property does not need.
      - a cold start that ends at once with empty tables
      - a cold start writes every pointer line
 
-Result
+Proofs
 ~~~~~~
 
-A move of X needs about 40 cycles before its install. With every port ready
-and a request of X in every cycle, a Verilator run of the harness shows the
-take in cycle 6, the hold from cycle 15, the copy read in cycle 18 and the
-copy write in cycle 21, the two pointer steps from cycle 26 to 39, the
-install in cycle 40, and the first request of X at its slot in cycle 46.
-``dv/formal/rhm_fv_migration.sby`` therefore runs the harness as a bounded
-proof of depth 48 with the ``smtbmc yices`` engine, so that a trace holds
-one whole migration and the requests that follow its release.
+The shortest trace to a request of X at its slot, which the solver found
+with that request as its target, shows the take in cycle 6, the lookup
+from cycle 9, the hold from cycle 14, the copy read in cycle 17 and the copy
+write in cycle 20, the RPT and FPT writes from cycle 25 to 34, the install
+in cycle 35 and the release in cycle 36. The first request of X leaves for
+its slot in cycle 41. A trace of 42 cycles therefore holds one whole move
+and the first request that follows its release.
 
-That depth has not been completed. The engine's time per step grows fast
-past step 25: on the shared machine of the session (8 cores, heavily
-loaded) it checked steps 0 to 31 without a failure in 28 minutes and was
-then stopped, which is before any release. The proof is therefore
-undecided, ``make formal`` fails on its time-out, and it stands in
-``dv/known_issues.list``. Induction was not tried, because the harness
-holds many states that no reset reaches.
+The SAT problem of a step grows steeply with the depth, and most of that
+growth comes from back-pressure on ``req_o``. With every input free,
+``abc bmc3`` took 115 seconds to reach step 31, each step taking about 1.3
+times as long as the one before. With the front end always ready it
+reached step 41 in 197 seconds. Limiting a trace to four or six host
+requests, keeping the metadata port's accepts high, or sending jobs for X
+alone did not make it faster. We therefore run two bounded proofs of the
+same harness and assertions:
 
-We checked that the proof can fail. In a copy of the tree, ``rhm_remap``
-was changed so that a request in S1 meets the hold only in the cycle after
-the install (``s1_held`` without its ``hold_q`` term), which releases the
-held row's new requests from the start of the move. The full proof then
-fails at step 22, 28 seconds into the run: once X's copy has been written to
-its slot, a request of X leaves for a location that no longer holds X's
-latest data. The same copy also fails ``top_q_migration`` (seed 1) in the
-second simulator, where the checker below reports a request that reached
-its home row in cycle 183,895 after its row's latest write had gone to a
-slot. Two faults in ``rhm_quar`` that drop the hold early (at the
-install, or after the copy) were tried first and not seen to fail. The first
-needs a request to reach S1 in the one cycle without a hold, after step 40,
-which the runs of the session did not reach. With the second, the held
-row's requests stopped leaving at all, which a safety property cannot see.
+.. list-table::
+   :header-rows: 1
 
-The proof leaves out:
+   * - Proof
+     - Inputs
+     - Depth
+     - Reaches
+   * - ``rhm_fv_migration``
+     - every input free
+     - 32
+     - the hold, the copy, a stale copy and the RPT write and FPT request of
+       a move, with requests of X stalled anywhere in ``rhm_remap``
+   * - ``rhm_fv_migration_release``
+     - ``req_ready_i`` always high (``RHM_FV_FRONT_READY``)
+     - 42
+     - the install, the release and the first request of X at its slot
 
-* depths past 48, so a trace holds at most one move and no return, onward
-  move or filter clear, and walks only in the last cycles, once a half holds
-  a row;
+Both use the ``abc bmc3`` engine. ``abc pdr`` did not decide the property:
+in 8 minutes every assertion timed out in each of its passes. The SMT
+engines were slower: on one version of the harness ``smtbmc`` with
+Boolector or Bitwuzla took 75 seconds to reach step 20, where ``abc bmc3``
+reached step 26 in 15 seconds, and ``yices`` had taken minutes a step past
+step 25 on the harness before the pointer-unit stand-in.
+
+We checked that the proofs can fail, each time on a copy of the tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Result
+   * - ``rhm_remap``: a request in S1 meets the hold only in the cycle after
+       the install (``s1_held`` without its ``hold_q`` term)
+     - ``rhm_fv_migration``
+     - fails at step 21: once X's copy has been written to its slot, a
+       request of X leaves for its home
+   * - ``rhm_quar``: the hold falls at the install rather than after it
+       (``hold_valid_o`` low in ``Q_INSTALL``)
+     - ``rhm_fv_migration_release``
+     - fails at step 36: a request of X meets neither the hold nor the new
+       translation and leaves for its home
+
+The first fault was also found by ``abc pdr`` in 59 CPU-seconds (at step 22,
+on a version of the harness without the pointer-unit stand-in), and it fails
+``top_q_migration`` (seed 1) in the second simulator, where the checker
+below reports a request that reached its home row in cycle 183,895 after its
+row's latest write had gone to a slot. The second fault was not seen to fail
+in the earlier proof of depth 48, whose runs never got past step 31. A hold
+that falls right after the copy stops the held row's requests from leaving
+at all, which a safety property cannot see.
+
+The proofs leave out:
+
+* back-pressure on ``req_o`` after step 31, so a request that waits in S3 or
+  the skid register across the install is not checked;
+* a second move, returns, onward moves and filter clears, which need more
+  than one boundary or more than 42 cycles, and walks other than those of
+  the last cycles, once a half holds a row;
 * resets and warm starts, bad or late metadata responses, RAM errors,
   repairs and failed copies, which the unit and top-level tests cover;
 * jobs at a slot, more than two rows, requests to the reserved region, and
-  traces that need more than four pointer entries set at once;
+  traces that need more than two pointer entries set at once;
+* the mirror copies of the pointer lines, and the response stages and
+  rewrites of ``rhm_quar_ptr``, which the quarantine's unit tests cover
+  (``quar_ptr_*``);
 * ``rhm_meta``, whose rule that no two requests to one line are outstanding
   the port model does not need, because it applies a write when it answers
   it and answers each client in order;

@@ -3,9 +3,9 @@
 // A command reads or writes the primary copy of its line only, with one
 // request. Bad lines are out of the proof, so the mirror is never read and
 // rhm_remap's walks never look at it either. The command is done in any cycle
-// after its answer (the free input finish_i, which rhm_quar leaves
-// unconnected), so the stand-in has every timing of the real unit, whose
-// done comes at least two cycles after its last answer.
+// from the second after its answer (the free input finish_i, which rhm_quar
+// leaves unconnected), so the stand-in has every timing of the real unit,
+// whose done comes at least three cycles after its last answer.
 module rhm_quar_ptr
   import rhm_cfg_pkg::*;
   import rhm_pkg::*;
