@@ -1414,7 +1414,8 @@ connects the real ``rhm_quar`` and ``rhm_remap`` to each other as
 
 * host reads and writes to two home rows X and Y, which the solver picks at
   the start (they may share a pointer-cache entry or an FPT line), in any
-  cycle, and a front end that takes ``req_o`` in any cycle;
+  cycle, and a front end that takes ``req_o`` in any cycle (in every cycle
+  in the release proof);
 * a job from dispatch in the cycle after ``job_take_o``, naming the home of
   X or Y, and a victim-refresh sink that takes ``vref_o`` in any cycle;
 * at most one epoch boundary, in any cycle, with no REF on the observed
