@@ -293,6 +293,16 @@ leaves with ``error``. Once the entry is free, a later request to that row
 misses in the cache again, parks, and walks both copies again. It leaves with
 ``error`` if both are still bad, and the loss and fatal error pulse again.
 
+A move of the row ends the failure. The drain finds the row through RPT and
+not through the lost FPT line, so a return can start while a failed entry
+still holds requests (for example while the front end holds them back
+behind the fail-safe chain that the loss started). The hold makes the entry
+forget its result, as for any translation, and the install gives it the
+row's new place, so those requests leave there without ``error``. A request
+already offered on ``req_o`` keeps its ``error`` and its home row, and the
+move waits for the front end to take it. The fail-safe chain can hold the
+front end's queue full for that long, but no longer than fail-safe mode.
+
 Repairs wait in a queue of eight entries, which drives ``repair_*``.
 ``rhm_quar`` takes one only between moves, so several can be waiting. To
 keep ``walk_rsp_ready_o`` high (a low one would hold back the responses of
