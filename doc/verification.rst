@@ -406,12 +406,17 @@ migrations on.
      -
    * - ``top_q_reset_warm``
      - Six resets of the block alone, each a few cycles after the front end
-       sees a copy read, an RPT entry or an FPT entry land, first during
-       migrations and then during onward moves of rows already away. A warm
-       start follows each, and the host request held through the reset is
-       offered in the first cycle after it. Each step then waits two epoch
-       boundaries, because fail-safe mode after the reset takes no
-       migration.
+       sees a step of the hammered row's own move: the copy read of its
+       location, an RPT entry naming it, or the first FPT entry that moves
+       it. The first three resets come during migrations and the last three
+       during onward moves of rows already away, and the test fails unless
+       the tables record at least four migrations and one onward move. A
+       warm start follows each reset, and the host request held through the
+       reset is offered in the first cycle after it. Fail-safe mode after the
+       reset takes no migration, so each step waits for the second boundary
+       after its reset before the next begins, and a migration that a half
+       still draining at its boundary refuses is tried again from the next
+       boundary. The epoch is 12 REFs.
      - R2-2
    * - ``top_q_reset_cold``
      - A reset of the block alone while a migration is copying, with four

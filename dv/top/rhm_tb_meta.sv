@@ -46,6 +46,13 @@ module rhm_tb_meta
   longint unsigned rpt_landed;
   longint unsigned fpt_landed;
 
+  // Where the last copy read went, and the home row that the last RPT entry
+  // landed with valid set names
+  int unsigned copy_read_bank;
+  int unsigned copy_read_row;
+  int unsigned rpt_home_bank;
+  int unsigned rpt_home_row;
+
   int unsigned next_act_id = 0;
   bit burst_open[NUM_BANKS];
   int unsigned burst_act[NUM_BANKS];
@@ -163,6 +170,10 @@ module rhm_tb_meta
         end
         rhm_model_rpt_write(int'(slot), kind == 3, int'(entry.valid), int'(entry.home.rank),
                             int'(entry.home.bg), int'(entry.home.ba), int'(entry.home.row));
+        if (entry.valid) begin
+          rpt_home_bank = bank_index(entry.home.rank, entry.home.bg, entry.home.ba);
+          rpt_home_row = entry.home.row;
+        end
       end
     end
   endfunction
@@ -306,8 +317,13 @@ module rhm_tb_meta
       end
       bank = bank_index(meta_req_i.addr.rank, meta_req_i.addr.bg, meta_req_i.addr.ba);
       if (meta_req_i.burst == BURST_FIRST && !is_table_row(meta_req_i.addr.row)) begin
-        if (meta_req_i.op == META_RD) copy_reads++;
-        else copy_writes++;
+        if (meta_req_i.op == META_RD) begin
+          copy_reads++;
+          copy_read_bank = bank;
+          copy_read_row = meta_req_i.addr.row;
+        end else begin
+          copy_writes++;
+        end
         if (trace_quar) begin
           $display("cycle %0d: copy %s of bank %0d row %0d", cycle,
                    meta_req_i.op == META_RD ? "read" : "write", bank, meta_req_i.addr.row);

@@ -788,6 +788,16 @@ task automatic test_q_juggernaut();
   expect_moves(PTR_CNT_ONWARD, 3, "onward moves");
 endtask
 
+// Location that holds a row's data, from the model's remap table
+task automatic location_of(input int unsigned bank, input int unsigned row,
+                           output int unsigned to_bank, output int unsigned to_row);
+  int rank, bg, ba, translated;
+  void'(rhm_model_translate(int'(rank_of_bank(bank)), int'(bg_of_bank(bank)),
+                            int'(ba_of_bank(bank)), int'(row), rank, bg, ba, translated));
+  to_bank = bank_index(rank, bg, ba);
+  to_row = translated;
+endtask
+
 // Slot that holds a row, from the model's remap table
 function automatic int unsigned slot_of(input int unsigned bank, input int unsigned row);
   int rank, bg, ba, to_row;
@@ -868,12 +878,14 @@ endtask
 
 // Reset of the block alone in mid-move, at one step of a move after another,
 // each followed by a warm start, with a request offered in the first cycle.
-// After a reset of the block alone fail-safe mode lasts two boundaries and
-// takes no migration, so each step waits for them first.
+// Each reset comes a few cycles after the step is seen for the hammered row
+// itself, so that a return of the drain or another move cannot stand in for
+// it. After a reset of the block alone fail-safe mode lasts to the second
+// boundary and takes no migration, so each step waits for that first.
 task automatic test_q_reset_warm();
   int unsigned rows[$];
   quar_knobs();
-  knobs.refs_per_epoch = 16;
+  knobs.refs_per_epoch = 12;
   knobs.traffic_percent = 10;
   knobs.meta_lat_max = 120;
   watchdog_limit = 1_800_000;
@@ -883,52 +895,95 @@ task automatic test_q_reset_warm();
   for (int step = 0; step < 6; step++) begin
     longint unsigned start;
     longint unsigned end_cycle;
+    longint unsigned boundary;
     int unsigned t_h;
     int unsigned row;
     int unsigned one[$];
+    int unsigned from_bank;
+    int unsigned from_row;
     bit reached;
     row = rows[step];
     one.push_back(row);
     t_h = rhm_model_t_h();
 
-    // Steps 3 to 5 reset during an onward move of a row already away
+    // Steps 3 to 5 reset during an onward move of a row already away. The
+    // warm start drains a half that holds a row, and a half still draining
+    // at the boundary that begins its epoch takes no move in that epoch, so
+    // the migration is tried again from the next boundary. Starting at a
+    // boundary also leaves the onward move time before the drain.
     if (step >= 3) begin
       int unsigned moved;
-      migrate_rows(4, one, 100_000, moved);
+      moved = 0;
+      for (int attempt = 0; attempt < 4 && moved == 0; attempt++) begin
+        if (attempt > 0) begin
+          host_q.delete();
+          wait_boundaries(1, 100_000);
+        end
+        migrate_rows(4, one, 20_000, moved);
+        moved = is_away(4, row);
+      end
       if (moved == 0) fail($sformatf("scenario not reached: row %0d did not move", row));
     end
     data_traffic(4, one, 16, 60);
+    location_of(4, row, from_bank, from_row);
     case (step % 3)
       0: start = u_meta.copy_reads;
       1: start = u_meta.rpt_landed;
       default: start = u_meta.fpt_landed;
     endcase
     hammer_row(4, row, 2 * t_h);
+
+    // Copy read of the row's location, RPT entry naming the row, or the
+    // first FPT entry that moves it. A due job that the engine could not
+    // take went to victim refresh instead, so the row is hammered again
+    // whenever its requests have all gone out.
     end_cycle = cycle + 200_000;
     reached = 1'b0;
     while (cycle < end_cycle && !reached) begin
       @(posedge clk);
+      if (host_q.size() == 0) hammer_row(4, row, t_h);
       case (step % 3)
-        0: reached = u_meta.copy_reads > start;
-        1: reached = u_meta.rpt_landed > start;
-        default: reached = u_meta.fpt_landed > start;
+        0: begin
+          reached = u_meta.copy_reads > start && u_meta.copy_read_bank == from_bank &&
+              u_meta.copy_read_row == from_row;
+        end
+        1: begin
+          reached = u_meta.rpt_landed > start && u_meta.rpt_home_bank == 4 &&
+              u_meta.rpt_home_row == row;
+        end
+        default: begin
+          int unsigned bank_now;
+          int unsigned row_now;
+          location_of(4, row, bank_now, row_now);
+          reached = u_meta.fpt_landed > start && (bank_now != from_bank || row_now != from_row);
+        end
       endcase
     end
-    if (!reached) fail($sformatf("scenario not reached: no move step %0d seen", step));
+    if (!reached) fail($sformatf("scenario not reached: move step %0d of row %0d not seen", step, row));
     wait_cycles(urange(0, 6));
     $display("%s: reset at move step %0d, cycle %0d", TEST, step, cycle);
     knobs.quar_warm = 1'b1;
     knobs.inj_bp_percent = 0;
+    boundary = u_device.boundaries;
     reset_block(urange(1, 20));
     knobs.inj_bp_percent = 20;
     program_block(1'b0);
     host_q.delete();
     data_traffic(4, rows, 100, 30);
     wait_host_empty(200_000);
-    wait_boundaries(2, 300_000);
+
+    // The chain of fail-safe mode usually holds this traffic to its end
+    if (u_device.boundaries < boundary + 2) begin
+      wait_boundaries(int'(boundary + 2 - u_device.boundaries), 300_000);
+    end
   end
   data_traffic(4, rows, 200, 0);
   wait_host_empty(200_000);
+
+  // Step 2 and the rows moved for steps 3 to 5 make four migrations, and
+  // step 5 an onward move
+  expect_moves(PTR_CNT_MIGRATIONS, 4, "migrations");
+  expect_moves(PTR_CNT_ONWARD, 1, "onward moves");
 endtask
 
 // Reset of the block alone in mid-move followed by a cold start: the tables
