@@ -296,7 +296,13 @@ build works.
      -
    * - ``top_refresh_modes``
      - REF postponement up to 4, self-refresh of each rank and of both, and
-       random power-down, under hot traffic and an attack.
+       random power-down, under hot traffic and an attack. Power-down runs
+       at 10% traffic, because the scheduler enters it only on a rank with
+       no demand queued. Then rank 1 falls eight REFs behind through a
+       self-refresh, and rank 0 enters self-refresh once it has the REFs of
+       the epoch, so that the boundary comes while rank 0 is in
+       self-refresh. Fails if no power-down was entered or rank 0 was not in
+       self-refresh at that boundary.
      -
      -
    * - ``top_fgr``

@@ -92,6 +92,7 @@ module rhm_tb_sched
   suspension_t suspended[int unsigned];
   longint unsigned stat_resumes = 0;
   longint unsigned stat_resumes_after_rfm = 0;
+  longint unsigned stat_power_downs = 0;
 
   function automatic bit bank_idle(input int unsigned b, input longint unsigned now);
     return !open[b] && now >= idle_at[b];
@@ -427,6 +428,7 @@ module rhm_tb_sched
           state_until[r] = now + pd_request[r];
           pd_request[r] = 0;
           o = make_obs(CMD_PDE, SRC_DEMAND, r * BANKS_PER_RANK, 0);
+          stat_power_downs++;
           issued = 1'b1;
         end
       end

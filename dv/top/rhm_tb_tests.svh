@@ -262,8 +262,17 @@ task automatic test_thresholds();
   wait_host_empty(200_000);
 endtask
 
+// Every bank of a rank has the REFs of the epoch
+function automatic bit rank_refs_done(input int unsigned rank);
+  for (int unsigned b = rank * BANKS_PER_RANK; b < (rank + 1) * BANKS_PER_RANK; b++) begin
+    if (u_device.refs_since[b] < knobs.refs_per_epoch) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
 // Self-refresh and power-down under traffic, with REF postponement
 task automatic test_refresh_modes();
+  longint unsigned end_cycle;
   knobs.refs_per_epoch = 32;
   knobs.postpone = 1'b1;
   knobs.postpone_max = 4;
@@ -278,9 +287,31 @@ task automatic test_refresh_modes();
   wait_cycles(20_000);
   sr_request[1] = 9000;
   wait_cycles(20_000);
+
+  // Power-down needs a rank with no demand queued, so the traffic is light
+  // while it runs
+  knobs.traffic_percent = 10;
   knobs.pd_percent = 30;
   wait_cycles(30_000);
   knobs.pd_percent = 0;
+  knobs.traffic_percent = 70;
+  $display("%s: %0d power-down entries", TEST, u_sched.stat_power_downs);
+  if (u_sched.stat_power_downs == 0) fail("scenario not reached: no power-down entry");
+
+  // A boundary while rank 0 is in self-refresh: rank 1 falls behind by a
+  // self-refresh of its own, longer than the four REFs either rank may
+  // postpone, and rank 0 enters one once it has its REFs
+  wait_boundaries(1, 200_000);
+  sr_request[1] = 8 * knobs.timing.refi;
+  end_cycle = cycle + 200_000;
+  while (!rank_refs_done(0) && cycle < end_cycle) @(posedge clk);
+  if (rank_refs_done(1)) fail("scenario not reached: rank 1 did not fall behind rank 0");
+  sr_request[0] = 14 * knobs.timing.refi;
+  wait_boundaries(1, 200_000);
+  if (!u_device.in_self_refresh[0]) begin
+    fail("scenario not reached: rank 0 was not in self-refresh at the boundary");
+  end
+
   sr_request[0] = 4000;
   sr_request[1] = 4000;
   wait_boundaries(2, 400_000);
