@@ -516,8 +516,9 @@ task automatic test_prac_thresholds();
   end
 endtask
 
-// Resets of the block alone in mid-back-off, with the alert rising in the
-// first cycle after each reset
+// Resets of the block alone in mid-back-off, in the stop and in the window
+// before it by turns, with the alert rising in the first cycle after each
+// reset
 task automatic test_prac_reset();
   knobs.refs_per_epoch = 64;
   knobs.traffic_percent = 40;
@@ -529,9 +530,15 @@ task automatic test_prac_reset();
   for (int round = 0; round < 4; round++) begin
     bit seen;
     u_device.alert_drive = ALERT_HIGH;
-    wait_act_stop(1_000, seen);
-    if (!seen) fail("act_stop never rose after an alert");
-    wait_cycles(urange(0, 30));
+    if (round % 2 == 0) begin
+      wait_act_stop(1_000, seen);
+      if (!seen) fail("act_stop never rose after an alert");
+      wait_cycles(urange(0, 30));
+    end else begin
+      // The window runs from the synchronized edge, 3 cycles after the pin
+      wait_cycles(urange(8, prac.window - 8));
+      if (act_stop != '0) fail("act_stop high inside the alert window");
+    end
     u_device.prac_hold   = 1'b1;
     u_device.alert_drive = ALERT_LOW;
     fork
