@@ -30,15 +30,17 @@ typedef enum int {
   AT_HOLD,
   AT_COPY_WRITE,
   AT_INSTALL,
-  AT_OLD_RPT
+  AT_OLD_RPT,
+  AT_NEW_RPT
 } move_point_e;
 
 // Resets of the block alone at one point of a move: in the hold, which
 // waits while the scheduler refuses every request and one to the row sits on
 // req_o, while the copy write waits for its acknowledgement, 0, 3, 4 and 6
 // cycles after the second FPT entry lands (its acknowledgement, install and
-// release), or after it during an onward move (old RPT). Each reset is followed by a warm start and two boundaries
-// of fail-safe mode.
+// release), after it during an onward move (old RPT), or once up to 3 cycles
+// after the first write of the new RPT entry is accepted (new RPT). Each reset
+// is followed by a warm start and two boundaries of fail-safe mode.
 task automatic test_cov_quar_step(input move_point_e point);
   int unsigned rows[$];
   quar_knobs();
@@ -50,7 +52,7 @@ task automatic test_cov_quar_step(input move_point_e point);
   start_env(1'b1);
   wait_boundaries(1, 300_000);
   for (int k = 0; k < 4; k++) rows.push_back(1500 + 37 * k);
-  for (int step = 0; step < (point == AT_INSTALL ? 4 : 2); step++) begin
+  for (int step = 0; step < (point == AT_INSTALL ? 4 : point == AT_NEW_RPT ? 1 : 2); step++) begin
     longint unsigned start;
     longint unsigned end_cycle;
     int unsigned row;
@@ -70,6 +72,7 @@ task automatic test_cov_quar_step(input move_point_e point);
     case (point)
       AT_HOLD: start = u_device.quar_jobs;
       AT_COPY_WRITE: start = u_meta.copy_writes;
+      AT_NEW_RPT: start = u_meta.rpt_new_writes;
       default: start = u_meta.fpt_landed + 1;
     endcase
     hammer_row(5, row, 2 * rhm_model_t_h());
@@ -80,6 +83,7 @@ task automatic test_cov_quar_step(input move_point_e point);
       case (point)
         AT_HOLD: reached = u_device.quar_jobs > start;
         AT_COPY_WRITE: reached = u_meta.copy_writes > start;
+        AT_NEW_RPT: reached = u_meta.rpt_new_writes > start;
         default: reached = u_meta.fpt_landed > start;
       endcase
     end
@@ -90,6 +94,7 @@ task automatic test_cov_quar_step(input move_point_e point);
         delay = 3000;
       end
       AT_COPY_WRITE: delay = urange(0, 4);
+      AT_NEW_RPT: delay = urange(0, 3);
       AT_INSTALL: delay = step == 0 ? 0 : step + 2 + step / 3;
       default: delay = urange(3, 30);
     endcase
@@ -282,6 +287,114 @@ task automatic test_cov_ptr_loss();
   end
 endtask
 
+// Filter clears seen by the watcher below, and those with a request parked
+longint unsigned clears_seen = 0;
+longint unsigned clears_parked = 0;
+
+task automatic watch_clears();
+  forever begin
+    @(posedge clk);
+    if (rst_n && u_cover.clear_start) begin
+      clears_seen++;
+      if (u_cover.parked) clears_parked++;
+    end
+  end
+endtask
+
+// A filter clear while requests wait on walks. Two rows of each of two banks
+// and their rivals in the pointer cache (see above) move in one epoch.
+// Through the next, in which the half drains and its filter is cleared,
+// requests go to the four rows by turns, so that each misses the cache,
+// parks and walks, while its filter bit stays set until the clear.
+task automatic test_cov_clear_parked();
+  int unsigned banks[2];
+  int unsigned rows[$];
+  longint unsigned boundary;
+  quar_knobs();
+  knobs.refs_per_epoch = 24;
+  knobs.traffic_percent = 0;
+  knobs.meta_lat_min = 40;
+  knobs.meta_lat_max = 120;
+  watchdog_limit = 800_000;
+  banks = '{2, 5};
+  rows.push_back(2300);
+  rows.push_back(2300 ^ 32'h1001);
+  start_env(1'b1);
+  fork
+    watch_clears();
+  join_none
+  wait_boundaries(1, 300_000);
+  foreach (banks[i]) begin
+    int unsigned moved;
+    migrate_rows(banks[i], rows, 100_000, moved);
+    if (moved < rows.size()) begin
+      fail($sformatf("scenario not reached: %0d of %0d rows of bank %0d moved", moved, rows.size(),
+                     banks[i]));
+    end
+  end
+  wait_boundaries(1, 300_000);
+
+  // Requests by turns until the clear has started or the epoch has ended
+  boundary = u_device.boundaries;
+  for (int n = 0; clears_parked == 0 && u_device.boundaries == boundary && n < 100_000; n++) begin
+    host_q.push_back(make_req(banks[n % 2], rows[(n / 2) % 2], $urandom % knobs.col_limit,
+                              chance(40)));
+    while (host_q.size() > 4) @(posedge clk);
+  end
+  foreach (banks[i]) data_traffic(banks[i], rows, 50, 0);
+  wait_host_empty(200_000);
+  $display("%s: %0d filter clears, %0d with a request parked", TEST, clears_seen, clears_parked);
+  if (clears_parked == 0) fail("scenario not reached: no filter clear with a request parked");
+  expect_moves(PTR_CNT_RETURNS, 1, "returns");
+endtask
+
+// Resets of the block alone with metadata responses due. The front end holds
+// a response that it offers in reset until it is taken, and the interface
+// specification lets every port transfer in the first cycle after reset, so
+// the response must be taken then (and dropped, because the block waits for
+// meta_idle_i).
+task automatic test_cov_meta_first_cycle();
+  int unsigned offered;
+  knobs.refs_per_epoch = 16;
+  knobs.traffic = TRAFFIC_HOT;
+  knobs.traffic_percent = 80;
+  knobs.meta_lat_min = 40;
+  knobs.meta_lat_max = 120;
+  watchdog_limit = 400_000;
+  add_hot_groups(6, 5);
+  start_env(1'b1);
+  offered = 0;
+  for (int round = 0; round < 3; round++) begin
+    bit valid_first;
+    bit ready_first;
+    int unsigned held;
+    longint unsigned end_cycle;
+    wait_cycles(urange(8_000, 12_000));
+    end_cycle = cycle + 20_000;
+    while (u_meta.held.size() < 4 && cycle < end_cycle) @(posedge clk);
+    held = u_meta.held.size();
+    fork
+      begin
+        @(posedge rst_n);
+        @(negedge clk);
+        valid_first = meta_rsp_valid;
+        ready_first = meta_rsp_ready;
+      end
+      reset_block(urange(20, 40));
+    join
+    $display("%s: reset %0d with %0d metadata requests held, a response %s in the first cycle after it",
+             TEST, round, held,
+             !valid_first ? "not offered" : ready_first ? "taken" : "refused");
+    if (valid_first) begin
+      offered++;
+      if (!ready_first) fail("metadata response refused in the first cycle after reset");
+    end
+    program_block(1'b0);
+  end
+  wait_cycles(10_000);
+  if (offered == 0) fail("scenario not reached: no metadata response offered after a reset");
+endtask
+
 // One RCT read answered in each class, with hot groups in every bank so
 // that the row-count cache keeps reading lines
 task automatic test_cov_rcc_classes();
@@ -311,7 +424,8 @@ function automatic bit is_cov_test(input string name);
   return name inside {"top_cov_queue_banks", "top_cov_quar_hold", "top_cov_quar_copy_write",
                       "top_cov_quar_install", "top_cov_quar_old_rpt", "top_cov_copy_classes",
                       "top_cov_ptr_classes", "top_cov_walk_classes", "top_cov_ptr_loss",
-                      "top_cov_rcc_classes"};
+                      "top_cov_rcc_classes", "top_cov_quar_new_rpt", "top_cov_clear_parked",
+                      "top_cov_meta_first_cycle"};
 endfunction
 
 task automatic run_cov_test();
@@ -321,6 +435,9 @@ task automatic run_cov_test();
     "top_cov_quar_copy_write": test_cov_quar_step(AT_COPY_WRITE);
     "top_cov_quar_install": test_cov_quar_step(AT_INSTALL);
     "top_cov_quar_old_rpt": test_cov_quar_step(AT_OLD_RPT);
+    "top_cov_quar_new_rpt": test_cov_quar_step(AT_NEW_RPT);
+    "top_cov_clear_parked": test_cov_clear_parked();
+    "top_cov_meta_first_cycle": test_cov_meta_first_cycle();
     "top_cov_copy_classes": test_cov_copy_classes();
     "top_cov_ptr_classes": test_cov_ptr_classes();
     "top_cov_walk_classes": test_cov_walk_classes();

@@ -45,6 +45,7 @@ module rhm_tb_meta
   longint unsigned copy_writes;
   longint unsigned rpt_landed;
   longint unsigned fpt_landed;
+  longint unsigned rpt_new_writes;
 
   int unsigned next_act_id = 0;
   bit burst_open[NUM_BANKS];
@@ -305,6 +306,18 @@ module rhm_tb_meta
         end
       end
       bank = bank_index(meta_req_i.addr.rank, meta_req_i.addr.bg, meta_req_i.addr.ba);
+      // RPT writes that name a home row, as a move's new entry does; a clear
+      // writes the entry with valid low
+      if (meta_req_i.op == META_WR && ptr_kind(meta_req_i.addr.row) >= 2) begin
+        for (int unsigned k = 0; k < PTR_PER_LINE; k++) begin
+          rpt_entry_t entry;
+          entry = rpt_entry_t'(meta_req_i.data[32*k+:32]);
+          if (meta_req_i.mask[4*k+:4] == 4'b1111 && entry.valid) begin
+            rpt_new_writes++;
+            break;
+          end
+        end
+      end
       if (meta_req_i.burst == BURST_FIRST && !is_table_row(meta_req_i.addr.row)) begin
         if (meta_req_i.op == META_RD) copy_reads++;
         else copy_writes++;
