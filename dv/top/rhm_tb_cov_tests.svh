@@ -297,49 +297,62 @@ task automatic watch_clears();
     if (rst_n && u_cover.clear_start) begin
       clears_seen++;
       if (u_cover.parked) clears_parked++;
+      $display("%s: filter clear starts at cycle %0d, %s parked", TEST, cycle,
+               u_cover.parked ? "a request" : "no request");
     end
   end
 endtask
 
 // A filter clear while requests wait on walks. Two rows of each of two banks
-// and their rivals in the pointer cache (see above) move in one epoch.
-// Through the next, in which the half drains and its filter is cleared,
-// requests go to the four rows by turns, so that each misses the cache,
-// parks and walks, while its filter bit stays set until the clear.
+// and their rivals in the pointer cache (see above) move in one epoch, and
+// then two rows of a third bank. Through the next epoch, in which the half
+// drains and its filter is cleared, the four rows of the first banks take
+// one request at a time by turns, so that each misses the cache, parks and
+// walks, while its filter bit stays set until the clear. The walks are slow
+// and the requests few, so that a row is parked most of the time but never
+// becomes due. The rows of the third bank return last and take no request.
 task automatic test_cov_clear_parked();
   int unsigned banks[2];
   int unsigned rows[$];
+  int unsigned tail[$];
   longint unsigned boundary;
+  int unsigned moved;
   quar_knobs();
-  knobs.refs_per_epoch = 24;
+  knobs.refs_per_epoch = 32;
   knobs.traffic_percent = 0;
-  knobs.meta_lat_min = 40;
-  knobs.meta_lat_max = 120;
+  knobs.meta_lat_min = 200;
+  knobs.meta_lat_max = 400;
   watchdog_limit = 800_000;
   banks = '{2, 5};
   rows.push_back(2300);
   rows.push_back(2300 ^ 32'h1001);
+  tail.push_back(3100);
+  tail.push_back(3400);
   start_env(1'b1);
   fork
     watch_clears();
   join_none
   wait_boundaries(1, 300_000);
   foreach (banks[i]) begin
-    int unsigned moved;
     migrate_rows(banks[i], rows, 100_000, moved);
     if (moved < rows.size()) begin
       fail($sformatf("scenario not reached: %0d of %0d rows of bank %0d moved", moved, rows.size(),
                      banks[i]));
     end
   end
+  migrate_rows(7, tail, 100_000, moved);
   wait_boundaries(1, 300_000);
 
-  // Requests by turns until the clear has started or the epoch has ended
+  // One request at a time until the clear has started or the epoch has ended
   boundary = u_device.boundaries;
-  for (int n = 0; clears_parked == 0 && u_device.boundaries == boundary && n < 100_000; n++) begin
+  for (int n = 0; clears_parked == 0 && u_device.boundaries == boundary && n < 20_000; n++) begin
+    longint unsigned end_cycle;
     host_q.push_back(make_req(banks[n % 2], rows[(n / 2) % 2], $urandom % knobs.col_limit,
                               chance(40)));
-    while (host_q.size() > 4) @(posedge clk);
+    end_cycle = cycle + 20_000;
+    while ((host_q.size() != 0 || stat_req_in != stat_req_out) && cycle < end_cycle) begin
+      @(posedge clk);
+    end
   end
   foreach (banks[i]) data_traffic(banks[i], rows, 50, 0);
   wait_host_empty(200_000);
