@@ -605,7 +605,7 @@ testbench.
 Tests of the coverage run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coverage run takes 29 tests, chosen so that every feature of the default
+The coverage run takes 33 tests, chosen so that every feature of the default
 build is turned on by at least one of them and the run stays short enough
 for CI: the tests of the default build (``top_uniform_quar``,
 ``top_q_migration``, ``top_prac_burst``, ``top_prac_alert_2``), the
@@ -785,6 +785,65 @@ without failing:
   a boundary while a rank is in self-refresh, power-down entry and exit, and
   a metadata response in the first cycle after a reset, which no run of the
   list reaches.
+
+Since that run, eight of these bins have tests in the list. Power-down was
+never entered because ``top_refresh_modes`` ran it at 70% traffic, and the
+scheduler enters it only on a rank with no demand queued. The test now runs
+power-down at 10% traffic and ends an epoch while rank 0 is in
+self-refresh. ``top_prac_reset`` resets the block inside the alert window on
+every other round. ``top_cov_quar_copy_write`` and ``top_cov_quar_old_rpt``
+pass and were added to the list, and ``top_cov_quar_new_rpt`` and
+``top_cov_clear_parked`` are new. The coverage script was run on these six
+tests alone (``dv/scripts/coverage.sh`` with their names, the runs of
+``make coverage`` restricted to them), on an 8-core machine shared with
+other work, and they hit each of the eight bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bin
+     - Test
+     - Hits
+     - CPU-seconds with coverage
+   * - ``cg_obs.cp_cmd.pde``, ``pdx``
+     - ``top_refresh_modes_quar``
+     - 118 each
+     - 351
+   * - ``cg_boundary.cp_sr.in_self_refresh``
+     - ``top_refresh_modes_quar``
+     - 1
+     -
+   * - ``cg_backoff_event.cp_point.reset_in_window``
+     - ``top_prac_reset``
+     - 2
+     - 100
+   * - ``cg_quar_reset.cp_step.copy_write``
+     - ``top_cov_quar_copy_write``
+     - 2
+     - 309
+   * - ``cg_quar_reset.cp_step.rpt_old``
+     - ``top_cov_quar_old_rpt``
+     - 1
+     - 390
+   * - ``cg_quar_reset.cp_step.rpt_new``
+     - ``top_cov_quar_new_rpt``
+     - 1
+     - 158
+   * - ``cg_clear.cp_parked.parked``
+     - ``top_cov_clear_parked``
+     - 1
+     - 142
+
+The four coverage tests add about 1,000 CPU-seconds to the run. A full
+``make coverage`` was not run on this tree, so the line and branch figures
+above are still those of commit 0a6a7ab, and the next full run should hit
+104 of the 114 bins.
+
+The metadata response in the first cycle after reset stays missed. The block
+holds ``meta_rsp_ready_o`` low in that cycle, so ``top_cov_meta_first_cycle``,
+which resets the block while the front end holds a response, fails, and the
+known issues give the case. The other nine misses are the fail-safe causes
+and the table initializer's classes above.
 
 Continuous integration
 ----------------------
