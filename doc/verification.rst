@@ -893,6 +893,50 @@ registered summaries of both lanes with their stale flags
 assertions in checker modules that the top-level testbench binds into the
 design (see Checkers in simulation).
 
+The free choices of the tracker and queue proofs are listed below. An input
+of the harness is free in every cycle, within the harness's assumptions.
+A value that the harness takes from an input during reset and then holds
+stands for a configuration register or a free pick of the proof. Power-up
+contents are free in the first cycle and then follow the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Free in every cycle
+     - Taken in reset and held
+     - Free at power-up
+   * - ``rhm_fv_tracker``
+     - ACTs, decrements, boundaries, new thresholds, back-pressure, and the
+       responder's choice of answer
+     - table base, XOR mask, watched row, first thresholds
+     - the responder's RCT line, the GCT's entry and seen RAMs, the event
+       FIFOs and every other unreset register
+   * - ``rhm_fv_mitq``, ``rhm_fv_mitq_progress``
+     - events, decrement and job back-pressure, retirements, REFs, boundaries,
+       new thresholds and every other input of ``rhm_mitq``
+     - watched row, first thresholds
+     - the slot fields RAM and every other unreset register
+
+The scripts map memories to registers and simplify the design before
+SymbiYosys adds its own steps. Both passes keep don't-care values
+(``memory_map -keepdc``, ``opt -keepdc -fast``), because a plain
+``opt -fast`` treats an undefined power-up value as a don't-care. With it
+the tracker model had 688 fewer register bits and the queue model 43 fewer.
+The bits we looked at (the unused fields of a decrement or of a metadata
+response, and the GCT's inverse of the identity permutation) had a constant
+next value under the harness, so only their value before the first clock
+edge was tied. Every free choice in the table was kept by both forms. ``memory_map -formal`` gives the same registers, but it
+renames them, so a counterexample of ``abc`` cannot be replayed and the
+proof ends in ERROR without a trace.
+
+We checked the choices by adding to a scratch copy of each harness an
+assertion that only a free choice can break: the RCT line, the XOR mask
+and a word of the GCT's entry RAM at power-up for the tracker, and a word
+of the slot fields RAM at power-up and the watched row for the queue.
+Each failed in the third cycle, in a run of depth 4, and the two runs made
+with the final scripts (the RCT line and the watched row) gave a trace.
+
 The proofs are bounded. Each proof's depth counts clock cycles from the
 start of reset, and states that no assertion fails in any trace of that many
 cycles. The depth is given in the ``.sby`` file and in the table below.
@@ -914,21 +958,21 @@ minutes, nor on the migration proof after 8, so no proof is unbounded.
        that reached t_h in an epoch is reported due in it
      - 19
      - ``abc bmc3``
-     - 157 s
+     - 133 s
    * - ``rhm_fv_mitq``
      - ``rhm_mitq``
      - a due row is dispatched once per due event on its own lane, one job
        of each lane per bank, each decrement is its job's own
      - 15
      - ``abc bmc3``
-     - 287 s
+     - 206 s
    * - ``rhm_fv_mitq_progress``
      - ``rhm_mitq``
      - a free bank with a due row dispatches within 6 cycles, and a due row
        waits at most 12 free cycles
      - 19
      - ``abc bmc3``
-     - 329 s
+     - 271 s
    * - ``rhm_fv_migration``
      - ``rhm_quar``, ``rhm_remap``
      - every request of a row leaves for the location of its latest data,
@@ -944,10 +988,12 @@ minutes, nor on the migration proof after 8, so no proof is unbounded.
      - ``abc bmc3``
      - 192 s
 
-The times are wall-clock seconds from one run of ``make formal JOBS=2`` (all
-five proved, in about 8 minutes), on a machine of 8 cores that other work
-held at a load average of about 22. They add up to 1,040 seconds, which
-bounds the proofs' CPU time in a CI run. The tracker proof went from depth
+The times are wall-clock seconds on a machine of 8 cores that other work
+held at a load average of 20 to 22. The migration proofs were timed in one
+run of ``make formal JOBS=2`` (all five proved, in about 8 minutes), and
+the tracker and queue proofs in a later run of their steps of that target
+(``dv/scripts/formal_run.sh``), two at a time. They add up to 877 seconds,
+which bounds the proofs' CPU time in a CI run. The tracker proof went from depth
 17 to 19 with the merge, because the block is now enabled two cycles later
 (see Tracker), which keeps the same cycles after the enable. The migration
 proofs are described in Proof of no lost write.

@@ -9,7 +9,7 @@ abc bmc3
 [script]
 read_slang --unroll-limit=65536 -DRHM_CFG_FORMAL -DRHM_NO_ASSERT -f dv/formal/rhm_fv_mitq.f --top rhm_fv_mitq
 prep -top rhm_fv_mitq
-memory_map -formal
+memory_map -keepdc
 opt -keepdc -fast
 
 [files]
