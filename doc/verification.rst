@@ -926,16 +926,18 @@ the tracker model had 688 fewer register bits and the queue model 43 fewer.
 The bits we looked at (the unused fields of a decrement or of a metadata
 response, and the GCT's inverse of the identity permutation) had a constant
 next value under the harness, so only their value before the first clock
-edge was tied. Every free choice in the table was kept by both forms. ``memory_map -formal`` gives the same registers, but it
-renames them, so a counterexample of ``abc`` cannot be replayed and the
-proof ends in ERROR without a trace.
+edge was tied. Every free choice in the table was kept with either pass.
+``memory_map -formal`` gives the same registers, but it renames them, so a
+counterexample of ``abc`` cannot be replayed and the proof ends in ERROR
+without a trace.
 
 We checked the choices by adding to a scratch copy of each harness an
 assertion that only a free choice can break: the RCT line, the XOR mask
 and a word of the GCT's entry RAM at power-up for the tracker, and a word
 of the slot fields RAM at power-up and the watched row for the queue.
 Each failed in the third cycle, in a run of depth 4, and the two runs made
-with the final scripts (the RCT line and the watched row) gave a trace.
+with the scripts as they are now (the RCT line and the watched row) gave a
+trace.
 
 The proofs are bounded. Each proof's depth counts clock cycles from the
 start of reset, and states that no assertion fails in any trace of that many
