@@ -510,26 +510,39 @@ endtask
 
 // The victim-refresh chain after the reset fail-safe, without the cold-boot
 // exit. One ACT to bank 1 starts it, and it runs through the bank's rows
-// while every other bank stays idle and must keep act_allow high. Once the
-// chain is over, a late cold-boot exit ends the fail-safe, and uniform demand
-// to the other banks must run unthrottled.
+// until fail-safe mode ends at the second boundary. In fail-safe mode the
+// first metadata ACT to an unseen group is a seed as well, so on the build
+// with the quarantine the cold start's pointer writes start a chain in every
+// bank before the demand ACT comes. A bank that no demand or metadata ACT has
+// reached is idle and must keep act_allow high and see no mitigation. Once
+// every chain is over, a late write of the cold-boot register must change
+// nothing, and uniform demand to the other banks must run unthrottled.
 task automatic test_ecc_chain();
   longint unsigned release_cycle;
   longint unsigned last_low;
   longint unsigned chain_end;
-  longint unsigned inj_start;
   longint unsigned quiet_since;
-  longint unsigned other_low;
-  longint unsigned other_cycles;
-  longint unsigned chain_low;
+  longint unsigned idle_low;
+  longint unsigned watched;
+  longint unsigned acts_at_release[NUM_BANKS][3];
+  longint unsigned bank_low[NUM_BANKS];
+  longint unsigned bank_end[NUM_BANKS];
+  int unsigned bank_rows[NUM_BANKS];
+  bit seeded[NUM_BANKS];
   longint unsigned keys[$];
   int unsigned chain_bank;
   int unsigned rows_mitigated;
+  int unsigned seeded_banks;
+  longint unsigned injected;
+  longint unsigned chain_limit;
   bit chain_running;
 
-  // An epoch long enough for the chain to cross the bank inside it, at
-  // about 200 cycles a row
-  knobs.refs_per_epoch = 768;
+  // Fail-safe mode ends at the second boundary, and the chains with it. A
+  // bank's chain takes about 200 cycles a row, so two short epochs stop the
+  // chains after about 1,300 rows of each bank. A chain across a whole bank
+  // of the reduced size takes 1.6 million cycles, which the second simulator
+  // cannot run with every bank chaining inside the test's time limit.
+  knobs.refs_per_epoch = 64;
   knobs.n_pro = 255;
   knobs.traffic = TRAFFIC_NONE;
   knobs.col_limit = 8;
@@ -538,74 +551,102 @@ task automatic test_ecc_chain();
   power_up_models();
   u_sched.start();
   reset_block(8);
-  check_build_features();
   release_cycle = cycle;
+  acts_at_release = stat_bank_acts;
+  check_build_features();
   program_block(1'b0);
   u_host.enabled = 1'b1;
   if (rhm_model_failsafe_active() == 0) fail("the model left reset out of fail-safe mode");
 
   chain_bank = 1;
-  inj_start = stat_acts[SRC_INJECT];
   host_q.push_back(make_req(chain_bank, 4000, 0, 1'b0));
 
   // Watch act_allow until injected ACTs have stopped for 20000 cycles
+  chain_limit = release_cycle + longint'(2 * knobs.refs_per_epoch + 40) * knobs.timing.refi;
   last_low = cycle;
   chain_end = cycle;
   quiet_since = cycle;
-  other_low = 0;
-  other_cycles = 0;
-  chain_low = 0;
+  idle_low = 0;
+  watched = 0;
+  bank_low = '{default: 0};
+  bank_end = '{default: 0};
   chain_running = 1'b1;
   while (chain_running) begin
-    longint unsigned inj_before;
-    inj_before = stat_acts[SRC_INJECT];
+    longint unsigned inj_before[NUM_BANKS];
+    bit idle_bank_low;
+    foreach (inj_before[b]) inj_before[b] = stat_bank_acts[b][SRC_INJECT];
     @(posedge clk);
     if (act_allow != '1) last_low = cycle;
-    other_cycles++;
-    chain_low += !act_allow[chain_bank];
+    watched++;
+    idle_bank_low = 1'b0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      if (b != chain_bank && !act_allow[b]) begin
-        other_low++;
-        break;
+      seeded[b] = stat_bank_acts[b][SRC_DEMAND] + stat_bank_acts[b][SRC_META] >
+          acts_at_release[b][SRC_DEMAND] + acts_at_release[b][SRC_META];
+      bank_low[b] += !act_allow[b];
+      if (!seeded[b] && !act_allow[b]) idle_bank_low = 1'b1;
+      if (stat_bank_acts[b][SRC_INJECT] != inj_before[b]) begin
+        bank_end[b] = cycle;
+        chain_end = cycle;
+        quiet_since = cycle;
       end
     end
-    if (stat_acts[SRC_INJECT] != inj_before) begin
-      chain_end = cycle;
-      quiet_since = cycle;
-    end
+    idle_low += idle_bank_low;
     if ((cycle - release_cycle) % 250_000 == 0) begin
       $display("%s: cycle %0d: %0d injected ACTs, %0d mitigations", TEST, cycle,
-               stat_acts[SRC_INJECT] - inj_start, stat_mitigations);
+               stat_acts[SRC_INJECT], stat_mitigations);
     end
-    chain_running = cycle - quiet_since < 20_000 && cycle < 4_000_000;
+    chain_running = cycle - quiet_since < 20_000 && cycle < chain_limit;
   end
+  if (cycle - quiet_since < 20_000) begin
+    fail($sformatf("injected ACTs still ran %0d cycles after reset, past the second boundary",
+                   cycle - release_cycle));
+  end
+
+  // Rows, injected ACTs and held cycles of each bank
   ecc_mitigated_since(release_cycle, keys);
   rows_mitigated = keys.size();
-  $display("%s: chain from reset in bank %0d: %0d rows mitigated, %0d injected ACTs, last injected ACT %0d cycles after reset, demand unthrottled on every bank from %0d cycles after reset",
-           TEST, chain_bank, rows_mitigated, stat_acts[SRC_INJECT] - inj_start,
+  bank_rows = '{default: 0};
+  foreach (keys[k]) bank_rows[keys[k]/ROWS_PER_BANK]++;
+  seeded_banks = 0;
+  injected = 0;
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    seeded_banks += seeded[b];
+    injected += stat_bank_acts[b][SRC_INJECT] - acts_at_release[b][SRC_INJECT];
+    $display("%s: bank %0d: %s, %0d rows mitigated, %0d injected ACTs, last injected ACT %0d cycles after reset, act_allow low on %0d of %0d cycles",
+             TEST, b, seeded[b] ? "seeded" : "idle", bank_rows[b],
+             stat_bank_acts[b][SRC_INJECT] - acts_at_release[b][SRC_INJECT],
+             (bank_end[b] != 0) ? bank_end[b] - release_cycle : 0, bank_low[b], watched);
+  end
+  $display("%s: chains from reset in %0d banks: %0d rows mitigated, %0d injected ACTs (%.2f a row), last injected ACT %0d cycles after reset, demand unthrottled on every bank from %0d cycles after reset",
+           TEST, seeded_banks, rows_mitigated,
+           injected, real'(injected) / real'((rows_mitigated != 0) ? rows_mitigated : 1),
            chain_end - release_cycle, last_low + 1 - release_cycle);
-  $display("%s: act_allow low on %0d of %0d cycles in the chain's bank and %0d in the others while the chain ran",
-           TEST, chain_low, other_cycles, other_low);
-  if (rows_mitigated < 2) fail("scenario not reached: no chain followed the first ACT in fail-safe");
+  $display("%s: the chain of bank %0d took %.1f cycles a row, and act_allow was low on an idle bank on %0d of %0d cycles",
+           TEST, chain_bank,
+           real'(bank_end[chain_bank] - release_cycle) /
+               real'((bank_rows[chain_bank] != 0) ? bank_rows[chain_bank] : 1),
+           idle_low, watched);
+
+  if (bank_rows[chain_bank] < 2) fail("scenario not reached: no chain followed the first ACT in fail-safe");
   if (u_device.jobs_open() != 0 || rhm_model_counter(CNT_OUTSTANDING) != 0) begin
     report_stall();
-    fail($sformatf("the chain stopped with %0d refresh jobs open and %0d rows due",
+    fail($sformatf("the chains stopped with %0d refresh jobs open and %0d rows due",
                    u_device.jobs_open(), rhm_model_counter(CNT_OUTSTANDING)));
   end
   foreach (keys[k]) begin
-    if (keys[k] / ROWS_PER_BANK != chain_bank) begin
-      fail($sformatf("bank %0d row %0d mitigated, outside the chain's bank", keys[k] / ROWS_PER_BANK,
-                     keys[k] % ROWS_PER_BANK));
+    if (!seeded[keys[k]/ROWS_PER_BANK]) begin
+      fail($sformatf("bank %0d row %0d mitigated, in a bank that no demand or metadata ACT reached",
+                     keys[k] / ROWS_PER_BANK, keys[k] % ROWS_PER_BANK));
       break;
     end
   end
-  if (real'(other_low) / real'(other_cycles) >= 0.01) begin
-    fail($sformatf("act_allow low on an idle bank on %0d of %0d cycles during the chain",
-                   other_low, other_cycles));
+  if (real'(idle_low) / real'(watched) >= 0.01) begin
+    fail($sformatf("act_allow low on an idle bank on %0d of %0d cycles during the chains",
+                   idle_low, watched));
   end
 
-  // The cold-boot exit ends the reset fail-safe, then demand goes to the
-  // banks the chain never reached
+  // The cold-boot register after fail-safe has ended, then demand to the
+  // banks other than the chain's
   u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
   rhm_model_end_failsafe();
   measure_begin();

@@ -330,6 +330,7 @@ package rhm_tb_pkg;
   longint unsigned stat_cycles;
   longint unsigned stat_allow_low;
   longint unsigned stat_acts[3];
+  longint unsigned stat_bank_acts[NUM_BANKS][3];
   longint unsigned stat_refs;
   longint unsigned stat_req_in;
   longint unsigned stat_req_out;

@@ -221,6 +221,7 @@ module rhm_tb_sched
     faw_window[r].push_back(now);
     if (faw_window[r].size() > 4) void'(faw_window[r].pop_front());
     stat_acts[src]++;
+    stat_bank_acts[b][src]++;
     o = make_obs(CMD_ACT, src, b, row);
   endfunction
 
