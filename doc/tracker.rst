@@ -110,16 +110,60 @@ Errors that name their rows are counted in ``STAT_LOSS_LOCAL`` instead, and
 The global mode keeps the estimate above the true count when no count is
 known, and it is costly. The first ACT of every group takes the careful case,
 so every row that is activated becomes due at once and its refresh ACTs make
-its neighbours due in turn. The chain runs through each bank that demand
-touches until every row of the bank is mitigated or the next boundary comes.
-``top_ecc_chain`` measures it in the reduced configuration, from a reset
-without a cold-boot exit and one demand ACT to bank 1. The chain mitigated all
-8,192 rows of the bank with 33,018 injected ACTs, the last of them 1,576,849
-cycles after reset: 4.03 injected ACTs and 192.5 cycles per row. The chain's
-bank was held on 1,576,764 of the 1,596,759 cycles of the chain, and the other
-banks never. At full size the same rates give a bank about 99,700 rows and
-402,000 injected ACTs by the first boundary, 19.2 million cycles (32 ms) after
-reset, so the chain does not reach the end of a bank of 131,072 rows.
+its neighbours due in turn. Metadata ACTs start chains just as demand ACTs
+do. After a reset on the default build the quarantine's cold start writes the
+pointer rows of every bank before the first request is accepted, so every
+bank chains, and act_allow stays low on a bank while its chain runs (see the
+mitigation specification, act_allow). A chain runs through its bank until
+every row is mitigated or the next boundary comes. At the boundary the groups
+already seen count from zero, so a refresh of a victim in such a group no
+longer makes it due and the chain stops there. Only a victim in a group not
+yet seen takes the careful case and carries the chain on. Fail-safe mode
+ends at the second boundary, and no chain grows past it.
+
+``top_ecc_chain`` (``make test``, second simulator, seed 1) measures this in
+the reduced configuration, after a reset without a cold-boot exit, with the
+cold start and then one demand ACT to bank 1, and with epochs of 64 REFs
+(149,760 cycles). The test stops at the second boundary because chains
+across whole banks, in all eight banks at once, would take about 1.7 million
+cycles, longer than the second simulator can run within the test's time
+limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Banks 0 and 2 to 7
+     - Bank 1
+   * - Rows mitigated
+     - 597 to 621 each
+     - 1,426
+   * - Last injected ACT, cycles after reset
+     - 149,951 to 150,219 (first boundary)
+     - 300,016 (second boundary)
+   * - act_allow low, of 297,786 cycles watched
+     - 127,729 to 127,997
+     - 277,767
+
+In all, 5,688 rows were mitigated with 22,844 injected ACTs (4.02 per row),
+and the chain of bank 1 took 210.4 cycles per row from reset. Every bank was
+seeded by the cold start, so no bank was idle. After the chains, demand at
+0.127 ACTs per cycle saw act_allow low on no cycle. Bank 1 chained on after
+the first boundary while the others stopped. We expect that a chain front
+there had just reached a group not yet seen, but we have not traced it. An
+earlier form of the test, on the build without both and with epochs of 768
+REFs, let one chain cross the whole of bank 1 alone: 8,192 rows, 4.03
+injected ACTs and 192.5 cycles per row.
+
+At full size the 64 banks chain at once. At 210 cycles and 4.02 injected
+ACTs per row they would need 1.2 injected ACTs per cycle, but every refresh
+takes an ACT and a PRE on a command bus of one command per cycle, so the
+subchannel gives the chains at most 0.5. A bank then covers a row in about
+515 cycles, which is about 37,000 of its 131,072 rows by the first boundary,
+19.2 million cycles (32 ms) after reset. That is about 2.4 million rows and
+9.6 million injected ACTs in all, with demand held on every bank for the
+whole epoch. This is an estimate from the reduced figures, not a
+measurement.
 
 Ports
 ~~~~~
