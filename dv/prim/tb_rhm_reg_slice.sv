@@ -88,11 +88,19 @@ module tb_rhm_reg_slice;
     rst_ni = 1'b1;
     since_reset = 0;
 
-    // Offer a word as soon as reset ends
+    // Offer a word as soon as reset ends; it must be taken at the first edge
     in_valid = 1'b1;
     in_data = WIDTH'($urandom);
     in_held = 1'b1;
     out_ready = chance(50);
+    #1;
+    if (in_ready !== 1'b1) begin
+      $fatal(1, "in_ready_o low in the first cycle after reset");
+    end
+    model.push_back(in_data);
+    pushes++;
+    first_pushes++;
+    in_held = 1'b0;
   endtask
 
   initial begin

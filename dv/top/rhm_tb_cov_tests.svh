@@ -384,7 +384,10 @@ task automatic test_cov_meta_first_cycle();
     longint unsigned end_cycle;
     wait_cycles(urange(8_000, 12_000));
     end_cycle = cycle + 20_000;
-    while (u_meta.held.size() < 4 && cycle < end_cycle) @(posedge clk);
+    // Reset between the edges of a cycle with a response on the port, so
+    // that the front end holds it through the reset
+    do @(negedge clk);
+    while (!(u_meta.held.size() >= 4 && meta_rsp_valid) && cycle < end_cycle);
     held = u_meta.held.size();
     fork
       begin
@@ -393,7 +396,7 @@ task automatic test_cov_meta_first_cycle();
         valid_first = meta_rsp_valid;
         ready_first = meta_rsp_ready;
       end
-      reset_block(urange(20, 40));
+      reset_block(urange(20, 40), 1'b0, 1'b1);
     join
     $display("%s: reset %0d with %0d metadata requests held, a response %s in the first cycle after it",
              TEST, round, held,

@@ -73,13 +73,15 @@ task automatic power_up_models();
   end
 endtask
 
-// Reset of the block alone: asserted between edges, released on an edge. In
-// the first cycle after it, a metadata ACT held back through the reset is
-// observed and an APB read starts.
-task automatic reset_block(input int unsigned length, input bit cold = 1'b0);
+// Reset of the block alone: asserted between edges (at the next falling edge,
+// or at once when called there), released on an edge. In the first cycle
+// after it, a metadata ACT held back through the reset is observed and an APB
+// read starts.
+task automatic reset_block(input int unsigned length, input bit cold = 1'b0,
+                           input bit at_once = 1'b0);
   dut_in_reset = 1'b1;
   meta_act_not_before = '1;
-  @(negedge clk);
+  if (!at_once) @(negedge clk);
   rst_n = 1'b0;
   prac_ctrl_in_block = 0;
   if (cold) begin

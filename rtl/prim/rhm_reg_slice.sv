@@ -4,7 +4,7 @@
 // leave from the output register. A word that arrives while the output is
 // stalled waits in the skid register, and in_ready_o falls until it moves on,
 // so the slice still passes one word per cycle. in_ready_o is low in reset and
-// rises at the first clock edge after it.
+// high from the first cycle after it.
 `include "rhm_assert.svh"
 
 module rhm_reg_slice #(
@@ -30,7 +30,7 @@ module rhm_reg_slice #(
   logic load_out;
   logic load_skid;
 
-  assign push      = in_valid_i && in_ready_q;
+  assign push      = in_valid_i && in_ready_o;
   assign out_free  = !out_valid_q || out_ready_i;
   assign load_out  = out_free && (skid_valid_q || push);
   // The skid register takes the input in every cycle in which it is empty, so
@@ -56,7 +56,7 @@ module rhm_reg_slice #(
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
-      in_ready_q   <= 1'b0;
+      in_ready_q   <= 1'b1;
     end else begin
       out_valid_q  <= out_valid_d;
       skid_valid_q <= skid_valid_d;
@@ -74,7 +74,9 @@ module rhm_reg_slice #(
     end
   end
 
-  assign in_ready_o  = in_ready_q;
+  // Ready is gated by the reset, so that a word can be taken in the first
+  // cycle after reset while none is taken during it
+  assign in_ready_o  = in_ready_q && rst_ni;
   assign out_valid_o = out_valid_q;
   assign out_data_o  = out_data_q;
 
