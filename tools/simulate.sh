@@ -12,7 +12,13 @@ shift 4
 command -v poppy >/dev/null || { echo "error: poppy not found on PATH" >&2; exit 127; }
 mkdir -p "$work"
 
-poppy sim -f "$flist" "$@" --top "$top" --seed "$seed" "+seed=$seed" \
+# One thread per run unless the caller asks for more. Left to itself Poppy
+# starts a thread per core for every run, and with make -j running one test
+# per core that took a fifth more CPU time than one thread each.
+threads=(--threads 1 --build-threads 1)
+[[ " $* " == *" --threads "* ]] && threads=()
+
+poppy sim -f "$flist" "$@" "${threads[@]}" --top "$top" --seed "$seed" "+seed=$seed" \
   --status "$work/status-$seed.txt"
 status=$?
 if [[ $(head -n 1 "$work/status-$seed.txt" 2>/dev/null) == refused* ]]; then
