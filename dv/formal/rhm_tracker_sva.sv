@@ -116,7 +116,10 @@ module rhm_tracker_sva
   int unsigned estimate_q[index_t];
   int unsigned reported_prev_q[index_t];
   bit hot_q[index_t];
-  bit dirty_q[index_t];
+
+  // Rows changed since their last check, kept per bank so that a cycle
+  // walks only the rows of the banks that have settled
+  bit dirty_q[NUM_BANKS][index_t];
   count_t t_h_prev_q;
 
   // Stand-down after errors, until the second boundary
@@ -155,6 +158,10 @@ module rhm_tracker_sva
     return (group_q.exists(group_index(row)) ? group_q[group_index(row)] : 0) < thr_i.t_g;
   endfunction
 
+  function automatic void mark_dirty(input index_t row);
+    dirty_q[row/ROWS_PER_BANK][row] = 1'b1;
+  endfunction
+
   // A decrement takes min(amount, count) off the true count of its epoch
   task automatic apply_decrement(input dec_t dec);
     index_t row;
@@ -166,7 +173,7 @@ module rhm_tracker_sva
       count_prev_q[row] = (count_prev_q[row] > int'(dec.amount)) ?
           count_prev_q[row] - int'(dec.amount) : 0;
     end
-    dirty_q[row] = 1'b1;
+    mark_dirty(row);
   endtask
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,8 +191,8 @@ module rhm_tracker_sva
       estimate_q.delete();
       reported_prev_q.delete();
       hot_q.delete();
-      dirty_q.delete();
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        dirty_q[bank].delete();
         quiet_q[bank] <= 0;
       end
     end else begin
@@ -210,7 +217,9 @@ module rhm_tracker_sva
         group_q.delete();
         estimate_q.delete();
         hot_q.delete();
-        dirty_q.delete();
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          dirty_q[bank].delete();
+        end
         t_h_prev_q <= thr_i.t_h;
         excused_q  <= excused_q >> 1;
       end
@@ -224,7 +233,7 @@ module rhm_tracker_sva
           group_q[group_index(row)] = (group_q.exists(group_index(row)) ?
                                        group_q[group_index(row)] : 0) + 1;
         end
-        dirty_q[row] = 1'b1;
+        mark_dirty(row);
       end
       // A cache decrement comes after the ACTs seen up to its handshake, a
       // GCT decrement after those seen up to DEC_WAIT cycles later, because
@@ -248,7 +257,7 @@ module rhm_tracker_sva
             for (int offset = 0; offset < GROUP_ROWS; offset++) begin
               if (!is_exact(first + offset)) begin
                 estimate_q[first+offset] = int'(op_i[rank].init_value);
-                dirty_q[first+offset] = 1'b1;
+                mark_dirty(first + offset);
               end
             end
           end
@@ -258,7 +267,7 @@ module rhm_tracker_sva
           row = row_index(gct_cnt_i[rank].bank, gct_cnt_i[rank].row);
           if (gct_cnt_i[rank].epoch == epoch_i.epoch) begin
             estimate_q[row] = int'(gct_cnt_i[rank].count);
-            dirty_q[row] = 1'b1;
+            mark_dirty(row);
           end else if (!reported_prev_q.exists(
                   row
               ) || gct_cnt_i[rank].count > reported_prev_q[row]) begin
@@ -270,7 +279,7 @@ module rhm_tracker_sva
           row = row_index(rcc_cnt_i[rank].bank, rcc_cnt_i[rank].row);
           if (rcc_cnt_i[rank].epoch == epoch_i.epoch) begin
             estimate_q[row] = int'(rcc_cnt_i[rank].count);
-            dirty_q[row] = 1'b1;
+            mark_dirty(row);
           end else if (!reported_prev_q.exists(
                   row
               ) || rcc_cnt_i[rank].count > reported_prev_q[row]) begin
@@ -280,22 +289,16 @@ module rhm_tracker_sva
       end
 
       // Rows of settled banks that changed since their last check
-      if (excused_q == '0) begin
-        foreach (dirty_q[row]) begin
-          if (settled[row/ROWS_PER_BANK] && !row_ok(row)) begin
-            violation_q <= 1'b1;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (settled[bank]) begin
+          if (excused_q == '0) begin
+            foreach (dirty_q[bank][row]) begin
+              if (!row_ok(row)) begin
+                violation_q <= 1'b1;
+              end
+            end
           end
-        end
-      end
-      begin
-        index_t checked[$];
-        foreach (dirty_q[row]) begin
-          if (settled[row/ROWS_PER_BANK]) begin
-            checked.push_back(row);
-          end
-        end
-        foreach (checked[position]) begin
-          dirty_q.delete(checked[position]);
+          dirty_q[bank].delete();
         end
       end
 
