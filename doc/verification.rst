@@ -599,36 +599,26 @@ testbench.
 Tests of the coverage run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coverage run takes 29 tests, chosen so that every feature of the default
-build is turned on by at least one of them and the run stays short enough
-for CI: the tests of the default build (``top_uniform_quar``,
-``top_q_migration``, ``top_prac_burst``, ``top_prac_alert_2``), the
-quarantine tests that reach a part of the engine or the remap path that no
-other test reaches (cold start, filter clear, admission, latency), the base tests of the error classes, resets,
-refresh modes, thresholds and fine-granularity refresh, two of the SECDED
-tests, the PRAC tests of each mechanism, and the tests of
-``dv/top/rhm_tb_cov_tests.svh`` that pass. The longer repeats of a scenario are left
-out: ``top_ecc_local_loss`` (3.4 million cycles, about 1,700 CPU-seconds
-with coverage) and ``top_q_dr12`` (1.2 million cycles), and the base tests
-whose sequences the chosen ones repeat. Tests listed in the known issues
-are not taken, because a failed run fails the target, and neither are two
-tests that fail on the default build in Verilator: ``top_meta_errors``
-(seed 1, four mitigations missing in rank 1, bank group 1, bank 1, due in
-epoch 4) and ``top_q_reset_warm`` (seed 1, unexpected mitigations of
-quarantine rows of bank 0 from row 7928 down, after a warm start).
+The coverage run takes 19 tests. Each of them hits a line, a branch or a
+cover bin of the RTL or the test plan that no other test of the run hits, so
+a test that only repeats what the others reach is left out, however long it
+is. Tests listed in the known issues are not taken, because a failed run
+fails the target, and neither are two tests that fail on the default build
+in Verilator: ``top_meta_errors`` (seed 1, four mitigations missing in rank
+1, bank group 1, bank 1, due in epoch 4) and ``top_q_reset_warm`` (seed 1,
+unexpected mitigations of quarantine rows of bank 0 from row 7928 down,
+after a warm start).
 
-With coverage on, the model runs about 2,000 cycles per CPU-second
-(``top_q_migration``: 488,000 cycles in 240 CPU-seconds, ``top_uniform_quar``
-149, ``top_prac_burst`` 92, ``top_prac_alert_2`` 49, ``top_reset_warm_quar``
-279). From the cycle counts of the chosen tests the runs take about 3,900
-CPU-seconds. The coverage build was not timed on an idle machine (a
-top-level model without coverage takes about 5 CPU-minutes, and the -O0 file
-of the initial process is its longest step). On 8 cores that gives about 10
-minutes, where the longest run (``top_reset_warm_quar``, 279
-CPU-seconds) follows the build, and on 2 cores about 40 minutes, which with
-the 32 minutes of the rest of ``make ci`` keeps CI well inside 120 minutes.
-These times are estimates from CPU-seconds measured on a machine shared with
-other work, not a wall-clock time of ``make coverage`` on an idle machine.
+The list was cut from 29 tests with the coverage data of each run of the CI
+run of commit 0a6a7ab. Merged, the 19 runs give the same counts as the 29,
+file by file (96.6% of lines, 94.2% of branches, the same 96 of 114 cover
+bins), in 4,386 of the 6,360 CPU-seconds. The ten that left
+(``top_q_migration``, ``top_dr08_quar``, ``top_ecc_corrected``,
+``top_reset_cold_quar``, ``top_prac_burst``, ``top_cov_queue_banks``,
+``top_q_dr13``, ``top_prac_fixed``, ``top_prac_alert_2`` and
+``top_prac_pro``) added nothing to the others. The figures below were
+measured with all 29, so the next CI run is the first to count the 19 on
+their own.
 
 Exclusions
 ~~~~~~~~~~
