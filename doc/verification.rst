@@ -535,7 +535,9 @@ The top-level and unit tests run in the second simulator, which compiles a
 testbench with the block in about 10 seconds and then runs it about four
 times as fast as the Verilator model (``top_epoch_edge``: 277,000 cycles in
 85 seconds in Verilator, about 20 seconds with the compile in the second
-simulator). A Verilator model of the top takes about 5 CPU-minutes to build
+simulator). Each seed of the second simulator runs on one thread, because
+``make -j`` already runs one test per core and the simulator's own threads
+then only cost CPU time. A Verilator model of the top takes about 5 CPU-minutes to build
 and one of a unit one to three. A subset runs in Verilator too:
 ``top_uniform`` (default build, seeds 1 and 2), one test of each unit
 testbench (``epoch_ref_mix``,
@@ -844,16 +846,89 @@ and writes past the arrays). The runs nearest their limits were
 ``top_q_reset_warm`` and ``top_ecc_chain``, which passed theirs and are
 known failures.
 
-The run is longer than the half-hour aim. Every top-level test now runs on
-the default build, where the set-up waits for the quarantine's cold start
-(about 22,000 cycles) before its sequence begins, and the coverage model's
-build (480 seconds) and its 29 runs (6,360 CPU-seconds, 2,606
-seconds of wall-clock time)
-share the same cores. The proof of no lost write runs to its 900-second
-limit. On 2 cores the run would take about four times as long and pass the
-120-minute limit, so a machine of 2 cores needs a shorter suite: for
-example seeds of the long ``*_quar`` repeats that only rerun a base sequence
-with migrations on, which the default build now covers.
+The run was longer than the half-hour aim, and on 2 cores it would have
+passed the 120-minute limit. A profile of ``top_q_migration`` in Verilator
+showed where the time went: a fifth in the tracker checker of
+``dv/formal/rhm_tracker_sva.sv``, a third in the commits of the APB
+master's nonblocking assignments (the APB task is inlined at each of its
+calls in the initial process, and each copy adds its own commit code to
+every clock edge), and most of the rest in the GCT, the queue and the
+row-count cache. The checker kept the rows it had checked in a static list
+that was never emptied and went through it every cycle, so in the second
+simulator it took three quarters of ``top_prac_burst`` (111 CPU-seconds
+against 27 without it). It now keeps the changed rows per bank and clears
+them once checked. The second simulator also started a thread per core for
+every seed, which cost ``top_q_migration`` 414 CPU-seconds against 327 on
+one thread. Both are fixed, and the coverage run dropped the ten tests that
+added no coverage (see Tests of the coverage run).
+
+These CPU-seconds were measured with ``make test TESTS=... JOBS=2`` on the
+same machine while other work loaded it, against those of the CI run above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI run
+     - Now
+   * - ``top_q_dr12``
+     - 527
+     - 319
+   * - ``top_q_migration_noprac``
+     - 420
+     - 94
+   * - ``top_q_reset_cold``
+     - 404
+     - 107
+   * - ``top_dr08_quar``
+     - 338
+     - 141
+   * - ``top_q_half_double``
+     - 335
+     - 61
+   * - ``top_dr09_quar``
+     - 322
+     - 103
+   * - ``top_qp_fixed_drain``
+     - 320
+     - 67
+   * - ``top_reset_warm_quar``
+     - 301
+     - 129
+   * - ``top_dr08``
+     - 294
+     - 102
+   * - ``top_uniform_base``
+     - 287
+     - 37
+   * - ``top_dr08_rcc``
+     - 283
+     - 107
+   * - ``top_uniform_quar_noprac``
+     - 267
+     - 44
+   * - ``top_dr09``
+     - 261
+     - 73
+   * - these 13 tests
+     - 4,359
+     - 1,384
+
+From these samples ``make ci`` should take about
+16,000 CPU-seconds instead of 31,100: the top-level tests in the second
+simulator about 6,000 (a third of the 18,700 they took), ``top_uniform``
+with its Verilator build about 1,500, the unit tests about 1,800, the
+coverage run about 4,400 (its build about 900, and its 19 runs four fifths
+of 4,386 with the checker fixed), the mutants about 600, the proofs 1,330
+(the proof of no lost write runs to its limit) and lint and elaboration the
+rest. On 8 cores that is about 35 minutes, the coverage build and its
+longest run (``top_cov_quar_install``) being the longest path at about 15.
+On 2 cores it is about 135 minutes, still over the limit. These are
+estimates from samples, not a run of ``make ci``. What is left to cut is
+mostly Verilator: the APB commits (about a third of every Verilator
+run), the second build of the same top-level model for ``top_uniform``
+beside the coverage model, and the -O2 builds of the unit models, whose
+runs take seconds.
 
 Formal proofs
 -------------
