@@ -871,6 +871,18 @@ same machine while other work loaded it, against those of the CI run above:
    * - Test
      - CI run
      - Now
+   * - ``top_q_reset_warm_noprac``
+     - 1,003
+     - 137
+   * - ``top_ecc_local_loss``
+     - 800
+     - 250
+   * - ``top_cov_quar_install``
+     - 603
+     - 100
+   * - ``top_q_dr12_noprac``
+     - 558
+     - 255
    * - ``top_q_dr12``
      - 527
      - 319
@@ -904,26 +916,32 @@ same machine while other work loaded it, against those of the CI run above:
    * - ``top_dr08_rcc``
      - 283
      - 107
+   * - ``top_cov_quar_hold``
+     - 282
+     - 58
    * - ``top_uniform_quar_noprac``
      - 267
      - 44
    * - ``top_dr09``
      - 261
      - 73
-   * - these 13 tests
-     - 4,359
-     - 1,384
+   * - these 18 tests
+     - 7,605
+     - 2,184
+
+All 18 passed.
 
 From these samples ``make ci`` should take about
-16,000 CPU-seconds instead of 31,100: the top-level tests in the second
-simulator about 6,000 (a third of the 18,700 they took), ``top_uniform``
+15,500 CPU-seconds instead of 31,100: the top-level tests in the second
+simulator about 5,500 (these 18 took 29% of their time before, and they
+were two fifths of the 18,700 CPU-seconds of those tests), ``top_uniform``
 with its Verilator build about 1,500, the unit tests about 1,800, the
 coverage run about 4,400 (its build about 900, and its 19 runs four fifths
 of 4,386 with the checker fixed), the mutants about 600, the proofs 1,330
 (the proof of no lost write runs to its limit) and lint and elaboration the
-rest. On 8 cores that is about 35 minutes, the coverage build and its
-longest run (``top_cov_quar_install``) being the longest path at about 15.
-On 2 cores it is about 135 minutes, still over the limit. These are
+rest. On 8 cores that is about 33 minutes, the coverage build and its
+longest run being the longest path at about 15. On 2 cores it is about 130
+minutes, still over the limit. These are
 estimates from samples, not a run of ``make ci``. What is left to cut is
 mostly Verilator: the APB commits (about a third of every Verilator
 run), the second build of the same top-level model for ``top_uniform``
