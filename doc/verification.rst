@@ -932,16 +932,17 @@ same machine while other work loaded it, against those of the CI run above:
 All 18 passed.
 
 In Verilator the same fix took ``top_q_migration`` from 445 to 310
-CPU-seconds. From these samples ``make ci`` should take about 15,000
+CPU-seconds. From these samples ``make ci`` should take about 14,800
 CPU-seconds instead of 31,100: the top-level tests in the second simulator
 about 5,500 (these 18 took 29% of their time before, and they were two
 fifths of the 18,700 CPU-seconds of those tests), ``top_uniform`` with its
 Verilator build about 1,500, the unit tests about 1,800, the coverage run
 about 4,000 (its build about 900, and its 19 runs 70% of 4,386), the
-mutants about 600, the proofs 1,330 (the proof of no lost write runs to its
+mutants about 400 (m012, m016 and m032 now run against short tests of the
+second simulator that kill them, instead of rebuilding a unit model), the proofs 1,330 (the proof of no lost write runs to its
 limit) and lint and elaboration the rest. On 8 cores that is about 32
 minutes, the coverage build and its longest run being the longest path at
-about 15. On 2 cores it is about 125 minutes, still over the limit. These
+about 15. On 2 cores it is about 125 minutes, still a little over the limit. These
 are estimates from samples, not a run of ``make ci``. What is left to cut
 is mostly Verilator: the APB commits (about a third of every Verilator
 run), the second build of the same top-level model for ``top_uniform``
