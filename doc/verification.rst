@@ -607,7 +607,9 @@ The top-level and unit tests run in the second simulator, which compiles a
 testbench with the block in about 10 seconds and then runs it about four
 times as fast as the Verilator model (``top_epoch_edge``: 277,000 cycles in
 85 seconds in Verilator, about 20 seconds with the compile in the second
-simulator). A Verilator model of the top takes about 5 CPU-minutes to build
+simulator). Each seed of the second simulator runs on one thread, because
+``make -j`` already runs one test per core and the simulator's own threads
+then only cost CPU time. A Verilator model of the top takes about 5 CPU-minutes to build
 and one of a unit one to three. A subset runs in Verilator too:
 ``top_uniform`` (default build, seeds 1 and 2), one test of each unit
 testbench (``epoch_ref_mix``,
@@ -671,36 +673,28 @@ testbench.
 Tests of the coverage run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coverage run takes 36 tests, chosen so that every feature of the default
-build is turned on by at least one of them and the run stays short enough
-for CI: the tests of the default build (``top_uniform_quar``,
-``top_q_migration``, ``top_prac_burst``, ``top_prac_alert_2``), the
-quarantine tests that reach a part of the engine or the remap path that no
-other test reaches (cold start, filter clear, admission, latency), the base tests of the error classes, resets,
-refresh modes, thresholds and fine-granularity refresh, two of the SECDED
-tests, the PRAC tests of each mechanism, and the tests of
-``dv/top/rhm_tb_cov_tests.svh`` that pass. The longer repeats of a scenario are left
-out: ``top_ecc_local_loss`` (3.4 million cycles, about 1,700 CPU-seconds
-with coverage) and ``top_q_dr12`` (1.2 million cycles), and the base tests
-whose sequences the chosen ones repeat. Tests listed in the known issues
-are not taken, because a failed run fails the target, and neither are two
-tests that fail on the default build in Verilator: ``top_meta_errors``
-(seed 1, four mitigations missing in rank 1, bank group 1, bank 1, due in
-epoch 4) and ``top_q_reset_warm`` (seed 1, unexpected mitigations of
-quarantine rows of bank 0 from row 7928 down, after a warm start).
+The coverage run takes 27 tests. Each of them hits a line, a branch or a
+cover bin of the RTL or the test plan that no other test of the run hits, so
+a test that only repeats what the others reach is left out, however long it
+is. Eight of them are the tests written for cover bins that no other test
+reaches (``top_cov_quar_*``, ``top_cov_clear_parked``, ``top_cov_loss_*``
+and ``top_cov_meta_first_cycle``). Tests listed in the known issues are not taken, because a failed run
+fails the target, and neither are two tests that fail on the default build
+in Verilator: ``top_meta_errors`` (seed 1, four mitigations missing in rank
+1, bank group 1, bank 1, due in epoch 4) and ``top_q_reset_warm`` (seed 1,
+unexpected mitigations of quarantine rows of bank 0 from row 7928 down,
+after a warm start).
 
-With coverage on, the model runs about 2,000 cycles per CPU-second
-(``top_q_migration``: 488,000 cycles in 240 CPU-seconds, ``top_uniform_quar``
-149, ``top_prac_burst`` 92, ``top_prac_alert_2`` 49, ``top_reset_warm_quar``
-279). From the cycle counts of the chosen tests the runs take about 3,900
-CPU-seconds. The coverage build was not timed on an idle machine (a
-top-level model without coverage takes about 5 CPU-minutes, and the -O0 file
-of the initial process is its longest step). On 8 cores that gives about 10
-minutes, where the longest run (``top_reset_warm_quar``, 279
-CPU-seconds) follows the build, and on 2 cores about 40 minutes, which with
-the 32 minutes of the rest of ``make ci`` keeps CI well inside 120 minutes.
-These times are estimates from CPU-seconds measured on a machine shared with
-other work, not a wall-clock time of ``make coverage`` on an idle machine.
+The list was cut from 29 tests with the coverage data of each run of the CI
+run of commit 0a6a7ab. Merged, the 19 runs give the same counts as the 29,
+file by file (96.6% of lines, 94.2% of branches, the same 96 of 114 cover
+bins), in 4,386 of the 6,360 CPU-seconds. The ten that left
+(``top_q_migration``, ``top_dr08_quar``, ``top_ecc_corrected``,
+``top_reset_cold_quar``, ``top_prac_burst``, ``top_cov_queue_banks``,
+``top_q_dr13``, ``top_prac_fixed``, ``top_prac_alert_2`` and
+``top_prac_pro``) added nothing to the others. The figures below were
+measured with all 29, so the next CI run is the first to count the 19 on
+their own.
 
 Exclusions
 ~~~~~~~~~~
@@ -985,17 +979,108 @@ and writes past the arrays). The runs nearest their limits were
 ``top_q_reset_warm`` and ``top_ecc_chain``, which passed theirs and are
 known failures.
 
-The run is longer than the half-hour aim. Every top-level test now runs on
-the default build, where the set-up waits for the quarantine's cold start
-(about 22,000 cycles) before its sequence begins, and the coverage model's
-build (480 seconds) and its 29 runs (6,360 CPU-seconds, 2,606
-seconds of wall-clock time)
-share the same cores. The proof of no lost write ran to its 900-second
-limit in that run, and now decides in a few minutes as two proofs (see
-Proof of no lost write). On 2 cores the run would take about four times as
-long and pass the 120-minute limit, so a machine of 2 cores needs a shorter suite: for
-example seeds of the long ``*_quar`` repeats that only rerun a base sequence
-with migrations on, which the default build now covers.
+The run was longer than the half-hour aim, and on 2 cores it would have
+passed the 120-minute limit. A profile of ``top_q_migration`` in Verilator
+showed where the time went: a fifth in the tracker checker of
+``dv/formal/rhm_tracker_sva.sv``, a third in the commits of the APB
+master's nonblocking assignments (the APB task is inlined at each of its
+calls in the initial process, and each copy adds its own commit code to
+every clock edge), and most of the rest in the GCT, the queue and the
+row-count cache. The checker kept the rows it had checked in a static list
+that was never emptied and went through it every cycle, so in the second
+simulator it took three quarters of ``top_prac_burst`` (111 CPU-seconds
+against 27 without it). It now keeps the changed rows per bank and clears
+them once checked. The second simulator also started a thread per core for
+every seed, which cost ``top_q_migration`` 414 CPU-seconds against 327 on
+one thread. Both are fixed, and the coverage run dropped the ten tests that
+added no coverage (see Tests of the coverage run).
+
+These CPU-seconds were measured with ``make test TESTS=... JOBS=2`` on the
+same machine while other work loaded it, against those of the CI run above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CI run
+     - Now
+   * - ``top_q_reset_warm_noprac``
+     - 1,003
+     - 137
+   * - ``top_ecc_local_loss``
+     - 800
+     - 250
+   * - ``top_cov_quar_install``
+     - 603
+     - 100
+   * - ``top_q_dr12_noprac``
+     - 558
+     - 255
+   * - ``top_q_dr12``
+     - 527
+     - 319
+   * - ``top_q_migration_noprac``
+     - 420
+     - 94
+   * - ``top_q_reset_cold``
+     - 404
+     - 107
+   * - ``top_dr08_quar``
+     - 338
+     - 141
+   * - ``top_q_half_double``
+     - 335
+     - 61
+   * - ``top_dr09_quar``
+     - 322
+     - 103
+   * - ``top_qp_fixed_drain``
+     - 320
+     - 67
+   * - ``top_reset_warm_quar``
+     - 301
+     - 129
+   * - ``top_dr08``
+     - 294
+     - 102
+   * - ``top_uniform_base``
+     - 287
+     - 37
+   * - ``top_dr08_rcc``
+     - 283
+     - 107
+   * - ``top_cov_quar_hold``
+     - 282
+     - 58
+   * - ``top_uniform_quar_noprac``
+     - 267
+     - 44
+   * - ``top_dr09``
+     - 261
+     - 73
+   * - these 18 tests
+     - 7,605
+     - 2,184
+
+All 18 passed.
+
+In Verilator the same fix took ``top_q_migration`` from 445 to 310
+CPU-seconds. From these samples ``make ci`` should take about 14,800
+CPU-seconds instead of 31,100: the top-level tests in the second simulator
+about 5,500 (these 18 took 29% of their time before, and they were two
+fifths of the 18,700 CPU-seconds of those tests), ``top_uniform`` with its
+Verilator build about 1,500, the unit tests about 1,800, the coverage run
+about 4,000 (its build about 900, and its 19 runs 70% of 4,386), the
+mutants about 400 (m012 and m032 now run against short tests of the second
+simulator that kill them, instead of rebuilding a unit model), the proofs 1,330 (the proof of no lost write runs to its
+limit) and lint and elaboration the rest. On 8 cores that is about 32
+minutes, the coverage build and its longest run being the longest path at
+about 15. On 2 cores it is about 125 minutes, still a little over the limit. These
+are estimates from samples, not a run of ``make ci``. What is left to cut
+is mostly Verilator: the APB commits (about a third of every Verilator
+run), the second build of the same top-level model for ``top_uniform``
+beside the coverage model (about 900 CPU-seconds each), and the -O2 builds
+of the unit models, whose runs take seconds.
 
 Formal proofs
 -------------
