@@ -138,7 +138,10 @@ task automatic test_cov_copy_classes();
 endtask
 
 // Primary RPT lines answer each class in a warm start, and primary FPT lines
-// answer each class on the walks that follow it, while the mirrors stay good
+// answer each class on the walks that follow it, while the mirrors stay good.
+// Background traffic stops before the reset, because its demand would fill
+// the front end's queue behind act_allow in the fail-safe mode that follows
+// it, and the walks would then start only when the mode ends.
 task automatic test_cov_ptr_classes();
   int unsigned bank;
   int unsigned rows[$];
@@ -163,6 +166,8 @@ task automatic test_cov_ptr_classes();
     fail($sformatf("scenario not reached: %0d of %0d rows moved", away.size(), rows.size()));
     return;
   end
+  knobs.traffic = TRAFFIC_NONE;
+  wait_host_empty(200_000);
 
   // Initializer reads in the warm start
   foreach (classes[k]) begin
@@ -182,8 +187,18 @@ task automatic test_cov_ptr_classes();
                          classes[k]);
     host_q.push_back(make_req(bank, away[k], 0, 1'b0));
   end
-  wait_host_empty(200_000);
+
+  // The walks start as soon as their requests are in, and demand waits for
+  // the end of the fail-safe mode of the reset
+  begin
+    longint unsigned end_cycle;
+    end_cycle = cycle + 10_000;
+    while (host_q.size() != 0 && cycle < end_cycle) @(posedge clk);
+    if (host_q.size() != 0) fail("the walk requests were not taken after the warm start");
+  end
+  knobs.traffic = TRAFFIC_UNIFORM;
   data_traffic(bank, rows, 100, 30);
+  wait_failsafe_end();
   wait_host_empty(200_000);
   wait_boundaries(2, 400_000);
   if (u_meta.bad_line_reads == 0) fail("scenario not reached: no bad line was read");
@@ -235,8 +250,10 @@ endtask
 // Walks that find both FPT copies bad, twice, the second time in the
 // fail-safe mode that the first loss started. Fail-safe mode takes no
 // migration, so both rows and their rivals (see above) move first. Each
-// request leaves with error set, and the model enters fail-safe mode as it
-// leaves.
+// request leaves with error set, and the model enters fail-safe mode at each
+// loss report. Background traffic stops for the two walks, because in
+// fail-safe mode its demand fills the front end's queue behind act_allow and
+// the second request would get in only after the mode has ended.
 task automatic test_cov_ptr_loss();
   int unsigned bank;
   quar_knobs();
@@ -246,6 +263,7 @@ task automatic test_cov_ptr_loss();
   watchdog_limit = 1_200_000;
   bank = 3;
   start_env(1'b1);
+  follow_ptr_losses();
   wait_boundaries(1, 300_000);
   ptr_loss_allowed = 1'b1;
   for (int k = 0; k < 2; k++) begin
@@ -256,9 +274,11 @@ task automatic test_cov_ptr_loss();
     one[0] = (2800 + 61 * k) ^ 32'h1001;
     migrate_rows(bank, one, 200_000, moved);
   end
+  knobs.traffic = TRAFFIC_NONE;
+  wait_host_empty(200_000);
   for (int k = 0; k < 2; k++) begin
     int unsigned row;
-    longint unsigned losses;
+    longint unsigned errors_before;
     longint unsigned end_cycle;
     row = 2800 + 61 * k;
     if (!is_away(bank, row) || !is_away(bank, row ^ 32'h1001)) begin
@@ -269,17 +289,23 @@ task automatic test_cov_ptr_loss();
                          FAULT_UNCORR);
     u_meta.make_line_bad(fpt_line(bank_t'(bank), row_t'(row), 1'b1, row_t'(table_base)),
                          FAULT_UNCORR);
-    losses = ptr_loss_requests;
+    errors_before = ptr_loss_requests;
     host_q.push_back(make_req(bank, row, 0, 1'b0));
+
+    // In fail-safe mode each read of the walk can wait for its table row's
+    // refresh job
+    wait_ptr_loss(200_000, $sformatf("walk %0d of a row whose FPT line is bad in both copies", k));
     end_cycle = cycle + 100_000;
-    while (ptr_loss_requests == losses && cycle < end_cycle) @(posedge clk);
-    if (ptr_loss_requests == losses) begin
+    while (ptr_loss_requests == errors_before && cycle < end_cycle) @(posedge clk);
+    if (ptr_loss_requests == errors_before) begin
+      report_stall();
       fail("a row whose FPT line is bad in both copies left without error");
-    end else begin
-      rhm_model_failsafe(int'(LOSS_PTR));
     end
-    wait_host_empty(100_000);
   end
+  if (ptr_losses < 2) fail($sformatf("%0d pointer-line losses reported, expected 2", ptr_losses));
+  knobs.traffic = TRAFFIC_UNIFORM;
+  wait_failsafe_end();
+  wait_host_empty(200_000);
 endtask
 
 // One RCT read answered in each class, with hot groups in every bank so

@@ -245,6 +245,59 @@ task automatic wait_quarantine_open();
                                   knobs.quar_warm ? "warm" : "cold", faults));
 endtask
 
+// Pointer-line losses
+longint unsigned ptr_losses = 0;
+longint unsigned ptr_loss_cycle = 0;
+bit ptr_loss_followed = 1'b0;
+
+// The model enters fail-safe mode at every pointer-line loss that the block
+// reports to its tracker, so that both count the later ACTs in that mode. The
+// report is sampled at the falling edge, ahead of the monitor that gives the
+// model the commands of the cycle.
+task automatic follow_ptr_losses();
+  if (ptr_loss_followed) return;
+  ptr_loss_followed = 1'b1;
+  fork
+    forever begin
+      @(negedge clk);
+      if (rst_n && u_dut.loss_all[LOSS_PTR]) begin
+        rhm_model_failsafe(int'(LOSS_PTR));
+        ptr_losses++;
+        ptr_loss_cycle = cycle;
+        $display("%s: pointer-line loss reported in cycle %0d, fail-safe mode in the model",
+                 TEST, cycle);
+      end
+    end
+  join_none
+endtask
+
+// Wait for the next pointer-line loss report
+task automatic wait_ptr_loss(input longint unsigned limit, input string what);
+  longint unsigned reported;
+  longint unsigned end_cycle;
+  reported = ptr_losses;
+  end_cycle = cycle + limit;
+  while (ptr_losses == reported && cycle < end_cycle) @(posedge clk);
+  if (ptr_losses == reported) begin
+    report_stall();
+    fail($sformatf("%s: no pointer-line loss reported within %0d cycles", what, limit));
+  end
+endtask
+
+// Fail-safe mode ends at the second epoch boundary after the last loss, and
+// until then a bank that demand touches stays in a victim-refresh chain with
+// act_allow low. The model keeps the same boundaries.
+task automatic wait_failsafe_end();
+  longint unsigned limit;
+  longint unsigned end_cycle;
+  limit = longint'(2 * knobs.refs_per_epoch + 2) * knobs.timing.refi;
+  end_cycle = cycle + limit;
+  while (rhm_model_failsafe_active() != 0 && cycle < end_cycle) @(posedge clk);
+  if (rhm_model_failsafe_active() != 0) begin
+    fail($sformatf("fail-safe mode still on in the model %0d cycles after the wait began", limit));
+  end
+endtask
+
 // A test that turns a feature on needs a build that has it
 task automatic check_build_features();
   int unsigned hwcfg;

@@ -809,6 +809,7 @@ task automatic test_q_ptr_errors();
   knobs.traffic_percent = 10;
   watchdog_limit = 1_500_000;
   start_env(1'b1);
+  follow_ptr_losses();
   wait_boundaries(1, 300_000);
   for (int k = 0; k < 8; k++) rows.push_back(3000 + 61 * k);
   migrate_rows(6, rows, 300_000, moved);
@@ -823,6 +824,13 @@ task automatic test_q_ptr_errors();
     int unsigned away[$];
     bank = 6;
     foreach (rows[i]) if (is_away(bank, rows[i])) away.push_back(rows[i]);
+
+    // Background traffic stops before the reset. Demand during the fail-safe
+    // mode that follows the reset would fill the front end's queue behind
+    // act_allow, so the two requests below would get in only when it ends,
+    // by which time the drain may have returned their rows.
+    knobs.traffic = TRAFFIC_NONE;
+    wait_host_empty(200_000);
 
     // Before the warm start
     u_meta.make_line_bad(fpt_line(bank_t'(bank), row_t'(away[0]), 1'b0, row_t'(table_base)),
@@ -849,11 +857,16 @@ task automatic test_q_ptr_errors();
     ptr_loss_allowed = 1'b1;
     host_q.push_back(make_req(bank, away[0], 0, 1'b0));
     host_q.push_back(make_req(bank, away[1], 0, 1'b0));
+
+    // The loss restarts the fail-safe mode of the reset, so demand waits for
+    // its end, two boundaries later
+    wait_ptr_loss(200_000, "walk of a row whose FPT line is bad in both copies");
+    knobs.traffic = TRAFFIC_UNIFORM;
+    wait_failsafe_end();
     wait_host_empty(200_000);
     read_stat(STAT_PTR_REPAIR_INDEX, value);
     if (value == 0) fail("no pointer repair after a walk found the primary FPT line bad");
     if (ptr_loss_requests == 0) fail("a row whose FPT line is bad in both copies left without error");
-    else rhm_model_failsafe(int'(LOSS_PTR));
     u_apb.read(REG_ERR_STATUS, value);
     if ((value & (1 << ERR_PTR_FATAL_BIT)) == 0) fail("ERR_PTR_FATAL not raised");
     begin
