@@ -436,9 +436,9 @@ unseen entries still read as zero. The few entries counted in those cycles
 become unseen again when the rising fail-safe level clears the seen state,
 so their next ACT takes the careful case.
 
-Note that ``epoch_o`` carries only the fail-safe level. A loss reported by
-another unit while fail-safe is already on does not clear the seen state, and
-groups seen between the two losses keep counting normally.
+A loss reported by any unit while fail-safe is already on pulses
+``failsafe_entry`` again and clears the seen state once more, so an entry seen
+between the two losses takes the careful case at its next ACT.
 
 Reset
 ~~~~~
