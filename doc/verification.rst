@@ -673,17 +673,15 @@ testbench.
 Tests of the coverage run
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The coverage run takes 27 tests. Each of them hits a line, a branch or a
+The coverage run takes 29 tests. Each of them hits a line, a branch or a
 cover bin of the RTL or the test plan that no other test of the run hits, so
 a test that only repeats what the others reach is left out, however long it
 is. Eight of them are the tests written for cover bins that no other test
 reaches (``top_cov_quar_*``, ``top_cov_clear_parked``, ``top_cov_loss_*``
-and ``top_cov_meta_first_cycle``). Tests listed in the known issues are not taken, because a failed run
-fails the target, and neither are two tests that fail on the default build
-in Verilator: ``top_meta_errors`` (seed 1, four mitigations missing in rank
-1, bank group 1, bank 1, due in epoch 4) and ``top_q_reset_warm`` (seed 1,
-unexpected mitigations of quarantine rows of bank 0 from row 7928 down,
-after a warm start).
+and ``top_cov_meta_first_cycle``), and two more (``top_q_ptr_errors`` and
+``top_cov_ptr_classes``) reach the pointer-loss cause, a loss during fail-safe
+and the table initializer's response classes. Tests listed in the known
+issues are not taken, because a failed run fails the target.
 
 The list was cut from 29 tests with the coverage data of each run of the CI
 run of commit 0a6a7ab. Merged, the 19 runs give the same counts as the 29,
