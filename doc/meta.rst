@@ -39,22 +39,9 @@ head (the one it keeps or the one it loads) is compared with every head, and
 the round robin's pick chooses the result into a register, which is used
 only when that pick was granted. Compared in the cycle it is used,
 the head's line bits fed the grant through a compare that also drives the
-tag table's 64 line compares, and that path missed 600 MHz (``make synth``).
-The row check of a table row (see Due table rows) uses the same early
-compare. Each compare is split into its row part (rank, bank group, bank and
-row) and its column part, the line result is the AND of the two, and the row
-part alone gives a second registered result (``alloc_row_q``) for a pick
-that opens a row. The tag table's compares are split in the same way and
-feed two registers, ``conflict_q`` and ``row_busy_q``. The grant therefore
-sees only registered bits of both checks, and the row check adds one input
-to the AND that forms each client's request, next to the line check. In a
-synthesis of rhm_meta alone (``make synth TOP=rhm_meta``), ``alloc_row_q``
-had at least 319.9 ps of slack and ``alloc_same_q`` 290.9 ps, and the unit's
-worst path (112.5 ps) ran from the response register into the credit counts.
-The same run without the row check gave 136.7 ps on a path from the response
-register into a head register. The request reaches the front end only in the
-cycle after the grant, and its response passes the response input register,
-so a real response always finds the entry in the table.
+tag table's 64 line compares, and that path missed 600 MHz (``make synth``). The request reaches the front
+end only in the cycle after the grant, and its response passes the response
+input register, so a real response always finds the entry in the table.
 
 The unit is split in three modules. rhm_meta holds the client heads, the
 grant, the credits and the response path. rhm_meta_region registers the
@@ -148,9 +135,6 @@ A checked head is granted when all of the following hold:
   same line;
 - its row is not a table row (``[tb, tb + TABLE_ROWS)``), or the last due
   query for it answered 0, or it is ``BURST_NEXT`` or ``BURST_LAST``;
-- for a request that opens a table row, no other row-opening request to the
-  same row, from any client and a timed-out one included, has been granted
-  and not yet freed its tag;
 - for a request that can open a row (every burst marker except
   ``BURST_NEXT`` and ``BURST_LAST``), the requests of rhm_meta to that rank
   granted and not yet answered plus ``fifo_meta_i[rank]`` are below
@@ -175,31 +159,6 @@ client to other rows go ahead. Requests to rows outside the table rows never
 wait for a due row, because the copy engine must read a due home row to
 migrate it.
 
-A table row also takes one row-opening request at a time. The due query can
-see a row only once its due event is in the queue's registers, and the front
-end can hold a request for any time, so a request granted just before then may
-reach the device after the ACT that made the row due. While a request that
-opens a table row is granted and its tag is not yet freed, a later request
-that opens the same row waits, whichever client sent it, and the due answer
-kept with its head is dropped each cycle. Once the tag is freed, the head asks
-the due query again, and by then the ACT of the first request has been seen by
-the tracker for at least the device's access time. At most one metadata ACT
-granted before the due query covers the row can therefore land after the row
-became due, as long as the row's count event does not wait in the tracker's
-table queue for longer than that. The mitigation document counts this ACT in
-the slack (``META_ACTS``) and gives the cycle counts (Minimum slack). Requests
-that continue a burst, requests to other rows and requests to rows outside the
-table are not affected. The cost falls on a client that sends several lines of
-one table row one after another, such as the cache's write-backs to one RCT
-row or the pointer-table walks through one FPT row, which now take one round
-trip each.
-
-For example, the row-count cache writes back two lines of RCT row 8064 of a
-bank one after the other. The second write is held in its head until the
-first one's response frees its tag, which also holds the cache's later
-requests, and its due answer comes from a query made in the cycle after the
-tag was freed.
-
 The hold is safe because the mitigation of a table row never waits for the
 row-count cache, which itself may wait here. A due table row is dispatched
 on a lane of its own, its victims are rows that the tracker counts exactly
@@ -214,8 +173,7 @@ ACT. The cache's next write to that row waits here, and the cache stops
 taking the tracker's operations for a while. The row's job refreshes its
 neighbors on the table lane meanwhile, whatever the cache holds, and once it
 retires the write goes ahead. In ``top_dr08_rcc`` (``make test``) no tracker
-operation waited longer than 2,199 cycles for the cache, 66,807 cycles after
-the fourth reset.
+operation waited longer than 482 cycles for the cache.
 
 Row bursts
 ----------
@@ -290,9 +248,8 @@ that was read.
 
 A timed-out request keeps its tag and its line. We call it a zombie. While a
 zombie exists, no request can reach its line, because the line check counts
-it like any outstanding request. A zombie that opened a table row also holds
-the other row-opening requests to that row, because its ACT may still come.
-Requests to other lines keep issuing. The zombie ends in one of two ways:
+it like any outstanding request. Requests to other lines keep issuing. The
+zombie ends in one of two ways:
 
 - its late response arrives. It is dropped, ``ERR_META_TAG`` pulses and the
   tag is freed;
@@ -331,10 +288,6 @@ Requirements on the front end
   cycles earlier has been answered or dropped and no response is offered.
 - The front end must not hold back responses of a burst until its
   ``BURST_LAST`` arrives, because issue can stall inside a burst.
-- A response comes after the ACT of its request, if it needed one, has been
-  shown on ``obs_i``, and late enough for that row's count event to have
-  reached the mitigation queue. The mitigation document gives the margin
-  (Minimum slack).
 
 Reports
 -------
@@ -367,11 +320,8 @@ reaches the front end to what each client sent, and checks every response
 against what the front end returned. It also checks the rules above at the
 port: one request per line and one owner per tag at the front end, per-client
 order, no interleaving inside a burst, no request to a row due for more than
-40 cycles, one row-opening request at a time to a table row, credits,
-nothing issued before idle after reset, and the count of every report pulse.
-With the one-at-a-time rule taken out of rhm_meta (and its assertion
-``OneOpeningPerTableRow``), seed 1 of ``meta_random`` fails in the second
-simulator at cycle 282 on a second request to a table row.
+40 cycles, credits, nothing issued before idle after reset, and the count of
+every report pulse.
 
 .. list-table::
    :header-rows: 1

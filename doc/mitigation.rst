@@ -215,9 +215,10 @@ act_allow falls in the next cycle when any of these holds:
 
    * - Condition
      - Reason
-   * - ``max(since, floor, start) + U >= slack + 1 - 3 - 2 * blast - meta``
-     - the slack bound (below); ``blast`` is 2 or 1, ``meta`` is
-       ``META_ACTS`` (2 with the quarantine and PRAC, 1 otherwise)
+   * - ``max(since, floor, start) + U >= slack + 1 - 3 - 2 * blast - migration``
+     - the slack bound (below); ``blast`` is 2 or 1, ``migration`` is
+       ``MIGRATION_ACTS`` (2 with the quarantine and PRAC, 1 with the
+       quarantine alone, 0 without it)
    * - ``seeds >= 2``
      - the overflow bound (below)
    * - ``fifo_hold_i`` of the bank's rank, or ``prac_hold_i[b]``
@@ -262,104 +263,36 @@ Let row X reach ``t_h`` with ACT ``a0``. We count X's ACTs after ``a0``.
    neighbor within the blast radius (``2 * blast``; each neighbor is mitigated
    once while X waits, because it would need ``t_h`` more ACTs to become due
    again), and the metadata ACTs of X that the due query does not hold
-   (``meta``, below).
+   (``migration``, below).
 
-The metadata ACTs of item 4 come from two places. With the quarantine built,
-the migration read of X is one row burst that opens X with one metadata ACT,
-and the due query never holds it. With PRAC built too, the front end may
+The metadata ACTs of item 4 come from row bursts. A new burst to a due table
+row is held through the due query, but a burst that is already open is not.
+With the quarantine built, the migration read of X is one row burst that
+opens X with one metadata ACT. With PRAC built too, the front end may
 suspend an open burst when ``act_stop_o`` rises, precharging the row and
 activating it again with a second metadata ACT once the stop falls, so the
-migration read of X costs 2 ACTs. We assume one suspension per burst. A row
-burst lasts a few hundred cycles, and a second stop within it needs a second
-alert or a second ``RAAMMT`` crossing of the bank after the RFM's credit of
-``RAAIMT``. A quarantine slot row whose burst is open when it becomes due
-costs one ACT in the same way, the resumed one, and such a row is never
-migrated, so the migration read is the worst case outside the table. The
-quarantine is the only client that opens row bursts.
-
-A table row is never migrated, and the due query holds every request to it
-that asks once X's due event is in the queue's registers. A request that
-asked earlier can still reach the device after ``a0``, because the front end
-queues metadata requests for any time, so rhm_meta grants one row-opening
-request to a table row at a time (metadata specification, Due table rows).
-Take a row-opening request to X whose ACT is seen in cycle ``s >= t``, where
-``a0`` is seen in cycle t, and whose response is on ``meta_rsp_i`` in cycle
-r. The next row-opening request to X waits for that response, and the cycles
-on the two sides are:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Tracker and queue
-     - rhm_meta
-   * - t
-     - ``a0`` seen
-     -
-   * - t + ``GCT_COUNT_LATENCY`` + 1 = t+3
-     - X's count event written to the table queue
-     -
-   * - t+4 + W
-     - event offered to the queue and taken, after W cycles behind other
-       events
-     -
-   * - t+5 + W
-     - event in the first event register, so a query sees X
-     -
-   * - r
-     -
-     - response on ``meta_rsp_i``
-   * - r+1
-     -
-     - response taken from the input register, tag freed
-   * - r+2
-     -
-     - the tag table no longer holds the request, and the first due query
-       that the waiting head uses is asked
-   * - r+3
-     -
-     - ``row_busy_q`` is clear, and the head can be granted on that answer
-
-The next request's query therefore sees X whenever ``r + 2 >= t + 5 + W``.
-With ``r >= s + D`` and ``s >= t``, where D is the time from the ACT seen to
-the response, this holds when ``D >= W + 3``. D includes the device's ``tRCD``
-and its read or write latency, far more than 3 cycles, and W is 0 while the
-table queue is empty and the intake free. A stage added to the tracker's count
-path or the queue's intake takes one cycle from this margin, and a stage on
-rhm_meta's response path adds one. A timed-out request keeps the row busy
-until its tag is freed too, which is later still. So of the metadata ACTs of X
-seen from ``a0`` on, only the first can come from a request that the due query
-did not hold, and at most one lands after ``a0``. If it opens a row burst,
-PRAC can suspend it, and the resumed ACT is the second. An open burst locks
-the bank against every other client, so no other request of X is granted
-before its last request.
+migration read of X costs 2 ACTs. A table row or a quarantine slot row whose
+burst is open when it becomes due costs one ACT in the same way, the resumed
+one, and such a row is never migrated, so the migration read is the worst
+case. The quarantine is the only client that opens row bursts, so
+``migration`` is 0 in both builds without it. We assume one suspension per burst. A row burst lasts a few
+hundred cycles, and a second stop within it needs a second alert or a
+second ``RAAMMT`` crossing of the bank after the RFM's credit of ``RAAIMT``.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - ``meta`` (``META_ACTS``)
-     - Worst case
+     - ``migration`` (``MIGRATION_ACTS``)
    * - quarantine and PRAC (``rtl/rhm.f``)
      - 2
-     - migration read, or table-row burst granted before ``a0``, suspended
-       once
    * - quarantine without PRAC (``rtl/rhm_noprac.f``)
      - 1
-     - migration read, or one table-row request granted before ``a0``
    * - PRAC without quarantine, and neither (``rtl/rhm_noquar.f``,
        ``rtl/rhm_base.f``)
-     - 1
-     - one table-row request granted before ``a0``, a write of the
-       row-count cache for example
+     - 0
 
-For example, take RCT row 8064 of a bank in fail-safe mode, where it becomes
-due at its first ACT. Without the rule the cache could have a write to each of
-four lines of that row granted and waiting in the front end, and all four
-ACTs could land after ``a0``. With the rule the second write waits for the
-first one's response, by which time its due query sees the row.
-
-The total is ``L - 2 + 3 + 2 * blast + meta``, which equals
+The total is ``L - 2 + 3 + 2 * blast + migration``, which equals
 ``slack - 1``. ``L`` must be at least 1, or demand is held all the time, and
 with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
 
@@ -376,8 +309,8 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
      - 8
      - 9
    * - blast radius 2, no quarantine
+     - 7
      - 8
-     - 9
    * - blast radius 1, quarantine and PRAC
      - 7
      - 8
@@ -385,9 +318,9 @@ with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
      - 6
      - 7
 
-The register rejects a slack below ``rhm_cfg_pkg::SLACK_MIN``, which is the
-minimum of the build at blast radius 2: 9 in the build with the quarantine
-and PRAC and 8 in the others. The default slack (10)
+The register rejects a slack below ``rhm_cfg_pkg::SLACK_MIN``, which must be
+at least the minimum of the build at blast radius 2: it is 9 in the build
+with the quarantine and PRAC and 8 in the others. The default slack (10)
 gives ``L = 2`` in the full build and ``L = 3`` with the quarantine alone, so
 an unresolved ACT does not hold its bank at once. A slack below the minimum is
 still safe, because ``L <= 0`` holds demand on the bank at all times.
@@ -469,14 +402,8 @@ so that a stage added to one of those paths changes the constant with it.
      - ACTs of one rank in ``WINDOW_CYCLES``, at one every ``ACT_SPACING``
        (2) cycles, rounded up
      - 3
-   * - ``META_ACTS``
-     - the larger of ``MIGRATION_ACTS`` (``1 + RESUME_ACTS`` with the
-       quarantine, 0 without it) and ``TABLE_ROW_ACTS``
-       (``1 + RESUME_ACTS``), where ``RESUME_ACTS`` is 1 with both the
-       quarantine and PRAC: item 4 of the minimum slack
-     - 2 with the quarantine and PRAC, 1 otherwise
    * - ``SLACK_MIN``
-     - ``WINDOW_ACTS + 2 * BLAST_MAX + META_ACTS``
+     - ``WINDOW_ACTS + 2 * BLAST_MAX + MIGRATION_ACTS``, and never below 8
      - 9 with the quarantine and PRAC, 8 otherwise
    * - ``GCT_EPOCH_DELAY``
      - ``GCT_COUNT_LATENCY - EPOCH_LATENCY``: cycles from an ACT seen to its
@@ -710,8 +637,8 @@ and power-down of its rank, restarts at every retirement of a table job of
 the bank, and must stay within ``TABLE_PROGRESS_CYCLES``. The bound is far
 above what the tests see. In ``top_dr08_rcc`` (``make test``) the longest wait
 of a tracker operation at the cache, which includes the hold of the cache's
-requests to a due RCT row after each of four block resets, was 2,199
-cycles, against the test's limit of 4,000.
+requests to a due RCT row after each of four block resets, was 482 cycles,
+against the test's limit of 4,000.
 
 Limitations
 -----------
@@ -721,15 +648,10 @@ Limitations
   the decrement arrives in between, the row is dispatched again with the stale
   count and the second decrement removes up to ``j`` real ACTs. This needs a
   decrement that is slower than the whole refresh job.
-* Metadata ACTs are not gated by act_allow. The slack bound counts one
-  table-row request granted before ``a0``, which needs ``D >= W + 3`` (item
-  4). A table queue that holds many events can delay X's event by up to
-  ``TABLE_DRAIN_CYCLES`` (256) cycles, past a second response, and each
-  further round trip could then let one more metadata ACT of X in, up to
-  ``META_CREDITS``, since each one holds a credit at least until X's event is
-  taken. Nothing checks W against D. The overflow keeps room for
-  ``META_SEEDS`` live chains of metadata seeds per bank, which nothing
-  enforces either.
+* Metadata ACTs are not gated. The slack derivation assumes none reaches a
+  table row between its ACT ``a0`` and the cycle in which the due query
+  covers it, and the overflow keeps room for ``META_SEEDS`` live chains of
+  metadata seeds per bank, which nothing enforces.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age

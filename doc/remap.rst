@@ -260,10 +260,7 @@ Each entry has at most one walk request outstanding, so up to eight walks are
 in flight. Eight is the number of row-opening requests that ``rhm_meta`` lets
 out at once (``META_CREDITS`` per rank, two ranks), so more entries would not
 make walks faster, and fewer would leave the metadata port idle when misses
-come in a burst to different rows. Note that ``rhm_meta`` opens a table row
-for one request at a time (see the metadata chapter), so walks whose lines
-lie in the same FPT row go out one round trip apart, and eight walks are in
-flight only when their lines lie in different FPT rows.
+come in a burst to different rows.
 
 ``walk_rsp_ready_o`` is always high. The entry of a response is
 ``row mod 16`` of the line (bytes ``4 * (row mod 16)`` to ``+3``), read as an

@@ -3,13 +3,12 @@
 // Every client has an input register and a head register. A head is checked
 // against its client's regions and the outstanding lines in the cycle after
 // it loads, and from then on it is granted by round robin once its line is
-// free, its table row is not due and has no other row opening in flight, its
-// rank has a credit, a tag is free and no other client holds a burst on its
-// bank. Responses come back out of order by tag and go to the owning client.
-// A request that times out keeps its tag and line as a zombie until its late
-// response arrives or the front end is known to hold nothing of ours, so a
-// late write can never land after a newer one. Only the zombie's own line
-// waits, and other lines keep issuing.
+// free, its table row is not due, its rank has a credit, a tag is free and no
+// other client holds a burst on its bank. Responses come back out of order by
+// tag and go to the owning client. A request that times out keeps its tag and
+// line as a zombie until its late response arrives or the front end is known
+// to hold nothing of ours, so a late write can never land after a newer one.
+// Only the zombie's own line waits, and other lines keep issuing.
 `include "rhm_assert.svh"
 
 module rhm_meta
@@ -59,15 +58,6 @@ module rhm_meta
   typedef logic [OPEN_W-1:0] open_cnt_t;
   typedef logic [ROOM_W-1:0] room_t;
   typedef logic [CMP_W-1:0] cmp_t;
-
-  // A line without its column: the row it opens, with its rank and bank
-  localparam int unsigned BANK_ROW_W = $bits(line_addr_t) - $bits(col_t);
-
-  typedef logic [BANK_ROW_W-1:0] bank_row_t;
-
-  function automatic bank_row_t bank_row_of(line_addr_t line);
-    return bank_row_t'(line >> $bits(col_t));
-  endfunction
 
   // Credits left on a rank with a given number of requests in flight
   function automatic room_t credit_room(open_cnt_t count);
@@ -136,7 +126,6 @@ module rhm_meta
   logic [NC-1:0] region_ok_q;
   logic [NC-1:0] table_row_q;
   logic [NC-1:0] conflict_q;
-  logic [NC-1:0] row_busy_q;
   logic [NC-1:0] due_clear_q;
   logic [NC-1:0] lock_valid_q;
   bank_t [NC-1:0] lock_bank_q;
@@ -160,11 +149,6 @@ module rhm_meta
   logic [NC-1:0] conflict_now;
   logic [NC-1:0] alloc_same_d;
   logic [NC-1:0] alloc_same_q;
-  logic [NC-1:0] alloc_row_d;
-  logic [NC-1:0] alloc_row_q;
-  logic [NC-1:0] row_busy_d;
-  logic [NC-1:0] row_busy_now;
-  logic [NC-1:0] row_wait;
   logic [NC-1:0] lock_blocked;
   logic [NC-1:0] due_maybe;
   logic [NC-1:0] due_relies;
@@ -249,10 +233,7 @@ module rhm_meta
   // Per-client input, head and checks
   for (genvar client = 0; client < NC; client++) begin : g_client
     line_addr_t line;
-    logic [META_TAGS-1:0] row_same;
     logic [META_TAGS-1:0] line_match;
-    logic [META_TAGS-1:0] row_match;
-    logic alloc_row;
     logic [NC-1:0] lock_hit;
 
     assign line = head_q[client].addr;
@@ -264,11 +245,8 @@ module rhm_meta
     assign head_free[client] = !head_valid_q[client] || head_pop[client];
     assign head_load[client] = head_free[client] && (in_valid_q[client] || accept[client]);
 
-    // The row compare is shared by the line check and the row-opening check
     for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_match
-      assign row_same[tag] = bank_row_of(ent[tag].line) == bank_row_of(line);
-      assign line_match[tag] = ent_written[tag] && row_same[tag] && (ent[tag].line.col == line.col);
-      assign row_match[tag] = ent_written[tag] && ent[tag].opens && row_same[tag];
+      assign line_match[tag] = ent_written[tag] && (ent[tag].line == line);
     end
 
     // The table holds a granted entry only from the second cycle after the
@@ -278,39 +256,23 @@ module rhm_meta
 
     // The entry on its way is the head granted in the cycle before, so we
     // compare it with this client's next head in that cycle, against every
-    // head that can be picked. The pick and the load only choose the results,
-    // which keeps the wide line and row compares off the grant. The veto is
-    // left out: the results are used only when the pick was granted, and then
-    // the load below is the real one.
+    // head that can be picked. The pick and the load only choose the result,
+    // which keeps the wide line compare off the grant. The veto is left out:
+    // the result is used only when the pick was granted, and then the load
+    // below is the real one.
     line_addr_t next_line;
-    logic [NC-1:0] row_kept;
-    logic [NC-1:0] row_loaded;
     logic [NC-1:0] same_kept;
     logic [NC-1:0] same_loaded;
     logic load_if_granted;
 
     assign next_line = in_valid_q[client] ? in_q[client].addr : creq_i[client].addr;
     for (genvar other = 0; other < NC; other++) begin : g_same
-      assign row_kept[other] = bank_row_of(head_q[other].addr) == bank_row_of(line);
-      assign row_loaded[other] = bank_row_of(head_q[other].addr) == bank_row_of(next_line);
-      assign same_kept[other] = row_kept[other] && (head_q[other].addr.col == line.col);
-      assign same_loaded[other] = row_loaded[other] && (head_q[other].addr.col == next_line.col);
+      assign same_kept[other] = head_q[other].addr == line;
+      assign same_loaded[other] = head_q[other].addr == next_line;
     end
     assign load_if_granted = (!head_valid_q[client] || pick[client] || refuse[client]) &&
         (in_valid_q[client] || accept[client]);
     assign alloc_same_d[client] = |(pick & (load_if_granted ? same_loaded : same_kept));
-    assign alloc_row_d[client] = |(pick & ~continues & (load_if_granted ? row_loaded : row_kept));
-
-    // Row-opening requests in flight to the same row
-    assign alloc_row = alloc_valid && alloc_row_q[client];
-    assign row_busy_d[client] = |row_match || alloc_row;
-    assign row_busy_now[client] = row_busy_q[client] || alloc_row;
-
-    // A table row takes one row-opening request at a time, so that at most one
-    // metadata ACT granted before the row became due can reach it afterwards.
-    // The kept due answer is dropped while the row is busy, so the next request
-    // asks again after the response of the one before.
-    assign row_wait[client] = !continues[client] && table_row_q[client] && row_busy_now[client];
 
     for (genvar other = 0; other < NC; other++) begin : g_lock
       if (other == client) begin : g_own
@@ -333,8 +295,8 @@ module rhm_meta
     assign veto[client] = (due_relies[client] && due_hit_i) || credit_short[client];
 
     assign grant_request[client] = head_valid_q[client] && checked_q[client] &&
-        region_ok_q[client] && !conflict_now[client] && !row_wait[client] &&
-        due_maybe[client] && credit_maybe[client] && !lock_blocked[client];
+        region_ok_q[client] && !conflict_now[client] && due_maybe[client] &&
+        credit_maybe[client] && !lock_blocked[client];
 
     assign due_need[client] = head_valid_q[client] && !continues[client] &&
         (!checked_q[client] || (region_ok_q[client] && table_row_q[client]));
@@ -348,8 +310,6 @@ module rhm_meta
         table_row_q[client]  <= 1'b0;
         conflict_q[client]   <= 1'b0;
         alloc_same_q[client] <= 1'b0;
-        alloc_row_q[client]  <= 1'b0;
-        row_busy_q[client]   <= 1'b0;
         due_clear_q[client]  <= 1'b0;
         lock_valid_q[client] <= 1'b0;
         lock_bank_q[client]  <= '0;
@@ -362,10 +322,8 @@ module rhm_meta
         table_row_q[client] <= table_row_d[client];
         conflict_q[client] <= conflict_d[client];
         alloc_same_q[client] <= alloc_same_d[client];
-        alloc_row_q[client] <= alloc_row_d[client];
-        row_busy_q[client] <= row_busy_d[client];
 
-        if (!head_valid_q[client] || head_pop[client] || row_wait[client]) begin
+        if (!head_valid_q[client] || head_pop[client]) begin
           due_clear_q[client] <= 1'b0;
         end else if (due_answer[client]) begin
           due_clear_q[client] <= !due_hit_i;
@@ -716,7 +674,6 @@ module rhm_meta
   // Assertions
 `ifndef RHM_NO_ASSERT
   logic [META_TAGS-1:0] grant_line_match;
-  logic [META_TAGS-1:0] grant_row_match;
   logic [NUM_RANKS-1:0][META_TAGS-1:0] open_match;
 
   // Table as seen with the entry on its way
@@ -724,14 +681,11 @@ module rhm_meta
     logic on_way;
     line_addr_t line;
     logic opens;
-    logic grant_row;
 
     assign on_way = alloc_valid && (alloc_tag == tag_t'(tag));
     assign line = on_way ? alloc.line : ent[tag].line;
     assign opens = on_way ? alloc.opens : ent[tag].opens;
     assign grant_line_match[tag] = ent_valid[tag] && (line == grant_req.addr);
-    assign grant_row = bank_row_of(line) == bank_row_of(grant_req.addr);
-    assign grant_row_match[tag] = ent_valid[tag] && opens && grant_row;
     for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
       assign open_match[rank][tag] = ent_valid[tag] && opens && (line.rank == rank_t'(rank));
     end
@@ -746,20 +700,12 @@ module rhm_meta
   end
 
   for (genvar client = 0; client < NC; client++) begin : g_client_check
-    logic alloc_row_same;
-    logic alloc_row_now;
-
-    assign alloc_row_same = bank_row_of(alloc.line) == bank_row_of(head_q[client].addr);
-    assign alloc_row_now  = alloc.opens && alloc_row_same;
-
     `RHM_ASSERT_HANDSHAKE(CreqHandshake, creq_valid_i[client], creq_ready_o[client], creq_i[client])
     `RHM_ASSERT_HANDSHAKE(CrspHandshake, crsp_valid_o[client], crsp_ready_i[client], crsp_o[client])
     `RHM_ASSERT_KNOWN(CreqValidKnown, creq_valid_i[client])
     `RHM_ASSERT_KNOWN(CrspReadyKnown, crsp_ready_i[client])
     `RHM_ASSERT_IMPLY(AllocSameCurrent, head_valid_q[client] && alloc_valid,
                       alloc_same_q[client] == (alloc.line == head_q[client].addr))
-    `RHM_ASSERT_IMPLY(AllocRowCurrent, head_valid_q[client] && alloc_valid,
-                      alloc_row_q[client] == alloc_row_now)
     `RHM_ASSERT_IMPLY(
         BurstHoldsLock,
         head_valid_q[client] && checked_q[client] && region_ok_q[client] && continues[client],
@@ -776,9 +722,6 @@ module rhm_meta
   `RHM_ASSERT_IMPLY(NoGrantIntoFullSkid, granted, !skid_valid_q)
   `RHM_ASSERT_HANDSHAKE(ReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
   `RHM_ASSERT_IMPLY(OneRequestPerLine, granted, !(|grant_line_match))
-  `RHM_ASSERT_IMPLY(OneOpeningPerTableRow,
-                    granted && !continues[grant_client] && table_row_q[grant_client],
-                    !(|grant_row_match))
 `endif
 
 endmodule

@@ -109,7 +109,7 @@ module rhm_mitq
       {3'b000, thr_i.slack}
   ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
       {7'b0, blast_acts}
-  ) - LIMIT_W'(META_ACTS);
+  ) - LIMIT_W'(MIGRATION_ACTS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

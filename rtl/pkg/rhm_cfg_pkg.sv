@@ -216,20 +216,13 @@ package rhm_cfg_pkg;
   localparam int unsigned WINDOW_CYCLES = UNRES_STAGES + ALLOW_STAGES + L_ALLOW + OBS_STAGES;
   localparam int unsigned WINDOW_ACTS = (WINDOW_CYCLES + ACT_SPACING - 1) / ACT_SPACING;
 
-  // Metadata ACTs of a due row that the due query cannot hold. Only the
-  // quarantine opens row bursts, and with PRAC a burst can be suspended once
-  // and opened again. A migration read is one burst. A table row can take one
-  // request granted before it became due, because rhm_meta grants one
-  // row-opening request to a table row at a time, and the row-count cache
-  // writes table rows in every build.
-  localparam int unsigned RESUME_ACTS = (HAS_QUAR && HAS_PRAC) ? 1 : 0;
-  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? 1 + RESUME_ACTS : 0;
-  localparam int unsigned TABLE_ROW_ACTS = 1 + RESUME_ACTS;
-  localparam int unsigned META_ACTS =
-      (MIGRATION_ACTS > TABLE_ROW_ACTS) ? MIGRATION_ACTS : TABLE_ROW_ACTS;
+  // A migration read counts twice with PRAC, which can suspend its row burst
+  localparam int unsigned MIGRATION_ACTS = HAS_QUAR ? (HAS_PRAC ? 2 : 1) : 0;
 
-  // Least slack at blast radius 2 with the throttle limit at 1
-  localparam int unsigned SLACK_MIN = WINDOW_ACTS + 2 * BLAST_MAX + META_ACTS;
+  // Least slack at blast radius 2 with the throttle limit at 1, and never
+  // below 8 in any build
+  localparam int unsigned SLACK_BOUND = WINDOW_ACTS + 2 * BLAST_MAX + MIGRATION_ACTS;
+  localparam int unsigned SLACK_MIN = (SLACK_BOUND > 8) ? SLACK_BOUND : 8;
 
   // Tracker event FIFO reserve: own ACT sources and the demand ACTs let through
   // while act_allow falls (register stage, L_ALLOW, one cycle of margin).

@@ -491,18 +491,6 @@ module tb_rhm_meta;
       if (due_now.exists(key) && due_now[key] && (cycle > due_since[key] + DUE_WINDOW)) begin
         fail($sformatf("request to row %0d due since %0d", meta_req.addr.row, due_since[key]));
       end
-
-      // One row-opening request to a table row at a time
-      foreach (held[index]) begin
-        if (held[index].kind != FE_LOST && held[index].req.burst != BURST_NEXT &&
-            held[index].req.burst != BURST_LAST &&
-            held[index].req.addr.rank == meta_req.addr.rank &&
-            held[index].req.addr.bg == meta_req.addr.bg &&
-            held[index].req.addr.ba == meta_req.addr.ba &&
-            held[index].req.addr.row == meta_req.addr.row) begin
-          fail($sformatf("two row-opening requests to table row %0d in flight", meta_req.addr.row));
-        end
-      end
     end
 
     // Credits
