@@ -792,10 +792,10 @@ made here as well. The testbench fails to build if one is gone.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-These figures come from the ``make coverage`` step of one ``.ci/run`` on a
-clean clone of commit 0a6a7ab (8 cores). All 29 runs of
-``dv/coverage/runs.list`` passed, and the step took 480 seconds to build the
-model and 2,606 seconds for the runs (6,360 CPU-seconds).
+These figures come from the ``make coverage`` step of the ``.ci/run`` on a
+clean clone of the tree that landed (8 cores). All 29 runs of
+``dv/coverage/runs.list`` passed, and the step took 489 seconds to build the
+model and 6,279 CPU-seconds for the runs.
 
 .. list-table::
    :header-rows: 1
@@ -804,104 +804,20 @@ model and 2,606 seconds for the runs (6,360 CPU-seconds).
      - Lines
      - Branches
    * - all RTL files
-     - 96.6% (4761/4928)
-     - 94.2% (3395/3603)
-   * - ``rtl/prim/rhm_ram_1r1w.sv``
-     - 77.8% (7/9)
-     - 73.8% (62/84)
-   * - ``rtl/rhm_regs_stat.sv``
-     - 82.5% (33/40)
-     - 73.7% (14/19)
-   * - ``rtl/rhm_quar_start.sv``
-     - 82.8% (183/221)
-     - 75.9% (82/108)
-   * - ``rtl/rhm_quar_ptr.sv``
-     - 84.1% (127/151)
-     - 87.5% (28/32)
-   * - ``rtl/rhm_regs.sv``
-     - 89.8% (282/314)
-     - 86.7% (78/90)
-   * - ``rtl/rhm_rcc_lookup.sv``
-     - 90.4% (75/83)
-     - 82.1% (32/39)
+     - 97.4% (4767/4896)
+     - 94.7% (3403/3595)
 
-Every other RTL file is at 90% or more of its lines, and all but
-``rhm_rcc_count``, ``rhm_quar`` and ``rhm_quar_cold`` also of their branches.
-96 of the 114 cover bins were hit. The other 18 are listed in
-``dv/known_issues.list`` with their reasons, so that the step reports them
-without failing:
-
-- the table initializer's four error classes, which need a warm start over
-  bad lines (``top_cov_ptr_classes`` fails);
-- every fail-safe cause but the reset, and a loss during fail-safe: no test
-  makes a scrub pass overrun a boundary (``LOSS_GCT``, ``LOSS_RCC``) or a
-  slot word of the queue fail its parity, and the tests that lose a pointer
-  line in both copies fail;
-- resets at the copy write, the new RPT entry and the old RPT entry, whose
-  tests fail on the default build or are not in the list;
-- a reset inside an alert window, a filter clear while a request is parked,
-  a boundary while a rank is in self-refresh, power-down entry and exit, and
-  a metadata response in the first cycle after a reset, which no run of the
-  list reaches.
-
-Since that run, eight of these bins have tests in the list. Power-down was
-never entered because ``top_refresh_modes`` ran it at 70% traffic, and the
-scheduler enters it only on a rank with no demand queued. The test now runs
-power-down at 10% traffic and ends an epoch while rank 0 is in
-self-refresh. ``top_prac_reset`` resets the block inside the alert window on
-every other round. ``top_cov_quar_copy_write`` and ``top_cov_quar_old_rpt``
-pass and were added to the list, and ``top_cov_quar_new_rpt`` and
-``top_cov_clear_parked`` are new. The coverage script was run on these six
-tests alone (``dv/scripts/coverage.sh`` with their names, the runs of
-``make coverage`` restricted to them), on an 8-core machine shared with
-other work, and they hit each of the eight bins:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Bin
-     - Test
-     - Hits
-     - CPU-seconds with coverage
-   * - ``cg_obs.cp_cmd.pde``, ``pdx``
-     - ``top_refresh_modes_quar``
-     - 118 each
-     - 351
-   * - ``cg_boundary.cp_sr.in_self_refresh``
-     - ``top_refresh_modes_quar``
-     - 1
-     -
-   * - ``cg_backoff_event.cp_point.reset_in_window``
-     - ``top_prac_reset``
-     - 2
-     - 100
-   * - ``cg_quar_reset.cp_step.copy_write``
-     - ``top_cov_quar_copy_write``
-     - 2
-     - 309
-   * - ``cg_quar_reset.cp_step.rpt_old``
-     - ``top_cov_quar_old_rpt``
-     - 1
-     - 390
-   * - ``cg_quar_reset.cp_step.rpt_new``
-     - ``top_cov_quar_new_rpt``
-     - 1
-     - 158
-   * - ``cg_clear.cp_parked.parked``
-     - ``top_cov_clear_parked``
-     - 1
-     - 142
-
-The four coverage tests add about 1,000 CPU-seconds to the run. A full
-``make coverage`` was not run on this tree, so the line and branch figures
-above are still those of commit 0a6a7ab, and the next full run should hit
-104 of the 114 bins.
-
-The metadata response in the first cycle after reset stays missed. The block
-holds ``meta_rsp_ready_o`` low in that cycle, so ``top_cov_meta_first_cycle``,
-which resets the block while the front end holds a response, fails, and the
-known issues give the case. The other nine misses are the fail-safe causes
-and the table initializer's classes above.
+All 114 cover bins were hit. The bins that no run reached in the round
+before have their tests in the list: power-down at 10% traffic and an epoch
+ended while rank 0 is in self-refresh (``top_refresh_modes_quar``), a reset
+inside a PRAC alert window (``top_prac_reset``), resets at the copy write
+and at the new and old RPT entries (``top_cov_quar_*``), a filter clear with
+a request parked (``top_cov_clear_parked``), a metadata response in the
+first cycle after reset (``top_cov_meta_first_cycle``), the fail-safe
+causes (``top_cov_loss_gct``, ``top_cov_loss_rcc``, ``top_cov_loss_mitq``
+and ``top_q_ptr_errors``) and the table initializer's response classes
+(``top_cov_ptr_classes``). The per-file figures are printed by the step,
+least covered lines first.
 
 Continuous integration
 ----------------------
@@ -961,21 +877,16 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-``.ci/run`` was run once on a clean clone of the integration of this round
-(commit 0a6a7ab, the same tree as the one that landed but for the known
-issues, the order of the job pool and the documents), on 8 cores, with no
-other work on the machine. It took 81 minutes (4,876 wall-clock
-seconds, 31,100 CPU-seconds). The tests ended with 216 passed, 0 failed and
-7 known failures, three proofs were proved and the fourth reported as known,
-and 28 mutants were killed and 2 waived. The run itself failed on two
-counts, which the landed tree settles: the coverage step's 18 missed cover
-points were then listed in ``dv/known_issues.list``, and mutant m019, which
-survived, left the table because its line is gone (the retirement loop now
-runs over the table-row job slots too, and the rewritten mutant only reads
-and writes past the arrays). The runs nearest their limits were
-``top_q_reset_warm_noprac`` (1,138 of its 1,200 wall-clock seconds) and
-``top_q_reset_warm`` and ``top_ecc_chain``, which passed theirs and are
-known failures.
+``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
+with no other work on the machine. It took 45 minutes (2,705 wall-clock
+seconds, about 18,700 CPU-seconds) and passed: 227 tests passed, 0 failed
+and 3 known failures, all five proofs were proved, 28 mutants were killed
+and 2 waived, and the coverage run hit every cover point. On 2 cores the
+same work would take about 160 minutes, past the 120-minute limit. The
+longest runs were ``top_uniform`` (662 seconds for both simulators and
+seeds) and, in the coverage run, ``top_q_ptr_errors`` and
+``top_cov_ptr_classes`` (about 715 seconds each). The round's previous run,
+on commit 0a6a7ab, took 81 minutes and 31,100 CPU-seconds.
 
 The run was longer than the half-hour aim, and on 2 cores it would have
 passed the 120-minute limit. A profile of ``top_q_migration`` in Verilator
@@ -1484,59 +1395,18 @@ was run against them.
 Results on the design
 ---------------------
 
-These results come from one run of every top-level line of the test list
-(``make test TESTS='^top_' JOBS=4``), seed 1 unless the line gives more.
-Every failing test is listed in ``dv/known_issues.list`` with its first
-failure. No oracle violation or device flip was seen in any top-level test
-that reached its summary.
+These results come from the ``.ci/run`` of the tree that landed (see
+Continuous integration). Every top-level line of the test list passed but
+three known failures, listed in ``dv/known_issues.list`` with their first
+failure: ``top_dr11`` and ``top_dr11_quar`` (act_allow low on 13.3% of
+cycles after the first boundary, which the quarantine's cold start brings
+into the window) and ``top_cov_ptr_loss`` (one RCT-row mitigation after a
+second loss in fail-safe mode that the model does not expect). No oracle
+violation or device flip was seen in any top-level test.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 14 64
-
-   * - Build
-     - Top-level tests
-     - Failing
-   * - Everything (``rtl/rhm.f``)
-     - 62 of 71 pass (``top_uniform`` passes in the second simulator, see below)
-     - ``top_dr08_rcc``, ``top_ecc_chain``, ``top_q_ptr_errors`` (after a
-       block reset the row-count cache waits on writes to due RCT rows, whose
-       jobs wait for injection credits held by ACTs queued for the cache,
-       and the quarantine's start after the reset waits in the same cycle),
-       ``top_dr11`` and ``top_dr11_quar`` (act_allow low on 13.3% of cycles
-       after the first boundary, which the quarantine's cold start brings
-       into the window), ``top_dr08`` and ``top_q_reset_warm`` (a
-       victim-refresh chain that the model does not owe, after a start that
-       spans more than one epoch), ``top_q_dr12`` (the half takes 180 of its
-       256 slots in the epoch)
-   * - Without PRAC (``rtl/rhm_noprac.f``)
-     - 5 of 5 pass
-     -
-   * - Without the quarantine (``rtl/rhm_noquar.f``)
-     - 3 of 3 pass
-     -
-   * - Without both (``rtl/rhm_base.f``)
-     - 5 of 6 pass
-     - ``top_reset_warm_base`` (the same unowed victim-refresh chain after a
-       block reset as ``top_dr08``; it passed before the set-up read
-       ``HWCFG`` after the first reset, which shifts its random traffic)
-
-``top_prac_reset_raa`` failed in that run, because the rolling counts
-restarted from 0 at a block reset. After the counts were made unknown across a
-reset (see the PRAC chapter), it passed together with ``top_prac_reset``,
-``top_prac_raammt``, ``top_prac_thresholds``, ``top_prac_fixed``,
-``top_prac_pro``, ``top_qp_alert_move`` and the other ``top_prac_*`` and
-``top_qp_*`` tests, and the mutants of ``rhm_prac`` were still killed. The
-other top-level tests were not run again after that change.
-
-``top_dr08``, ``top_dr11``, ``top_q_dr12`` and ``top_q_reset_warm`` pass on a
-reduced build (``top_dr08_base``, ``top_dr11_base``, ``top_q_dr12_noprac``,
-``top_q_reset_warm_noprac``), where they ran before the suite moved to the
-default build. ``top_uniform`` holds act_allow low on 0.000% of cycles on
-every bank at 0.470 demand ACTs per cycle over 257,000 cycles, in both seeds
-in the second simulator. Its two Verilator seeds ran past the wall-clock
-limit of 2,700 seconds on the loaded machine (the top-level model took 1,250
-seconds to build) and were not run again.
+``top_uniform`` holds act_allow low on 0.000% of cycles on every bank at
+0.470 demand ACTs per cycle over 257,000 cycles, in both seeds in the second
+simulator (figures of the round before, not measured again).
 ``top_q_hold_stall`` measured a longest closure of ``req_ready_o`` of 835
 cycles against its bound of 2,070 (L 259, B 209), with five requests of the
 hammered row inside the block when it began. ``top_qp_stop_walk`` saw 594
