@@ -1405,8 +1405,8 @@ second loss in fail-safe mode that the model does not expect). No oracle
 violation or device flip was seen in any top-level test.
 
 ``top_uniform`` holds act_allow low on 0.000% of cycles on every bank at
-0.470 demand ACTs per cycle over 257,000 cycles, in both seeds in the second
-simulator (figures of the round before, not measured again).
+0.468 to 0.470 demand ACTs per cycle over 257,000 cycles, in both seeds and
+both simulators.
 ``top_q_hold_stall`` measured a longest closure of ``req_ready_o`` of 835
 cycles against its bound of 2,070 (L 259, B 209), with five requests of the
 hammered row inside the block when it began. ``top_qp_stop_walk`` saw 594
