@@ -30,7 +30,7 @@ module rhm_reg_slice #(
   logic load_out;
   logic load_skid;
 
-  assign push      = in_valid_i && in_ready_o;
+  assign push      = in_valid_i && in_ready_q;
   assign out_free  = !out_valid_q || out_ready_i;
   assign load_out  = out_free && (skid_valid_q || push);
   // The skid register takes the input in every cycle in which it is empty, so
