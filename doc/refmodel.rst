@@ -77,6 +77,18 @@ the model subtracts its whole estimate. This never produces a false missing
 or late report, but it lets the model find the row's next due a few ACTs
 after the design does.
 
+The design sends the decrement when it dispatches the job, and the model
+subtracts it only at the report, which is the same as long as the ACTs in
+between only add to the count. A careful ACT of an exact row in between
+writes the count anew (see the tracker specification, "Fail-safe mode and
+the seen state"), and the design's decrement has then gone to the old
+count. The testbench therefore also reports each dispatch with
+``rhm_model_dispatched``. When a careful ACT comes between a row's dispatch
+and its report, the report subtracts nothing and the row stays due, with
+its slack counted from that ACT. For example, with T_H 240, a table row
+dispatched at 241 that takes its first ACT after a second loss reads 240 and
+is due again when its job is reported.
+
 Two rules are checked against every due row. A row must receive at most
 slack - 1 further ACTs, of any source, between becoming due and the report
 (otherwise it is late). A row still due at ``rhm_model_final_check`` is
@@ -199,6 +211,8 @@ Interface
    * - ``rhm_model_observe``
      - One observed command (``cmd_e`` and ``src_e`` codes), returns event
        bits (boundary, due, flip, violation, underestimate, fail-safe end)
+   * - ``rhm_model_dispatched``
+     - A job that the design dispatched, from the hot-row log
    * - ``rhm_model_mitigated``
      - A mitigation that took effect, with the dispatched count or -1
    * - ``rhm_model_pop_flip``
@@ -275,7 +289,8 @@ threshold change, REFsb and self-refresh counting, the rolling refresh,
 Half-Double at blast radius 2 through a swizzle, the exact rows (table rows
 and their neighbours under three swizzles at blast radii 1 and 2, and rows
 just outside that count in their group), a fail-safe chain over a whole bank
-with table rows, the pointer tables (write order, onward move,
+with table rows, a table row dispatched before a second loss and again after
+it, the pointer tables (write order, onward move,
 return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.
 

@@ -440,6 +440,19 @@ A loss reported by any unit while fail-safe is already on pulses
 ``failsafe_entry`` again and clears the seen state once more, so an entry seen
 between the two losses takes the careful case at its next ACT.
 
+This holds for a row whose job is already in flight. Take a table row that
+became due after the first loss and whose job is dispatched at count 241
+(T_H 240), just after a second loss. The job's decrement is ordered before
+the row's next ACT and finds the entry not seen, so it is dropped. That ACT
+takes the careful case and writes 240, whatever the entry held, and the row
+is due again. Once the first job has retired, the row gets a second job, and
+its decrement brings the count to 0. Every refresh of the first job comes
+after the second loss, so that job alone would cover the ACTs the loss hid,
+but the tracker does not know which rows have a job in flight. We accept the
+extra job, which costs one mitigation per row and loss, the same as a row
+with no job in flight. ``top_cov_ptr_loss`` builds this case with two
+pointer-line losses.
+
 Reset
 ~~~~~
 

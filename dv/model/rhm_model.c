@@ -59,6 +59,13 @@ typedef struct {
   uint8_t late;
   uint8_t soft;
   uint8_t used;
+  /* Due rows only: the design has dispatched the row, and a careful ACT has
+   * since made it due again (see tracker_act) */
+  uint8_t dispatched;
+  uint8_t renewed;
+  uint16_t renew_count;
+  uint16_t renew_acts;
+  uint32_t renew_epoch;
 } entry_t;
 
 typedef struct {
@@ -489,8 +496,10 @@ static int tracker_act(uint32_t bank, uint32_t id) {
   uint32_t row = id % m.rows;
   int estimate;
   int events = 0;
+  int renewing = 0;
   entry_t *due;
   row_touch(id);
+  due = map_find(&m.due, id);
 
   /* Exact rows count per row */
   if (is_exact_id(id)) {
@@ -498,10 +507,14 @@ static int tracker_act(uint32_t bank, uint32_t id) {
       m.row[id].estimate = 0;
       m.row[id].flags |= ROW_EST_VALID;
     }
-    /* The careful case writes near_due + 1 whatever the old count was */
+    /* The careful case writes near_due + 1 whatever the old count was. The
+     * decrement of a job already dispatched went to the old count, so the
+     * row is due again once that job is reported. */
     int careful = take_careful(id);
-    if (careful || (m.failsafe && !(m.row[id].flags & ROW_SEEN)))
+    if (careful || (m.failsafe && !(m.row[id].flags & ROW_SEEN))) {
       m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
+      if (due && due->dispatched && !due->renewed) renewing = 1;
+    }
     m.row[id].flags |= ROW_SEEN;
     m.row[id].estimate++;
   } else {
@@ -531,8 +544,17 @@ static int tracker_act(uint32_t bank, uint32_t id) {
   }
 
   /* A due row may take slack - 1 more activations before its mitigation takes effect */
-  due = map_find(&m.due, id);
   if (due) {
+    if (renewing) {
+      due->renewed = 1;
+      due->renew_count = (uint16_t)estimate;
+      due->renew_acts = 0;
+      due->renew_epoch = m.epoch;
+      m.counter[RHM_MODEL_CNT_DUE]++;
+      events |= RHM_MODEL_EV_DUE;
+    } else if (due->renewed && due->renew_acts < 0xffffu) {
+      due->renew_acts++;
+    }
     due->acts_after++;
     if (due->acts_after >= due->slack && !due->late && !due->soft) {
       due->late = 1;
@@ -956,6 +978,14 @@ int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row) {
   return events;
 }
 
+void rhm_model_dispatched(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  entry_t *due;
+  if (row_id(rank, bg, ba, row, &id) < 0 || m.in_reset) return;
+  due = map_find(&m.due, id);
+  if (due && !due->renewed) due->dispatched = 1;
+}
+
 int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   uint32_t id;
   int bank = row_id(rank, bg, ba, row, &id);
@@ -975,7 +1005,23 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   /* Classify, and mirror the design's decrement where its epoch is known. Without
    * the dispatched count we take off the whole estimate: that can only make the
    * model owe a mitigation later than the design, never raise a false miss. */
-  if (due) {
+  if (due && due->renewed) {
+    /* The row stays due for the careful ACT after the dispatch, with no
+     * decrement, and its slack counts from that ACT */
+    outcome = RHM_MODEL_MIT_MATCHED;
+    m.counter[RHM_MODEL_CNT_MATCHED]++;
+    due->epoch = due->renew_epoch;
+    due->count = due->renew_count;
+    due->acts_after = due->renew_acts;
+    due->late = 0;
+    due->dispatched = 0;
+    due->renewed = 0;
+    if (due->acts_after >= due->slack && !due->soft) {
+      due->late = 1;
+      m.counter[RHM_MODEL_CNT_LATE]++;
+      note("bank %d row %d took %u activations after becoming due again", bank, row, due->acts_after);
+    }
+  } else if (due) {
     outcome = RHM_MODEL_MIT_MATCHED;
     m.counter[RHM_MODEL_CNT_MATCHED]++;
     if (due->epoch == m.epoch) decrement = count >= 0 ? count : estimate;

@@ -138,6 +138,11 @@ long long rhm_model_tolerated(void);
 /* One observed command; returns RHM_MODEL_EV_* bits */
 int rhm_model_observe(int cmd, int src, int rank, int bg, int ba, int row);
 
+/* A job of the row dispatched by the design (hot-row log), whose decrement
+ * reaches the tracker at once. A careful ACT of an exact row between this
+ * and the job's report makes the row due again. */
+void rhm_model_dispatched(int rank, int bg, int ba, int row);
+
 /* A mitigation of the row, taken effect in the design: report it right after
  * observing its last refresh ACT. count is the count the design dispatched
  * (hot-row log), or -1 if unknown, in which case the model takes off its whole

@@ -130,6 +130,12 @@ package rhm_model_dpi;
     input int ba,
     input int row
   );
+  import "DPI-C" function void rhm_model_dispatched(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row
+  );
   import "DPI-C" function int rhm_model_mitigated(
     input int rank,
     input int bg,

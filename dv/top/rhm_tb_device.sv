@@ -169,6 +169,8 @@ module rhm_tb_device
     job.kind = entry.kind;
     job.logged = cycle;
     job.waiting = '0;
+    rhm_model_dispatched(int'(rank_of_bank(bank)), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
+                         int'(entry.row));
     victims(rhm_model_phys_row(int'(rank_of_bank(bank)), int'(entry.row)), list);
     foreach (list[i]) begin
       job.victim[i] = list[i];

@@ -881,6 +881,47 @@ static void test_exact_rows(void) {
   }
 }
 
+/* Two losses in fail-safe mode and one table row. The job of the first
+ * loss's due is dispatched before the second loss, so its decrement goes to
+ * the old count, and the careful ACT after the second loss makes the row due
+ * again: one mitigation per loss. A job dispatched after that careful ACT
+ * carries its count and covers both. */
+static void test_failsafe_redue(void) {
+  int events = 0;
+  int late_dispatch;
+  for (late_dispatch = 0; late_dispatch <= 1; late_dispatch++) {
+    small_bank(1, 200, 1);
+    rhm_model_set_table(1016, 8);
+    rhm_model_failsafe(RHM_MODEL_LOSS_PTR);
+    ACT(1020);
+    CHECK_EQ(EST(1020), 242);
+    ACT(1020);
+    if (!late_dispatch) rhm_model_dispatched(0, 0, 0, 1020);
+    rhm_model_failsafe(RHM_MODEL_LOSS_PTR);
+    ACT(1020);
+    CHECK_EQ(EST(1020), 242);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
+    if (late_dispatch) {
+      rhm_model_dispatched(0, 0, 0, 1020);
+      CHECK_EQ(victim_refresh(1020, 1, 242, &events), RHM_MODEL_MIT_MATCHED);
+    } else {
+      CHECK_EQ(victim_refresh(1020, 1, 243, &events), RHM_MODEL_MIT_MATCHED);
+      CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
+      CHECK_EQ(EST(1020), 242);
+      ACT(1020);
+      rhm_model_dispatched(0, 0, 0, 1020);
+      CHECK_EQ(victim_refresh(1020, 1, 243, &events), RHM_MODEL_MIT_MATCHED);
+    }
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 0);
+    CHECK_EQ(EST(1020), 0);
+    ACT(1020);
+    CHECK_EQ(EST(1020), 1);
+    CHECK_EQ(COUNTER(MATCHED), 2 - late_dispatch);
+    CHECK_EQ(COUNTER(UNEXPECTED) + COUNTER(LATE), 0);
+    rhm_model_free();
+  }
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -893,6 +934,7 @@ int rhm_model_unit_test(void) {
   test_failsafe_chain();
   test_local_careful();
   test_exact_rows();
+  test_failsafe_redue();
   test_remap();
   test_pointer_tables();
   test_full_geometry();
