@@ -146,13 +146,23 @@ limit.
      - 277,767
 
 In all, 5,688 rows were mitigated with 22,844 injected ACTs (4.02 per row),
-and the chain of bank 1 took 210.4 cycles per row from reset. Every bank was
+and the chains of bank 1 took 210.4 cycles per row from reset. Every bank was
 seeded by the cold start, so no bank was idle. After the chains, demand at
-0.127 ACTs per cycle saw act_allow low on no cycle. Bank 1 chained on after
-the first boundary while the others stopped. We expect that a chain front
-there had just reached a group not yet seen, but we have not traced it. An
-earlier form of the test, on the build without both and with epochs of 768
-REFs, let one chain cross the whole of bank 1 alone: 8,192 rows, 4.03
+0.127 ACTs per cycle saw act_allow low on no cycle.
+
+Bank 1 chains twice. Its cold start seeds a chain from the table rows, as in
+every bank, and that chain holds act_allow low on the bank until the first
+boundary, so the demand request to row 4,000 waits until then. Its ACT
+comes in the second epoch, still in fail-safe mode, to a group not yet seen.
+It takes the careful case and starts a second chain, which runs through
+groups 28 to 34 until the second boundary. In the hot-row log of seed 1 the
+first chain's last job (row 7,576) is dispatched 149,880 cycles after reset
+and the second chain's first (row 4,000) at 150,042. The table row 8,064 is
+mitigated five more times in the second epoch, each time at a count of 240
+from the metadata ACTs that the second chain causes.
+
+An earlier form of the test, on the build without both and with epochs of
+768 REFs, let one chain cross the whole of bank 1 alone: 8,192 rows, 4.03
 injected ACTs and 192.5 cycles per row.
 
 At full size the 64 banks chain at once. At 210 cycles and 4.02 injected

@@ -508,12 +508,13 @@ task automatic test_ecc_traffic();
            rhm_model_tolerated());
 endtask
 
-// The victim-refresh chain after the reset fail-safe, without the cold-boot
-// exit. One ACT to bank 1 starts it, and it runs through the bank's rows
-// until fail-safe mode ends at the second boundary. In fail-safe mode the
-// first metadata ACT to an unseen group is a seed as well, so on the build
-// with the quarantine the cold start's pointer writes start a chain in every
-// bank before the demand ACT comes. A bank that no demand or metadata ACT has
+// The victim-refresh chains after the reset fail-safe, without the cold-boot
+// exit. In fail-safe mode the first metadata ACT to an unseen group is a seed
+// as well, so on the build with the quarantine the cold start's pointer
+// writes start a chain in every bank. The chain holds its bank until the
+// first boundary, so the one demand ACT to bank 1 comes in the second epoch,
+// to an unseen group, and starts a chain there that runs until fail-safe
+// mode ends at the second boundary. A bank that no demand or metadata ACT has
 // reached is idle and must keep act_allow high and see no mitigation. Once
 // every chain is over, a late write of the cold-boot register must change
 // nothing, and uniform demand to the other banks must run unthrottled.
