@@ -595,6 +595,16 @@ migrations, no PRAC mechanism), a row is hammered past T_H under traffic with
 the alert held high, and no row may move, no RFM may be injected and
 ``act_stop_o`` must stay low.
 
+``regs_header`` reads ``sw/rhm_regs.h`` and compares its least slack for
+the build under test with ``SLACK_MIN`` of ``rhm_cfg_pkg``, and its reset
+slack with ``SLACK_DEFAULT``. It runs on the four builds (``regs_header``,
+``regs_header_noprac``, ``regs_header_noquar``, ``regs_header_base``) in
+both simulators, so a change of the throttle window or of the migration
+ACTs fails ``make test`` until the header follows it. The header gives one
+macro per build (``RHM_SLACK_MIN`` with both features, then
+``RHM_SLACK_MIN_NOPRAC``, ``RHM_SLACK_MIN_NOQUAR`` and
+``RHM_SLACK_MIN_BASE``), and software picks it by ``HWCFG``.
+
 Running
 -------
 

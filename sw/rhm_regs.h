@@ -30,7 +30,10 @@
 #define RHM_T_RH_RESET            500u
 #define RHM_SLACK                 0x014u
 #define RHM_SLACK_MASK            0x000000FFu
-#define RHM_SLACK_MIN             9u  /* 8 without quarantine or PRAC */
+#define RHM_SLACK_MIN             9u  /* quarantine and PRAC, as HWCFG shows */
+#define RHM_SLACK_MIN_NOPRAC      8u  /* quarantine only */
+#define RHM_SLACK_MIN_NOQUAR      8u  /* PRAC only */
+#define RHM_SLACK_MIN_BASE        8u  /* neither */
 #define RHM_SLACK_RESET           10u
 #define RHM_T_G                   0x018u
 #define RHM_T_G_MASK              0x000000FFu
