@@ -250,8 +250,10 @@ within ``BLAST_MAX`` of its aggressor in physical space, so the victims of the
 table rows that lie outside the block are B - 1, B - 2, B + TABLE_ROWS and
 B + TABLE_ROWS + 1, less those outside ``0 .. ROWS_PER_BANK - 1``. Mapped back
 through the inverse swizzle, these are the table neighbors of the rank, in
-that order (``NEIGHBOR_ROWS`` = 4). They are the same for every bank of the
-rank and are always counted for ``BLAST_MAX``, whatever the blast radius. No
+that order (``NEIGHBOR_ROWS`` = 4). Neighbor k keeps its place in that order,
+so a neighbor outside the bank leaves its entry unused. They are the same for
+every bank of the rank and are always counted for ``BLAST_MAX``, whatever the
+blast radius. No
 neighbor maps back into the table region, because the block is the whole
 image of the region.
 

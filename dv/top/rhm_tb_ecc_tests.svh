@@ -57,24 +57,55 @@ task automatic ecc_inject(input int unsigned ram_class, input bit multi,
            multi ? "double-bit" : "single-bit", ecc_class_name(ram_class), bit_pos % 256);
 endtask
 
-// Tracker entry of a row in its rank, and the seen word that holds its bit
+// Table neighbor k of a rank: the rows BLAST_MAX - k physically below the
+// table's aligned block for k < BLAST_MAX, and k - BLAST_MAX above it after
+// that. Returns -1 when the physical row lies outside the bank.
+function automatic int ecc_neighbor_row(input int unsigned rank, input int unsigned k);
+  int block;
+  int phys;
+  block = rhm_model_phys_row(int'(rank), int'(table_base)) & ~(int'(TABLE_ROWS) - 1);
+  phys = (k < BLAST_MAX) ? block - 1 - int'(k) : block + int'(TABLE_ROWS) + int'(k - BLAST_MAX);
+  if (phys < 0 || phys >= int'(ROWS_PER_BANK)) return -1;
+  return rhm_model_logical_row(int'(rank), phys);
+endfunction
+
+// Tracker entry of a row in its rank, and the seen word that holds its bit.
+// The table's neighbors are counted in entries of their own after the table
+// rows, never in their group.
 function automatic int unsigned ecc_entry(input int unsigned bank, input int unsigned row);
   int unsigned local_bank;
+  int unsigned rank;
   local_bank = bank % BANKS_PER_RANK;
+  rank = rank_of_bank(bank);
   if (is_table_row(row)) return GROUPS_PER_RANK + local_bank * TABLE_ROWS + (row - table_base);
+  for (int unsigned k = 0; k < NEIGHBOR_ROWS; k++) begin
+    if (ecc_neighbor_row(rank, k) == int'(row)) begin
+      return GROUPS_PER_RANK + BANKS_PER_RANK * TABLE_ROWS + local_bank * NEIGHBOR_ROWS + k;
+    end
+  end
   return local_bank * GROUPS_PER_BANK + row / GROUP_ROWS;
 endfunction
 
-// First row of a tracker entry of a rank, as a global bank and row
-function automatic void ecc_entry_row(input int unsigned rank, input int unsigned entry,
-                                      output int unsigned bank, output int unsigned row);
+// First row of a tracker entry of a rank, as a global bank and row. An entry
+// of a neighbor outside the bank has no row and returns 0.
+function automatic bit ecc_entry_row(input int unsigned rank, input int unsigned entry,
+                                     output int unsigned bank, output int unsigned row);
+  int unsigned neighbors_from;
+  neighbors_from = GROUPS_PER_RANK + BANKS_PER_RANK * TABLE_ROWS;
   if (entry < GROUPS_PER_RANK) begin
     bank = rank * BANKS_PER_RANK + entry / GROUPS_PER_BANK;
     row = (entry % GROUPS_PER_BANK) * GROUP_ROWS;
-  end else begin
+  end else if (entry < neighbors_from) begin
     bank = rank * BANKS_PER_RANK + (entry - GROUPS_PER_RANK) / TABLE_ROWS;
     row = table_base + (entry - GROUPS_PER_RANK) % TABLE_ROWS;
+  end else begin
+    int neighbor;
+    bank = rank * BANKS_PER_RANK + (entry - neighbors_from) / NEIGHBOR_ROWS;
+    neighbor = ecc_neighbor_row(rank, (entry - neighbors_from) % NEIGHBOR_ROWS);
+    if (neighbor < 0) return 1'b0;
+    row = int'(neighbor);
   end
+  return 1'b1;
 endfunction
 
 // Tell the model that the entries of a lost word take the careful case, for
@@ -85,7 +116,10 @@ function automatic void ecc_model_careful(input int unsigned rank, input int uns
   for (int unsigned e = first_entry; e < first_entry + entries; e++) begin
     int unsigned bank;
     int unsigned row;
-    ecc_entry_row(rank, e, bank, row);
+
+    // Entries past the words of the rank, or of absent neighbors, name no row
+    if (e >= GROUPS_PER_RANK + BANKS_PER_RANK * (TABLE_ROWS + NEIGHBOR_ROWS)) break;
+    if (!ecc_entry_row(rank, e, bank, row)) continue;
 
     // The group of the table rows has no entry of its own
     if (e < GROUPS_PER_RANK && is_table_row(row)) continue;
