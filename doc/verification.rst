@@ -528,19 +528,24 @@ Three causes of the global fail-safe mode have tests of their own in
 ``STAT_FAILSAFE``, makes the block report the loss while neither rank has an
 ACT in flight, and then runs uniform traffic and two hammered banks through
 the fail-safe mode and two more boundaries to the usual final checks. The
-module ``rhm_tb_fault`` watches the loss reports (``u_dut.loss_all``). It
-tells the reference model of each one with ``rhm_model_failsafe`` in the
-cycle the block reports it, and fails on a cause that the test did not
-expect, or when the fail-safe level (``u_dut.epoch``) is low in the next
-cycle. Each test fails if the loss was never reported, if ``ERR_FAILSAFE``
-(and ``ERR_MITQ_PARITY`` for the queue) is not set, or if ``STAT_FAILSAFE``
-differs from the number of cycles with a loss report.
+module ``rhm_tb_fault`` watches the loss reports (``u_dut.loss_all``) for
+every test that expects a loss, these three and the pointer-line tests
+(``top_q_ptr_errors`` and ``top_cov_ptr_loss``, which expect ``LOSS_PTR``).
+It samples them at the falling edge and tells the reference model of each
+one with ``rhm_model_failsafe``, so that the model is in fail-safe mode
+before the monitor gives it the commands of the report's cycle. It fails on
+a cause that the test did not expect, or when the fail-safe level
+(``u_dut.epoch``) is low in the next cycle. Each test fails if the loss was
+never reported, if ``ERR_FAILSAFE`` (and ``ERR_MITQ_PARITY`` for the queue)
+is not set, or if ``STAT_FAILSAFE`` differs from the number of cycles with a
+loss report.
 
-The quiet ranks matter. An ACT seen within two cycles of the report is
-counted in fail-safe mode by the block, but the model has already counted it
-by the time the report is visible, so the two would disagree on whether the
-ACT takes the careful case. ``rhm_tb_fault`` counts such ACTs and the tests
-print the count, which was 0 in every run.
+The quiet ranks matter. The block clears the seen state in the cycle after
+the report, so an ACT seen in the cycle before the report is counted in
+fail-safe mode by the block, while the model has counted it before it hears
+of the loss. The two would then disagree on whether the ACT takes the
+careful case. ``rhm_tb_fault`` counts the ACTs within three cycles of a
+report and the tests print the count.
 
 .. list-table::
    :header-rows: 1

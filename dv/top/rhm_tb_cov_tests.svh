@@ -307,7 +307,9 @@ task automatic test_cov_ptr_loss();
       fail("a row whose FPT line is bad in both copies left without error");
     end
   end
-  if (ptr_losses < 2) fail($sformatf("%0d pointer-line losses reported, expected 2", ptr_losses));
+  if (u_fault.losses[LOSS_PTR] < 2) begin
+    fail($sformatf("%0d pointer-line losses reported, expected 2", u_fault.losses[LOSS_PTR]));
+  end
   knobs.traffic = TRAFFIC_UNIFORM;
   wait_failsafe_end();
   wait_host_empty(200_000);

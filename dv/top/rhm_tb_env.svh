@@ -247,40 +247,20 @@ task automatic wait_quarantine_open();
                                   knobs.quar_warm ? "warm" : "cold", faults));
 endtask
 
-// Pointer-line losses
-longint unsigned ptr_losses = 0;
-longint unsigned ptr_loss_cycle = 0;
-bit ptr_loss_followed = 1'b0;
-
-// The model enters fail-safe mode at every pointer-line loss that the block
-// reports to its tracker, so that both count the later ACTs in that mode. The
-// report is sampled at the falling edge, ahead of the monitor that gives the
-// model the commands of the cycle.
+// Pointer-line losses, told to the model by the loss watch of rhm_tb_fault
 task automatic follow_ptr_losses();
-  if (ptr_loss_followed) return;
-  ptr_loss_followed = 1'b1;
-  fork
-    forever begin
-      @(negedge clk);
-      if (rst_n && u_dut.loss_all[LOSS_PTR]) begin
-        rhm_model_failsafe(int'(LOSS_PTR));
-        ptr_losses++;
-        ptr_loss_cycle = cycle;
-        $display("%s: pointer-line loss reported in cycle %0d, fail-safe mode in the model",
-                 TEST, cycle);
-      end
-    end
-  join_none
+  u_fault.expected[LOSS_PTR] = 1'b1;
+  u_fault.watch = 1'b1;
 endtask
 
 // Wait for the next pointer-line loss report
 task automatic wait_ptr_loss(input longint unsigned limit, input string what);
   longint unsigned reported;
   longint unsigned end_cycle;
-  reported = ptr_losses;
+  reported = u_fault.losses[LOSS_PTR];
   end_cycle = cycle + limit;
-  while (ptr_losses == reported && cycle < end_cycle) @(posedge clk);
-  if (ptr_losses == reported) begin
+  while (u_fault.losses[LOSS_PTR] == reported && cycle < end_cycle) @(posedge clk);
+  if (u_fault.losses[LOSS_PTR] == reported) begin
     report_stall();
     fail($sformatf("%s: no pointer-line loss reported within %0d cycles", what, limit));
   end

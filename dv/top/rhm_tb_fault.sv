@@ -11,8 +11,10 @@ module rhm_tb_fault
   input obs_t obs_i
 );
 
-  // Losses a test expects. Each one is told to the reference model in the
-  // cycle the block reports it, and any other cause fails.
+  // Loss reports of the block, while a test watches them. Each report is told
+  // to the reference model in its own cycle, sampled at the falling edge so
+  // that the model enters fail-safe mode ahead of the monitor that gives it
+  // the commands of that cycle. A cause outside expected fails.
   bit watch = 1'b0;
   loss_vec_t expected = '0;
   longint unsigned losses[NUM_LOSS];
@@ -21,11 +23,14 @@ module rhm_tb_fault
   longint unsigned close_acts = 0;
   bit check_level = 1'b0;
 
+  localparam int unsigned REPORTS_SHOWN = 10;
+
   initial foreach (losses[l]) losses[l] = 0;
 
-  always @(posedge clk_i) begin
+  always @(negedge clk_i) begin
     loss_vec_t loss;
     loss = rhm_tb.u_dut.loss_all;
+    if (obs_valid_i && obs_i.cmd == CMD_ACT) last_act = cycle;
 
     // The fail-safe level rises in the cycle after a loss report
     if (check_level && rst_ni && !rhm_tb.u_dut.epoch.failsafe) begin
@@ -42,12 +47,16 @@ module rhm_tb_fault
         if (!expected[l]) fail($sformatf("loss of cause %0d reported, not expected", l));
         rhm_model_failsafe(l);
       end
+      if (loss_cycles <= REPORTS_SHOWN) begin
+        $display("%s: losses %b reported in cycle %0d, fail-safe mode in the model",
+                 rhm_tb.TEST, loss, cycle);
+      end
 
-      // An ACT this close to the report may be counted on either side of the
-      // fail-safe entry, so the test keeps the ranks quiet here
+      // The block counts an ACT seen in the cycle before the report in
+      // fail-safe mode already, and the model does not, so a test keeps the
+      // ranks quiet here
       if (cycle - last_act <= 3) close_acts++;
     end
-    if (obs_valid_i && obs_i.cmd == CMD_ACT) last_act = cycle;
   end
 
   // One bit of a bank's word in the mitigation queue's slot RAM of a rank. The
