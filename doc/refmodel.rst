@@ -85,7 +85,9 @@ the seen state"), and the design's decrement has then gone to the old
 count. The testbench therefore also reports each dispatch with
 ``rhm_model_dispatched``. When a careful ACT comes between a row's dispatch
 and its report, the report subtracts nothing and the row stays due, with
-its slack counted from that ACT. For example, with T_H 240, a table row
+its slack counted from that ACT. No due event is returned for that ACT, so
+the testbench's own count of the ACTs after the first due runs on to the
+report. For example, with T_H 240, a table row
 dispatched at 241 that takes its first ACT after a second loss reads 240 and
 is due again when its job is reported.
 

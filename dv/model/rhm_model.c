@@ -545,13 +545,14 @@ static int tracker_act(uint32_t bank, uint32_t id) {
 
   /* A due row may take slack - 1 more activations before its mitigation takes effect */
   if (due) {
+    /* No due event here, so that the testbench goes on counting the ACTs of
+     * the first due until its report */
     if (renewing) {
       due->renewed = 1;
       due->renew_count = (uint16_t)estimate;
       due->renew_acts = 0;
       due->renew_epoch = m.epoch;
       m.counter[RHM_MODEL_CNT_DUE]++;
-      events |= RHM_MODEL_EV_DUE;
     } else if (due->renewed && due->renew_acts < 0xffffu) {
       due->renew_acts++;
     }
