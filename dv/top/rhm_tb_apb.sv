@@ -19,7 +19,27 @@ module rhm_tb_apb
 
   localparam int unsigned WAIT_LIMIT = 64;
 
+  typedef struct packed {
+    logic                    write;
+    logic [APB_ADDR_W-1:0]   addr;
+    logic [APB_DATA_W-1:0]   wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+    logic [2:0]              prot;
+  } request_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-1:0] rdata;
+    logic                  slverr;
+  } response_t;
+
+  // One process drives the bus for every caller of access(). Verilator
+  // inlines the task at each of its calls, and a nonblocking assignment in
+  // the task gave every copy its own commit code, which every clock edge then
+  // paid for. The caller still waits for the setup edge and draws the random
+  // fields, so that the random sequence stays as it was.
   semaphore bus = new(1);
+  mailbox #(request_t) requests = new();
+  mailbox #(response_t) responses = new();
 
   initial begin
     psel_o = 1'b0;
@@ -31,33 +51,54 @@ module rhm_tb_apb
     pprot_o = '0;
   end
 
+  initial begin
+    request_t request;
+    response_t response;
+    int unsigned waits;
+    forever begin
+      requests.get(request);
+      psel_o <= 1'b1;
+      penable_o <= 1'b0;
+      pwrite_o <= request.write;
+      paddr_o <= request.addr;
+      pwdata_o <= request.wdata;
+      pstrb_o <= request.strb;
+      pprot_o <= request.prot;
+      @(posedge clk_i);
+
+      penable_o <= 1'b1;
+      waits = 0;
+      do begin
+        @(posedge clk_i);
+        waits++;
+        if (waits > WAIT_LIMIT) begin
+          fail($sformatf("APB access to %h never completed", 32'(request.addr)));
+          break;
+        end
+      end while (!pready_i);
+      response.rdata = prdata_i;
+      response.slverr = pslverr_i;
+      psel_o <= 1'b0;
+      penable_o <= 1'b0;
+      responses.put(response);
+    end
+  end
+
   task automatic access(input bit write, input int unsigned addr, input int unsigned wdata,
                         output int unsigned rdata, output bit slverr, input bit at_once = 1'b0);
-    int unsigned waits;
+    request_t request;
+    response_t response;
     bus.get(1);
     if (!at_once) @(posedge clk_i);
-    psel_o <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o <= write;
-    paddr_o <= APB_ADDR_W'(addr);
-    pwdata_o <= write ? APB_DATA_W'(wdata) : APB_DATA_W'($urandom);
-    pstrb_o <= write ? '1 : '0;
-    pprot_o <= 3'($urandom);
-    @(posedge clk_i);
-    penable_o <= 1'b1;
-    waits = 0;
-    do begin
-      @(posedge clk_i);
-      waits++;
-      if (waits > WAIT_LIMIT) begin
-        fail($sformatf("APB access to %h never completed", addr));
-        break;
-      end
-    end while (!pready_i);
-    rdata = prdata_i;
-    slverr = pslverr_i;
-    psel_o <= 1'b0;
-    penable_o <= 1'b0;
+    request.write = write;
+    request.addr = APB_ADDR_W'(addr);
+    request.wdata = write ? APB_DATA_W'(wdata) : APB_DATA_W'($urandom);
+    request.strb = write ? '1 : '0;
+    request.prot = 3'($urandom);
+    requests.put(request);
+    responses.get(response);
+    rdata = response.rdata;
+    slverr = response.slverr;
     bus.put(1);
   endtask
 
