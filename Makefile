@@ -143,8 +143,8 @@ formal-run: $(PROOFS:%=$(BUILD)/formal/%/result)
 $(BUILD)/formal/%/result: FORCE
 	@BUILD=$(BUILD) dv/scripts/formal_run.sh $* || true
 
-# Line, branch and cover-point coverage of the default build, from one
-# Verilator model kept as its executable, with the runs JOBS at a time
+# Line, branch and cover-point coverage of the default build, on the Verilator
+# model that the tests of that build share, with the runs JOBS at a time
 COVERAGE_JOBS ?= $(JOBS)
 
 coverage:

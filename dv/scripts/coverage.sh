@@ -3,14 +3,13 @@
 #
 #   BUILD=build dv/scripts/coverage.sh [TEST...]
 #
-# Builds one Verilator model of rhm_tb on dv/top/rhm_tb_full.f with line,
-# branch and user coverage, and runs on it the tests of dv/coverage/runs.list
-# (or the tests named), each with the plusargs, seeds and time-out of its
-# tests.list line, COVERAGE_JOBS at a time. The model is kept as its
-# executable alone, under a key of the sources, so an unchanged tree is not
-# built again. The exclusions of dv/coverage/exclusions.txt are taken out of
-# the counts. Fails if a run fails, if lines or branches of the RTL are under
-# 90%, or if a cover point of the testbench was never hit.
+# Runs the tests of dv/coverage/runs.list (or the tests named) on the Verilator
+# model of rhm_tb on dv/top/rhm_tb_full.f, which dv/scripts/build_model.sh
+# builds with line, branch and user coverage, each with the plusargs, seeds
+# and time-out of its tests.list line, COVERAGE_JOBS at a time. The
+# exclusions of dv/coverage/exclusions.txt are taken out of the counts. Fails
+# if a run fails, if lines or branches of the RTL are under 90%, or if a cover
+# point of the testbench was never hit.
 # SRC_ROOT, if set, is the tree to build and run from.
 set -uo pipefail
 
@@ -36,46 +35,16 @@ command -v verilator_coverage >/dev/null || die "verilator_coverage not found on
 rm -rf "$out/runs" "$out"/merged.* "$out"/*.txt
 mkdir -p "$out/runs"
 
-# Model build, as run_test.sh builds a top-level model: the initial process
-# and the one-time code at -O0, the rest at -O2
-key=$({
-  echo "$flist ${defines[*]} coverage"
-  find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \
-    -o -name '*.vlt' \) -print0 | sort -z | xargs -0 cat
-} | sha1sum | cut -c1-16)
-model=$out/model-$key
-if [[ ! -x $model/sim ]]; then
-  rm -rf "$out"/model-*
-  mkdir -p "$model"
-  echo "build rhm_tb on $flist with coverage"
-  started=$SECONDS
-  if ! {
-    verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
-      --x-initial unique --x-assign unique -Wno-fatal --output-split 5000 --output-split-cfuncs 500 \
-      --top-module rhm_tb -f "$flist" "${defines[@]}" -Mdir "$model/obj" -o sim &&
-      unoptimized=$({
-        grep -l '___eval_initial__TOP__Vtiming' "$model"/obj/*.cpp
-        awk '/^[A-Za-z].*\) *\{$/ {start = FNR}
-          /^\}/ {if (start && FNR - start > 20000) {print FILENAME; nextfile} start = 0}' "$model"/obj/*.cpp
-      } | sort -u | xargs -r -n 1 basename | sed 's/\.cpp$/.o/' | tr '\n' ' ') &&
-      {
-        echo "OPT_FAST = -O2"
-        echo "OPT_SLOW = -O0"
-        echo "OPT_GLOBAL = -O2"
-        if [[ -n $unoptimized ]]; then
-          echo "$unoptimized: private OPT_FAST = -O0"
-          echo "$unoptimized: private VK_PCH_I_FAST = -include Vrhm_tb__pch.h"
-        fi
-      } >"$model/obj/options.mk" &&
-      make -C "$model/obj" -f Vrhm_tb.mk -f options.mk -j "${VERILATOR_JOBS:-2}"
-  } >"$out/build.log" 2>&1; then
-    tail -n 20 "$out/build.log"
-    die "coverage build failed, see $out/build.log"
-  fi
-  mv "$model/obj/sim" "$model/sim"
-  rm -rf "$model/obj"
-  echo "built in $((SECONDS - started)) s"
-fi
+# Model, shared with the Verilator runs of the tests on the same build
+started=$SECONDS
+echo "model of rhm_tb on $flist with coverage"
+model=$(BUILD=$build TOP_MODEL_JOBS=${VERILATOR_JOBS:-2} "$repo/dv/scripts/build_model.sh" "$out/build.log" \
+  rhm_tb "$flist" "${defines[@]}") || {
+  tail -n 20 "$out/build.log"
+  die "coverage build failed, see $out/build.log"
+}
+[[ -f $model/coverage ]] || die "the model of $flist does not count coverage"
+echo "model ready in $((SECONDS - started)) s"
 
 # Runs: each test's plusargs, seeds and time-out from its tests.list line
 if (($# > 0)); then

@@ -11,10 +11,10 @@
 # is a run-time plusarg, not a define, so that tests differing only in those
 # share one Verilator model. A run passes when it exits 0 and prints "PASS <top>",
 # "PASS <name>" or "PASS <sequence>" of +test=<sequence>.
-# BUILD is the build folder (default build). It holds the shared models under
-# BUILD/models, keyed by top, file list, defines and the sources' contents,
-# stripped to the executable once built, and the compiler cache when ccache is
-# installed. VERILATOR_JOBS and TOP_MODEL_JOBS set the compile jobs of a model.
+# BUILD is the build folder (default build). It holds the Verilator models that
+# dv/scripts/build_model.sh shares between tests, and the compiler cache when
+# ccache is installed. VERILATOR_JOBS and TOP_MODEL_JOBS set the compile jobs
+# of a model.
 # SRC_ROOT, if set, is the tree whose rtl/ and dv/ the test is built from (the
 # mutation flow points it at a copy).
 # Exit status: 0 pass, 1 failed by its own checks, 2 build error, 3 wall-clock
@@ -42,6 +42,7 @@ finish() {
   local code=$1 reason=$2 cpu
   ((${#run_pids[@]})) && kill "${run_pids[@]}" 2>/dev/null
   wait
+  rm -f "$out"/verilator-seed*.dat
 
   # A run that reports every cycle wrote a log of 160 MB, so a log over 20 MB
   # keeps only its first 10 MB and its last MB
@@ -98,48 +99,6 @@ case $sims in
 esac
 [[ $run_verilator == [01] ]] || finish 5 "ALL_SIMS must be 0 or 1"
 
-# Verilate into $1 and compile, in one make so that the long files start first
-# and the rest fill the other jobs. Every test task is inlined into the
-# testbench's initial process, one coroutine that alone took most of an -O2
-# build and little of the run time, so the files that hold it are compiled at
-# -O0 and without the precompiled header, whose flags must match. So is a file
-# with a function of over 20,000 lines, which Verilator cannot split (an
-# always block of the quarantine testbench became one of 125,000 lines and did
-# not finish at -O2 in half an hour). The code that runs once at start (the
-# __Slow files) is compiled at -O0 as well, because the constructor of a
-# top-level model took a minute at -O2.
-# Within make -j, and unless VERILATOR_JOBS is set, a unit model takes its
-# compile jobs from make's pool. A top-level model takes TOP_MODEL_JOBS of its
-# own instead, because every top-level Verilator run waits for it.
-build_model() {
-  local obj=$1 makefile unoptimized header jobs=${VERILATOR_JOBS:-2} parallel
-  [[ $top == rhm_tb ]] && jobs=${TOP_MODEL_JOBS:-$jobs}
-  parallel=(-j "$jobs")
-  if [[ $top != rhm_tb && -z ${VERILATOR_JOBS:-} && ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
-    parallel=()
-  fi
-  verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-    --output-split 5000 --output-split-cfuncs 500 \
-    --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
-  makefile=V$top.mk
-  header=V${top}__pch.h
-  unoptimized=$({
-    grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp
-    awk '/^[A-Za-z].*\) *\{$/ {start = FNR}
-      /^\}/ {if (start && FNR - start > 20000) {print FILENAME; nextfile} start = 0}' "$obj"/*.cpp
-  } | sort -u | xargs -r -n 1 basename | sed 's/\.cpp$/.o/' | tr '\n' ' ')
-  {
-    echo "OPT_FAST = -O2"
-    echo "OPT_SLOW = -O0"
-    echo "OPT_GLOBAL = -O2"
-    if [[ -n $unoptimized ]]; then
-      echo "$unoptimized: private OPT_FAST = -O0"
-      echo "$unoptimized: private VK_PCH_I_FAST = -include $header"
-    fi
-  } >"$obj/options.mk"
-  make -C "$obj" -f "$makefile" -f options.mk "${parallel[@]}"
-}
-
 # One run of a seed in one simulator, in the background. A Verilator run gets
 # the line's time-out in CPU seconds, and three times that in wall-clock
 # seconds, because on a machine loaded by other jobs a run of 85 CPU-seconds
@@ -152,7 +111,7 @@ start_run() {
       ulimit -c 0
       ulimit -S -t "$timeout_s"
       exec timeout $((3 * timeout_s)) "$model/sim" "+seed=$seed" +verilator+rand+reset+2 \
-        "+verilator+seed+$seed" "${plus_args[@]}"
+        "+verilator+seed+$seed" "${coverage_file[@]}" "${plus_args[@]}"
     ) >"$log" 2>&1 &
   else
     timeout $((timeout_s + 300)) "$repo/tools/simulate.sh" "$top" "$flist" "$seed" \
@@ -173,34 +132,17 @@ if ((run_other)); then
 fi
 
 # Verilator build, from random initial state with assertions on, shared by
-# every test with the same top, file list, defines and sources
+# every test with the same top, file list, defines and sources. A run on the
+# coverage model writes its counts beside its log, where they are deleted,
+# because make coverage counts its own runs alone.
 if ((run_verilator)); then
   command -v verilator >/dev/null || finish 5 "verilator not found on PATH"
-  if command -v ccache >/dev/null; then
-    export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
-    export CCACHE_SLOPPINESS=pch_defines,time_macros
-  fi
-  key=$({
-    echo "$top $flist ${define_args[*]}"
-    find rtl dv syn/models -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \
-      -o -name '*.h' -o -name '*.vlt' \) -print0 | sort -z | xargs -0 cat
-  } | sha1sum | cut -c1-16)
-  model=$build/models/$top-$key
-  mkdir -p "$model"
-  exec 9>"$model.lock"
-  flock 9
-  if [[ ! -x $model/sim ]]; then
-    if ! build_model "$model/obj" >"$out/build.log" 2>&1; then
-      flock -u 9
-      finish 2 "build error, see $out/build.log"
-    fi
-    mv "$model/obj/sim" "$model/sim"
-    rm -rf "$model/obj"
-  fi
-  flock -u 9
-  exec 9>&-
+  model=$(BUILD=$build "$repo/dv/scripts/build_model.sh" "$out/build.log" "$top" "$flist" \
+    "${define_args[@]}") || finish 2 "build error, see $out/build.log"
   built=$SECONDS
   for seed in ${seeds//,/ }; do
+    coverage_file=()
+    [[ -f $model/coverage ]] && coverage_file=("+verilator+coverage+file+$out/verilator-seed$seed.dat")
     start_run verilator "$seed"
   done
 fi
