@@ -607,7 +607,7 @@ The top-level and unit tests run in the second simulator, which compiles a
 testbench with the block in about 10 seconds and then runs it about four
 times as fast as the Verilator model (``top_epoch_edge``: 277,000 cycles in
 85 seconds in Verilator, about 20 seconds with the compile in the second
-simulator). Each seed of the second simulator runs on one thread, because
+simulator). Each seed of the second simulator is given one thread, because
 ``make -j`` already runs one test per core and the simulator's own threads
 then only cost CPU time. A Verilator model of the top takes about 5 CPU-minutes to build
 and one of a unit one to three. A subset runs in Verilator too:
@@ -634,7 +634,32 @@ precompiled header, all in one make. A function that Verilator cannot split
 and that is longer than 20,000 lines puts its file at -O0 as well (an always
 block of the quarantine unit testbench becomes one of 125,000 lines). The
 -O0 file of the initial process (about 70 CPU-seconds) is then the longest
-step of a top-level build.
+step of a top-level build. A unit testbench runs for seconds, so its model
+is compiled at -O1, which builds faster than -O2 and runs nearly as fast
+(see CI time on 2 cores).
+
+The default build in the reduced configuration (``dv/top/rhm_tb_full.f``
+with ``RHM_CFG_REDUCED``) is the build that ``make coverage`` measures, so
+its model is built with coverage, and every Verilator run of a test on that
+build (``top_uniform``, and the ``second`` lines under ``ALL_SIMS=1``) runs
+on the same executable. Such a run writes its counts beside its log, and the
+runner deletes them, because the coverage figures come from the coverage
+run alone. ``dv/scripts/build_model.sh`` builds every Verilator model for
+the runner and for the coverage run, under a lock, so a test that finds its
+model being built waits for it.
+
+The APB master drives the bus from a process of its own and takes the
+accesses of the test tasks through a mailbox. A task that assigned the bus
+with nonblocking assignments was inlined at each of its calls in the
+initial process (about 2,800 copies), and Verilator gave every copy its own
+commit code, which ran at every clock edge. The calling task still waits
+for the edge of the setup phase and draws the random ``PWDATA`` of a read and
+``PPROT`` itself. The bus is the same cycle by cycle, and the runs in the
+second simulator print the same logs as before. The Verilator runs do not:
+from an all-zero initial state, ``top_uniform`` seed 1 ends its cold start
+at cycle 22,030 instead of 22,015, probably because the calling
+task now resumes later in its time step and draws its next random values
+after other processes have drawn theirs.
 
 The runner starts every seed of a test at once. The runs in the second
 simulator need no Verilator model, so they start before its build. The
@@ -646,11 +671,12 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the RTL and the hits
-of the test plan's cover points. It builds one Verilator model of the
-testbench on the default build (``dv/top/rhm_tb_full.f``, reduced
-configuration) with ``--coverage-line`` and ``--coverage-user``, keeps only
-its executable, and runs on it the tests named in ``dv/coverage/runs.list``,
-``COVERAGE_JOBS`` at a time (``JOBS`` unless given). Each run takes the
+of the test plan's cover points. It runs the tests named in
+``dv/coverage/runs.list`` on the Verilator model of the testbench on the
+default build (``dv/top/rhm_tb_full.f``, reduced configuration), which is
+built with ``--coverage-line`` and ``--coverage-user`` and shared with the
+tests on that build (see Running), ``COVERAGE_JOBS`` at a time (``JOBS``
+unless given). The list starts with the longest runs. Each run takes the
 plusargs and seeds of its test's line in a ``tests.list`` and twice that
 line's time-out in CPU seconds, because the counting slows the model. A test
 written for a smaller build runs its own sequence on the default build: a
@@ -819,6 +845,12 @@ and ``top_q_ptr_errors``) and the table initializer's response classes
 (``top_cov_ptr_classes``). The per-file figures are printed by the step,
 least covered lines first.
 
+Once the APB master had its own process and the model was shared with
+``top_uniform``, ``make coverage`` was run again on commit c0a307a, on a
+machine loaded by other work. All 29 runs passed, lines reached 97.5%
+(4781/4906) and branches 94.7% (3405/3595), and all 114 cover bins were
+hit.
+
 Continuous integration
 ----------------------
 
@@ -861,12 +893,13 @@ CI does not run the ``second`` lines in Verilator (``ALL_SIMS=1``),
 ``dv/known_issues.list`` names is reported as known and does not fail CI, as
 a listed test does not.
 
-Make starts the longest tests first: ``top_uniform``, the one test that
-builds a top-level Verilator model, then the other tests with a Verilator
+Make starts the longest tests first: ``top_uniform``, the one test with
+Verilator runs of the top level, then the other tests with a Verilator
 build, the other top-level tests and the unit tests. The top-level model is
-the critical path, because the Verilator runs of ``top_uniform`` wait for it.
-It is therefore compiled with ``JOBS`` jobs of its own, outside the pool,
-while a unit model takes its compile jobs from the pool. To keep
+built once, by the coverage run or by ``top_uniform``, whichever asks first,
+and the other waits for it. It is the critical path, so it is compiled with
+``JOBS`` jobs of its own, outside the pool, while a unit model takes its
+compile jobs from the pool. To keep
 ``build`` small, every model is kept as its executable alone, a log over
 20 MB is cut to its first 10 MB and its last MB (a mutant's run wrote
 160 MB), and a mutant's folder keeps its logs, and its copy of ``rtl/`` only
@@ -985,11 +1018,88 @@ simulator that kill them, instead of rebuilding a unit model), the proofs 1,330 
 limit) and lint and elaboration the rest. On 8 cores that is about 32
 minutes, the coverage build and its longest run being the longest path at
 about 15. On 2 cores it is about 125 minutes, still a little over the limit. These
-are estimates from samples, not a run of ``make ci``. What is left to cut
-is mostly Verilator: the APB commits (about a third of every Verilator
-run), the second build of the same top-level model for ``top_uniform``
-beside the coverage model (about 900 CPU-seconds each), and the -O2 builds
-of the unit models, whose runs take seconds.
+are estimates from samples, not a run of ``make ci``. A later ``make ci``,
+on an idle machine of 8 cores, took 28 minutes and 178 CPU-minutes of user
+time (about 10,700 CPU-seconds).
+
+CI time on 2 cores
+~~~~~~~~~~~~~~~~~~
+
+CI must also land from a machine of 2 cores, where a run past 120 minutes
+does not land, and the tests still to come need room, so we keep ``make ci``
+under 75 minutes there. These changes cut the Verilator share without
+changing a test, a seed, a proof, a mutant or the coverage run's tests:
+
+* The APB master drives the bus from its own process (see Running).
+* The top-level model is built once, with coverage, and ``top_uniform``
+  runs its Verilator seeds on it.
+* The unit models are compiled at -O1.
+* The coverage run starts its two longest runs first.
+
+The CPU-seconds (user and system time) below were measured with
+``/usr/bin/time`` on commit c0a307a, and on 8b0a417 before the changes,
+while other work loaded the machine of 8 cores to a load average of 20 to
+35. Wall-clock times meant nothing there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Job
+     - Before
+     - After
+   * - Verilator build of the top-level model for ``top_uniform``
+     - 446
+     - none, it runs on the coverage model
+   * - Verilator build of the coverage model
+     - 521
+     - 419
+   * - ``top_uniform`` in Verilator, seeds 1 and 2
+     - 296
+     - 97
+   * - ``top_uniform`` in both simulators, with the model build
+     - 780
+     - 128
+   * - ``top_uniform_quar``, one run of the coverage run
+     - 169
+     - 50
+   * - The 29 runs of the coverage run
+     - about 4,400
+     - 1,292
+   * - Verilator build of the row-count cache bench
+     - 63
+     - 55
+   * - Verilator build of the quarantine bench
+     - 72
+     - 69
+
+The builds were measured without the compiler cache. The build for
+``top_uniform`` before is its test's CPU time less its four runs. The
+coverage runs before are taken as 3.4 times the runs after, the ratio of
+``top_uniform_quar`` (and 3.3 for ``top_uniform`` from an all-zero initial
+state) on the coverage models of the two commits. A seed of the row-count
+cache bench ran in 5 CPU-seconds at -O1 against 4 at -O2. Because the
+Verilator runs changed (see Running), the coverage figures were measured
+again (see Measured coverage).
+
+The last ``make ci`` before these changes took about 10,700 CPU-seconds of
+user time (see above). Less the savings above (about 550 for the builds,
+200 for the Verilator runs of ``top_uniform``, 3,100 for the coverage runs
+and 150 for the 28 unit models at -O1), ``make ci`` should take about 6,700
+CPU-seconds of user time, or 56 minutes on 2 cores and 14 on 8 if the cores are kept
+busy. On 2 cores the coverage run (its build and then its runs, two at a
+time, about 1,700 CPU-seconds) has two processes beside the job pool's
+other slot and ends after about 25 minutes, well before the pool. The
+critical path then adds only the minutes of the last tests, so we expect
+about 60 minutes on 2 cores. On 8 cores the coverage build and its longest
+run are the longest path, at about 10 minutes of the 15 to 20 that we
+expect. These are estimates from CPU time on a loaded machine, not a run of
+``make ci``.
+
+What is left to cut is the second simulator, which runs most tests. Each of
+its runs keeps two threads busy although it is given one, and a run held to
+one core took a quarter less CPU time. The -O0 compile of the testbench's
+initial process is still the longest step of the top-level build.
 
 Formal proofs
 -------------
