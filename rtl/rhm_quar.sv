@@ -210,6 +210,7 @@ module rhm_quar
   logic ptr_lost;
   line_t ptr_line_a;
   line_t ptr_line_b;
+  entry_t ptr_entry;
   logic ptr_repair;
   logic ptr_req_valid;
   meta_creq_t ptr_req;
@@ -233,6 +234,7 @@ module rhm_quar
       .lost_o     (ptr_lost),
       .line_a_o   (ptr_line_a),
       .line_b_o   (ptr_line_b),
+      .entry_a_o  (ptr_entry),
       .repair_o   (ptr_repair),
       .req_valid_o(ptr_req_valid),
       .req_ready_i(copy_req_ready_i && !copy_sel_q),
@@ -302,20 +304,17 @@ module rhm_quar
   assign rpt_new = '{valid: 1'b1, unused: '0, home: move_row_q};
   assign fpt_value = move_return_q ? '0 : entry_t'(fpt_new);
 
-  // Lookup of the job's location
-  entry_t lookup_entry;
+  // Lookup of the job's location. The pointer unit selects the command's
+  // entry, which is the RPT entry of a slot or the FPT entry of a row.
   fpt_entry_t lookup_fpt;
   rpt_entry_t lookup_rpt;
   logic want_move;
   row_addr_t want_row;
 
-  assign lookup_entry = line_entry(
-      ptr_line_a, move_src_slot_q ? move_src_q[BANK_W+:PTR_PER_LINE_W] : move_entry
-  );
-  assign lookup_fpt = fpt_entry_t'(lookup_entry);
-  assign lookup_rpt = rpt_entry_t'(lookup_entry);
-  assign want_move = !ptr_lost && (move_src_slot_q ? lookup_rpt.valid : !lookup_fpt.valid);
-  assign want_row = move_src_slot_q ? lookup_rpt.home : move_row_q;
+  assign lookup_fpt = fpt_entry_t'(ptr_entry);
+  assign lookup_rpt = rpt_entry_t'(ptr_entry);
+  assign want_move  = !ptr_lost && (move_src_slot_q ? lookup_rpt.valid : !lookup_fpt.valid);
+  assign want_row   = move_src_slot_q ? lookup_rpt.home : move_row_q;
 
   // Drain position
   logic drain_pick;

@@ -98,13 +98,37 @@ module rhm_quar_cold
   assign burst_end = send && todo_q == '0;
   assign load = burst_q && todo_q != '0 && (!req_full_q || send);
 
+  // Lowest line to do, by a tree of pairs. Each node also carries whether the
+  // ctag of its line is busy in the next state, which the request's valid
+  // needs, so that this does not wait for the pick.
+  localparam int unsigned PICK_LEVELS = $clog2(LINES_PER_ROW);
+
+  logic [CTAGS-1:0] busy_d;
+  logic pick_busy;
+  logic [LINES_PER_ROW-1:0] node_any;
+  col_t [LINES_PER_ROW-1:0] node_col;
+  logic [LINES_PER_ROW-1:0] node_busy;
+
   always_comb begin
-    pick = '0;
-    for (int col = LINES_PER_ROW - 1; col >= 0; col--) begin
-      if (todo_q[col]) begin
-        pick = col_t'(col);
+    for (int col = 0; col < LINES_PER_ROW; col++) begin
+      node_any[col]  = todo_q[col];
+      node_col[col]  = col_t'(col);
+      node_busy[col] = busy_d[col%CTAGS];
+    end
+    for (int level = 0; level < PICK_LEVELS; level++) begin
+      for (int node = 0; node < (LINES_PER_ROW >> (level + 1)); node++) begin
+        if (node_any[2*node]) begin
+          node_col[node]  = node_col[2*node];
+          node_busy[node] = node_busy[2*node];
+        end else begin
+          node_col[node]  = node_col[2*node+1];
+          node_busy[node] = node_busy[2*node+1];
+        end
+        node_any[node] = node_any[2*node] || node_any[2*node+1];
       end
     end
+    pick = node_col[0];
+    pick_busy = node_busy[0];
   end
 
   // The request's valid and address leave rhm_quar from flops, because
@@ -113,9 +137,6 @@ module rhm_quar_cold
   // outstanding lines, so both equal what the current state would give.
   logic req_valid_q;
   line_addr_t req_addr_q;
-  logic req_full_d;
-  ctag_t req_ctag_d;
-  logic [CTAGS-1:0] busy_d;
 
   always_comb begin
     busy_d = busy_q;
@@ -125,15 +146,13 @@ module rhm_quar_cold
     if (answer) begin
       busy_d[rsp_i.ctag] = 1'b0;
     end
-    req_full_d = load || (req_full_q && !send);
-    req_ctag_d = ctag_t'(load ? pick : req_col_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
     end else begin
-      req_valid_q <= req_full_d && !busy_d[req_ctag_d];
+      req_valid_q <= load ? !pick_busy : req_full_q && !send && !busy_d[ctag_t'(req_col_q)];
     end
   end
 

@@ -90,12 +90,15 @@ module rhm_quar_copy
   logic unused_rcorr;
   assign unused_rcorr = ram_rcorr;
 
-  // Response register
+  // Response register. The phase of the ctag is looked up as the response is
+  // registered, to keep the 64-way select off the buffer's write address and
+  // the line flags. It cannot change in between, because the ctag stays
+  // outstanding until the cycle after.
   logic rsp_valid_q;
   ctag_t rsp_ctag_q;
   crsp_status_e rsp_status_q;
   line_t rsp_data_q;
-  phase_t rsp_phase;
+  phase_t rsp_phase_q;
   logic rsp_write;
   col_t rsp_col;
 
@@ -104,11 +107,13 @@ module rhm_quar_copy
       rsp_valid_q  <= 1'b0;
       rsp_ctag_q   <= '0;
       rsp_status_q <= CRSP_OK;
+      rsp_phase_q  <= '0;
     end else begin
       rsp_valid_q <= rsp_valid_i && busy_q;
       if (rsp_valid_i) begin
         rsp_ctag_q   <= rsp_i.ctag;
         rsp_status_q <= rsp_i.status;
+        rsp_phase_q  <= phase_q[rsp_i.ctag];
       end
     end
   end
@@ -119,9 +124,8 @@ module rhm_quar_copy
     end
   end
 
-  assign rsp_phase = phase_q[rsp_ctag_q];
-  assign rsp_write = rsp_phase[PHASE_W-1];
-  assign rsp_col = col_t'({rsp_phase, rsp_ctag_q});
+  assign rsp_write = rsp_phase_q[PHASE_W-1];
+  assign rsp_col = col_t'({rsp_phase_q, rsp_ctag_q});
 
   // Read data into the buffer
   assign ram_we = rsp_valid_q && !rsp_write;
@@ -292,6 +296,7 @@ module rhm_quar_copy
   `RHM_ASSERT_IMPLY(read_start_idle, start_i && op_i == COPY_READ, !busy_q)
   `RHM_ASSERT_IMPLY(write_after_reads, write_start, busy_q && !writing_q && sent_q == ALL_READS)
   `RHM_ASSERT_IMPLY(rsp_owned, rsp_valid_q, outstanding_q[rsp_ctag_q])
+  `RHM_ASSERT_IMPLY(rsp_phase_current, rsp_valid_q, rsp_phase_q == phase_q[rsp_ctag_q])
   `RHM_ASSERT_IMPLY(write_line_read, queue_push, filled_q[ram_col_q])
   `RHM_ASSERT_IMPLY(write_in_order, queue_pop, xfer_cnt_t'(queue_q[0].col) + ALL_READS == sent_q)
   `RHM_ASSERT(queue_bound, queue_count_q <= 2'(QUEUE_W))

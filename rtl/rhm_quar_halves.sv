@@ -157,6 +157,24 @@ module rhm_quar_halves
   end
 
   // Half states, slot counters and occupancy
+  logic [1:0] occupied_up;
+  logic [1:0] occupied_down;
+  slot_cnt_t [1:0] occupied_step;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      occupied_up[half]   = move_done_i && move_into_i && slot_half(move_dst_i) == half[0];
+      occupied_down[half] = move_done_i && move_from_i && slot_half(move_src_i) == half[0];
+      if (occupied_up[half] == occupied_down[half]) begin
+        occupied_step[half] = '0;
+      end else if (occupied_up[half]) begin
+        occupied_step[half] = slot_cnt_t'(1);
+      end else begin
+        occupied_step[half] = '1;
+      end
+    end
+  end
+
   always_comb begin
     half_d = half_q;
     alloc_d = alloc_q;
@@ -179,14 +197,10 @@ module rhm_quar_halves
       slot_d[cur]  = slot_q[cur] + 1'b1;
     end
 
-    // Occupancy follows the install of a move that completed
-    if (move_done_i) begin
-      if (move_into_i) begin
-        occupied_d[slot_half(move_dst_i)] = occupied_d[slot_half(move_dst_i)] + 1'b1;
-      end
-      if (move_from_i) begin
-        occupied_d[slot_half(move_src_i)] = occupied_d[slot_half(move_src_i)] - 1'b1;
-      end
+    // Occupancy follows the install of a move that completed, with one add
+    // per half
+    for (int half = 0; half < 2; half++) begin
+      occupied_d[half] = occupied_q[half] + occupied_step[half];
     end
 
     if (drain_end_i) begin

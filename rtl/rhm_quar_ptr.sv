@@ -26,6 +26,7 @@ module rhm_quar_ptr
     output logic     lost_o,
     output line_t    line_a_o,
     output line_t    line_b_o,
+    output entry_t   entry_a_o,
     output logic     repair_o,
 
     // Metadata client
@@ -119,6 +120,7 @@ module rhm_quar_ptr
   logic finish;
   logic lost_d;
   logic repair_d;
+  logic a_from_b;
   logic [LINE_BYTES-1:0] entry_mask;
   line_t entry_line;
   access_t [1:0] cmd_access;
@@ -157,6 +159,7 @@ module rhm_quar_ptr
     finish = 1'b0;
     lost_d = 1'b0;
     repair_d = 1'b0;
+    a_from_b = 1'b0;
 
     if (req_valid_o && req_ready_i) begin
       access_d[issue_index].outstanding = 1'b1;
@@ -198,6 +201,7 @@ module rhm_quar_ptr
           end else if (bad_q[0]) begin
             access_d[0] = write_access(line_a_q, '1);
             data_d[0] = data_q[1];
+            a_from_b = 1'b1;
             repair_d = 1'b1;
             step_d = STEP_REWRITE;
           end else if (bad_q[1]) begin
@@ -216,6 +220,7 @@ module rhm_quar_ptr
           end else begin
             access_d[0] = write_access(line_a_q, '1);
             data_d[0] = data_q[1];
+            a_from_b = 1'b1;
             repair_d = 1'b1;
             step_d = STEP_REWRITE;
           end
@@ -307,6 +312,25 @@ module rhm_quar_ptr
   assign line_a_o = data_q[0];
   assign line_b_o = data_q[1];
 
+  // The command's entry of line a as read, selected before the register so
+  // that a lookup's decision starts from a flop. The entry is taken at the
+  // start, and a line arrives at the earliest two cycles later.
+  entry_idx_t entry_q;
+  entry_t entry_a_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      entry_q <= cmd_i.entry;
+    end
+    if (rsp_valid_q && !rsp_index_q && access_q[0].op == META_RD) begin
+      entry_a_q <= line_entry(rsp_data_q, entry_q);
+    end else if (a_from_b) begin
+      entry_a_q <= line_entry(data_q[1], entry_q);
+    end
+  end
+
+  assign entry_a_o = entry_a_q;
+
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
   `RHM_ASSERT_IMPLY(rsp_owned, rsp_valid_q, access_q[rsp_index_q].outstanding)
@@ -314,6 +338,8 @@ module rhm_quar_ptr
   `RHM_ASSERT_IMPLY(idle_quiet, !busy_q,
                     !access_q[0].pending && !access_q[0].outstanding &&
                     !access_q[1].pending && !access_q[1].outstanding && !rsp_valid_q)
+  `RHM_ASSERT_IMPLY(entry_current, done_o && op_q != PTR_WRITE,
+                    entry_a_o == line_entry(line_a_o, entry_q))
   `RHM_ASSERT_IMPLY(rsp_tag_range, rsp_valid_i && busy_q, rsp_i.ctag[META_CTAG_W-1:1] == '0)
 
 endmodule

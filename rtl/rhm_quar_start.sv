@@ -91,6 +91,7 @@ module rhm_quar_start
   logic ptr_lost;
   line_t ptr_line_a;
   line_t ptr_line_b;
+  entry_t ptr_entry;
   logic ptr_req_valid;
   logic ptr_req_ready;
   meta_creq_t ptr_req;
@@ -107,6 +108,7 @@ module rhm_quar_start
       .lost_o     (ptr_lost),
       .line_a_o   (ptr_line_a),
       .line_b_o   (ptr_line_b),
+      .entry_a_o  (ptr_entry),
       .repair_o   (repair_o),
       .req_valid_o(ptr_req_valid),
       .req_ready_i(ptr_req_ready),
@@ -148,6 +150,8 @@ module rhm_quar_start
   logic cand_q;
   line_t scan_a_q;
   line_t scan_b_q;
+  entry_t entry_a_q;
+  entry_t entry_b_q;
   entry_t ea;
   entry_t eb;
   rpt_entry_t rpt_a;
@@ -156,8 +160,8 @@ module rhm_quar_start
   slot_t scan_slot;
   row_addr_t cand_row;
   row_addr_t cand_row_q;
-  line_addr_t cand_fpt_a_q;
-  line_addr_t cand_fpt_b_q;
+  line_addr_t cand_fpt_a;
+  line_addr_t cand_fpt_b;
   fpt_entry_t fpt_read_q;
   logic [1:0] match_q;
   entry_t target;
@@ -172,14 +176,14 @@ module rhm_quar_start
   rpt_entry_t check_a;
   rpt_entry_t check_b;
 
-  assign ea = line_entry(scan_a_q, entry_q);
-  assign eb = line_entry(scan_b_q, entry_q);
+  assign ea = entry_a_q;
+  assign eb = entry_b_q;
   assign rpt_a = rpt_entry_t'(ea);
   assign rpt_b = rpt_entry_t'(eb);
   assign has_two = rpt_a.valid && rpt_b.valid && rpt_a.home != rpt_b.home;
   assign scan_slot = rpt_slot(scan_col_q, entry_q, scan_bank_q);
   assign cand_row = cand_row_q;
-  assign fpt_now = fpt_entry_t'(line_entry(ptr_line_a, cand_row.row[PTR_PER_LINE_W-1:0]));
+  assign fpt_now = fpt_entry_t'(ptr_entry);
   assign check_a = rpt_entry_t'(line_entry(ptr_line_a, fpt_read_q.slot[BANK_W+:PTR_PER_LINE_W]));
   assign check_b = rpt_entry_t'(line_entry(ptr_line_b, fpt_read_q.slot[BANK_W+:PTR_PER_LINE_W]));
   assign check_ok = !ptr_lost && ((check_a.valid && check_a.home == cand_row) ||
@@ -212,8 +216,9 @@ module rhm_quar_start
       ST_FPT_READ: begin
         ptr_valid = 1'b1;
         ptr_cmd.op = PTR_READ;
-        ptr_cmd.line_a = cand_fpt_a_q;
-        ptr_cmd.line_b = cand_fpt_b_q;
+        ptr_cmd.line_a = cand_fpt_a;
+        ptr_cmd.line_b = cand_fpt_b;
+        ptr_cmd.entry = cand_row.row[PTR_PER_LINE_W-1:0];
       end
       ST_CHECK_READ: begin
         ptr_valid = 1'b1;
@@ -225,8 +230,8 @@ module rhm_quar_start
       ST_FPT_WRITE: begin
         ptr_valid = 1'b1;
         ptr_cmd.op = PTR_WRITE;
-        ptr_cmd.line_a = cand_fpt_a_q;
-        ptr_cmd.line_b = cand_fpt_b_q;
+        ptr_cmd.line_a = cand_fpt_a;
+        ptr_cmd.line_b = cand_fpt_b;
         ptr_cmd.entry = cand_row.row[PTR_PER_LINE_W-1:0];
         ptr_cmd.value = entry_t'(fpt_read_q);
       end
@@ -455,44 +460,74 @@ module rhm_quar_start
     end
   end
 
-  // Lines of the scan are data, not control
+  // Lines of the scan are data, not control. They load in every cycle of
+  // ST_LINE_WAIT, the last of which has the lines read, so that the wide
+  // enable does not wait for the done. The entries of entry_q are kept in
+  // registers of their own, selected as entry_q steps, so that the
+  // candidate's FPT line address starts from a flop.
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_LINE_WAIT && ptr_done) begin
-      scan_a_q <= ptr_line_a;
-      scan_b_q <= ptr_line_b;
+    if (state_q == ST_LINE_WAIT) begin
+      scan_a_q  <= ptr_line_a;
+      scan_b_q  <= ptr_line_b;
+      entry_a_q <= line_entry(ptr_line_a, '0);
+      entry_b_q <= line_entry(ptr_line_b, '0);
+    end else if (state_q == ST_NEXT) begin
+      entry_a_q <= line_entry(scan_a_q, entry_q + 1'b1);
+      entry_b_q <= line_entry(scan_b_q, entry_q + 1'b1);
     end
   end
 
-  // Candidate row and its FPT lines, registered as the candidate is chosen.
-  // The entry select and the line address behind it left no time for the
-  // pointer unit's command decode. The first candidate is chosen in
+  // Candidate row and its FPT lines. The first candidate is chosen in
   // ST_ENTRY, the second where cand_q is set, and neither changes until the
-  // next choice.
+  // next choice. The FPT lines of both entries are registered in ST_ENTRY,
+  // and the choice only selects between them, so that neither the adds nor
+  // the pointer unit's command decode wait for the choice.
   logic cand_load;
-  row_addr_t cand_row_d;
+  logic cand_pick_b;
+  logic cand_pick_b_q;
+  line_addr_t [1:0] home_fpt_a;
+  line_addr_t [1:0] home_fpt_b;
+  line_addr_t [1:0] home_fpt_a_q;
+  line_addr_t [1:0] home_fpt_b_q;
 
   always_comb begin
-    cand_load  = 1'b0;
-    cand_row_d = rpt_a.valid ? rpt_a.home : rpt_b.home;
+    cand_load   = 1'b0;
+    cand_pick_b = !rpt_a.valid;
     if (state_q == ST_ENTRY) begin
       cand_load = 1'b1;
     end
     if ((state_q == ST_FPT_WAIT && ptr_done && round_q && has_two && !cand_q && !ptr_lost) ||
         (state_q == ST_FPT_WRITE_WAIT && ptr_done && has_two && !cand_q)) begin
-      cand_load  = 1'b1;
-      cand_row_d = rpt_b.home;
+      cand_load   = 1'b1;
+      cand_pick_b = 1'b1;
     end
   end
 
+  for (genvar copy = 0; copy < 2; copy++) begin : gen_home_fpt
+    row_addr_t home;
+
+    assign home = copy ? rpt_b.home : rpt_a.home;
+    assign home_fpt_a[copy] = fpt_line(
+        bank_t'({home.rank, home.bg, home.ba}), home.row, 1'b0, cfg_i.table_base
+    );
+    assign home_fpt_b[copy] = fpt_line(
+        bank_t'({home.rank, home.bg, home.ba}), home.row, 1'b1, cfg_i.table_base
+    );
+  end
+
   always_ff @(posedge clk_i) begin
+    if (state_q == ST_ENTRY) begin
+      home_fpt_a_q <= home_fpt_a;
+      home_fpt_b_q <= home_fpt_b;
+    end
     if (cand_load) begin
-      cand_row_q <= cand_row_d;
-      cand_fpt_a_q <= fpt_line(bank_t'({cand_row_d.rank, cand_row_d.bg, cand_row_d.ba}),
-                               cand_row_d.row, 1'b0, cfg_i.table_base);
-      cand_fpt_b_q <= fpt_line(bank_t'({cand_row_d.rank, cand_row_d.bg, cand_row_d.ba}),
-                               cand_row_d.row, 1'b1, cfg_i.table_base);
+      cand_row_q    <= cand_pick_b ? rpt_b.home : rpt_a.home;
+      cand_pick_b_q <= cand_pick_b;
     end
   end
+
+  assign cand_fpt_a = home_fpt_a_q[cand_pick_b_q];
+  assign cand_fpt_b = home_fpt_b_q[cand_pick_b_q];
 
   assign occupied_o = occupied_q;
   assign lost_o = lost_q;
@@ -504,6 +539,8 @@ module rhm_quar_start
   `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
   `RHM_ASSERT_KNOWN(req_valid_known, req_valid_o)
   `RHM_ASSERT_IMPLY(start_once, start, state_q == ST_IDLE)
+  `RHM_ASSERT_IMPLY(entries_current, state_q inside {ST_ENTRY, ST_TARGET, ST_INSTALL},
+                    ea == line_entry(scan_a_q, entry_q) && eb == line_entry(scan_b_q, entry_q))
   `RHM_ASSERT_IMPLY(cand_row_current,
                     state_q inside {ST_FPT_READ, ST_FPT_WAIT, ST_CHECK_READ, ST_CHECK_WAIT,
                                     ST_FPT_WRITE, ST_FPT_WRITE_WAIT},
