@@ -160,6 +160,7 @@ module rhm_quar_halves
   logic [1:0] occupied_up;
   logic [1:0] occupied_down;
   slot_cnt_t [1:0] occupied_step;
+  slot_cnt_t [1:0] occupied_step_q;
 
   always_comb begin
     for (int half = 0; half < 2; half++) begin
@@ -197,10 +198,10 @@ module rhm_quar_halves
       slot_d[cur]  = slot_q[cur] + 1'b1;
     end
 
-    // Occupancy follows the install of a move that completed, with one add
-    // per half
+    // Occupancy follows the install of a move that completed, one cycle
+    // later, with one add per half
     for (int half = 0; half < 2; half++) begin
-      occupied_d[half] = occupied_q[half] + occupied_step[half];
+      occupied_d[half] = occupied_q[half] + occupied_step_q[half];
     end
 
     if (drain_end_i) begin
@@ -246,15 +247,17 @@ module rhm_quar_halves
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_q     <= {HALF_WAIT, HALF_WAIT};
-      alloc_q    <= '0;
-      occupied_q <= '0;
-      slot_q     <= {half_base(1'b1), half_base(1'b0)};
+      half_q          <= {HALF_WAIT, HALF_WAIT};
+      alloc_q         <= '0;
+      occupied_q      <= '0;
+      occupied_step_q <= '0;
+      slot_q          <= {half_base(1'b1), half_base(1'b0)};
     end else begin
-      half_q     <= half_d;
-      alloc_q    <= alloc_d;
-      occupied_q <= occupied_d;
-      slot_q     <= slot_d;
+      half_q          <= half_d;
+      alloc_q         <= alloc_d;
+      occupied_q      <= occupied_d;
+      occupied_step_q <= occupied_step;
+      slot_q          <= slot_d;
     end
   end
 
@@ -279,6 +282,7 @@ module rhm_quar_halves
       slot_follows_count,
       slot_q[0] == slot_t'(alloc_q[0]) && slot_q[1] == slot_t'(alloc_q[1]) + slot_t'(SLOTS_PER_HALF))
   `RHM_ASSERT_IMPLY(allocate_allowed, allocate_i, move_ok_o)
+  `RHM_ASSERT_IMPLY(drain_end_settled, drain_end_i || start_done_i, occupied_step_q == '0)
   `RHM_ASSERT_IMPLY(clear_done_sent, clear_done_i, clear_sent_q)
 
 endmodule

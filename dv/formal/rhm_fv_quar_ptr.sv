@@ -22,6 +22,7 @@ module rhm_quar_ptr
     output logic     lost_o,
     output line_t    line_a_o,
     output line_t    line_b_o,
+    output entry_t   entry_a_o,
     output logic     repair_o,
 
     output logic       req_valid_o,
@@ -40,6 +41,7 @@ module rhm_quar_ptr
   line_addr_t line_q;
   logic [LINE_BYTES-1:0] mask_q;
   line_t data_q;
+  entry_idx_t entry_q;
 
   assign cmd_ready_o = !busy_q;
   assign req_valid_o = busy_q && !sent_q;
@@ -62,6 +64,7 @@ module rhm_quar_ptr
       line_q     <= '0;
       mask_q     <= '0;
       data_q     <= '0;
+      entry_q    <= '0;
       done_o     <= 1'b0;
     end else begin
       done_o <= busy_q && answered_q && finish_i;
@@ -72,6 +75,7 @@ module rhm_quar_ptr
         answered_q <= 1'b0;
         write_q    <= cmd_i.op == PTR_WRITE;
         line_q     <= cmd_i.line_a;
+        entry_q    <= cmd_i.entry;
         mask_q     <= LINE_BYTES'({PTR_BYTES{1'b1}}) << (cmd_i.entry * PTR_BYTES);
         data_q     <= line_t'(cmd_i.value) << (cmd_i.entry * ENTRY_W);
       end else if (busy_q && answered_q && finish_i) begin
@@ -90,10 +94,11 @@ module rhm_quar_ptr
     end
   end
 
-  assign lost_o   = 1'b0;
+  assign lost_o = 1'b0;
   assign repair_o = 1'b0;
   assign line_a_o = data_q;
   assign line_b_o = data_q;
+  assign entry_a_o = line_entry(data_q, entry_q);
 
   logic unused_inputs;
   assign unused_inputs = ^{quar_base_i, cmd_i.rpt, cmd_i.force_b, cmd_i.line_b, rsp_i.ctag,
