@@ -15,7 +15,7 @@ the unit implements them.
 
 The unit is split into ``rhm_remap`` (pipeline, output, pointer cache, hold
 and clear control), ``rhm_remap_filter`` (keys, hashes, the four filter
-RAMs and their clear) and ``rhm_remap_park`` (park entries, walks and their
+parts and their clear) and ``rhm_remap_park`` (park entries, walks and their
 responses).
 
 Sizes
@@ -87,6 +87,19 @@ A request accepted in cycle t goes through the following stages.
      - S3
      - The translated request leaves from the output register.
 
+The compare with the held and parked rows is made one cycle early. In every
+cycle the unit compares the row that S1 will hold in the next cycle (the
+accepted request's row, or the row already in S1) with the hold and install
+registers of the next cycle and with the park entries' rows, including the
+row that a push or a head push places in a free entry in this cycle. The
+results are registered, and in S1 only the park entries' valid bits pick
+which compare applies. So in S1, ``req_valid_o`` waits only for the filter
+RAMs, and after them there are only the parity check, the one-hot select of
+the bit and a few gates. The rows of S2, S3 and the park entries are compared
+with the next cycle's held rows in the same way, so that the head push and
+the releases also start from registers. Assertions check that every early
+compare equals the compare of the registers it stands for.
+
 A request is therefore compared with the held and parked rows exactly once, in
 S1, whatever its filter result. Positive and negative requests meet that
 compare in arrival order, so one row's requests cannot pass each other on the
@@ -134,12 +147,20 @@ Filters and hashes
 Each half h has a filter of 65,536 bits in two parts of 32,768 bits. A row
 sets one bit in each part, chosen by a hash of the row id with one key per
 part, K(h,0) and K(h,1), each ``W`` bits. A request is positive when, in
-either half, both of its bits are set. The four parts are 1R1W RAMs
-(``rhm_ram_1r1w``) of 4,096 words of 8 bits. The upper 12 bits of a 15-bit
-hash index select the word and the lower 3 bits the bit in it. We use 8-bit
-words so that a clear writes 8 bits per cycle and takes 4,096 cycles. The
-price is that setting a bit needs a read of its word first (see "Install
-port"), which is rare.
+either half, both of its bits are set. Each part holds 4,096 words of 8
+bits. The upper 12 bits of a 15-bit hash index select the word and the lower
+3 bits the bit in it. We use 8-bit words so that a clear writes 8 bits per
+cycle and takes 4,096 cycles. The price is that setting a bit needs a read of
+its word first (see "Install port"), which is rare.
+
+A part is built as eight 1R1W RAMs (``rhm_ram_1r1w``) of 512 words, and word
+a sits in RAM ``a mod 8`` at address ``a / 8``. A lookup reads all eight, and
+each RAM's word is checked for parity and its bit selected before the RAM is
+chosen by a one-hot register. This keeps the parity check ahead of the wide
+select, because the request valid of a negative request is decided from
+these reads in the cycle after acceptance. A clear writes zeros into all
+eight RAMs at once, so every address is written eight times over its 4,096
+cycles, with the same 12-bit address that clears the pointer cache.
 
 The hash of row id r with key K is computed in one cycle without a multiplier:
 
@@ -175,7 +196,7 @@ parts for a small further gain.
 A parity error on a filter read counts as a set bit, so the request looks up
 the cache. A parity error on the read of an install makes the install write
 the whole word with ones, which only adds false positives until the next
-clear. The injection of class ``RAMI_BLOOM`` is given to all four filter RAMs.
+clear. The injection of class ``RAMI_BLOOM`` is given to all 32 filter RAMs.
 
 Keys
 ----

@@ -226,7 +226,10 @@ module rhm_remap
       .rst_ni,
       .quar_base_i    (quar_base_q),
       .table_base_i   (table_base_q),
+      .cmp_valid_i    (s1_valid_q),
       .cmp_row_i      (s1_row),
+      .load_i         (accept),
+      .load_row_i     (in_row_id),
       .cmp_hit_o      (s1_parked),
       .push_i         (park_push),
       .push_req_i     (s1_req_q),
@@ -240,6 +243,8 @@ module rhm_remap
       .hold_row_i     (hold_row_q),
       .inst_hold_i    (inst_hold_q),
       .inst_hold_row_i(inst_hold_row_q),
+      .hold_next_row_i(hold_row_i),
+      .inst_next_row_i(inst_q.row),
       .inst_i         (inst_exec && (inst_q.kind != INSTALL_FILTER)),
       .inst_row_i     (inst_q.row),
       .inst_dest_i    (inst_dest),
@@ -372,6 +377,7 @@ module rhm_remap
 
   // S1: filter and cache results, compare with held and parked rows
   logic s1_held;
+  logic s1_held_q;
   logic [1:0] s1_bloom;
   logic s1_positive;
   pc_entry_t s1_pc_word;
@@ -386,8 +392,7 @@ module rhm_remap
   req_out_t s1_out;
 
   assign s1_row = '{rank: s1_req_q.rank, bg: s1_req_q.bg, ba: s1_req_q.ba, row: s1_req_q.row};
-  assign s1_held = (hold_q && (s1_row == hold_row_q)) ||
-      (inst_hold_q && (s1_row == inst_hold_row_q));
+  assign s1_held = s1_held_q;
   // A request waiting in S1 keeps its filter result, because an install may
   // read the filter words meanwhile. Otherwise the install would wait for a
   // front end that can itself wait for the install's move.
@@ -424,10 +429,21 @@ module rhm_remap
   row_addr_t out_home;
   logic s2_held;
   logic s3_held;
+  logic s2_hold_eq_q;
+  logic s3_hold_eq_q;
   logic s2_to_park;
   logic s3_to_park;
 
-  assign req_valid_o = skid_valid_q || s3_valid_q || (s1_valid_q && s1_leave_want);
+  // The valid is written so that only the filter result of a fresh S1
+  // request comes after the filter RAMs, with one gate behind it. Everything
+  // else it needs is ready early in the cycle.
+  logic out_early;
+  logic out_if_negative;
+
+  assign out_early = skid_valid_q || s3_valid_q || (s1_valid_q && s1_reserved_q) ||
+      (s1_valid_q && !s1_fresh_q && s1_bloom_q == '0 && !s1_held && !s1_parked);
+  assign out_if_negative = s1_valid_q && s1_fresh_q && !s1_held && !s1_parked;
+  assign req_valid_o = out_early || (out_if_negative && bloom_positive == '0);
   assign req_o = skid_valid_q ? skid_req_q : (s3_valid_q ? s3_req_q : s1_out);
   assign out_home = skid_valid_q ? skid_home_q : (s3_valid_q ? s3_home_q : s1_row);
   assign to_skid = req_valid_o && !req_ready_i && !skid_valid_q;
@@ -436,8 +452,8 @@ module rhm_remap
   // are not yet offered on req_o, so they go back to the head of the row's
   // park queue, S2 first because it is the younger. Only the skid register
   // and an offered S3 then keep hold_empty_o low.
-  assign s2_held = hold_q && s2_valid_q && (s2_row == hold_row_q);
-  assign s3_held = hold_q && s3_valid_q && skid_valid_q && (s3_home_q == hold_row_q);
+  assign s2_held = hold_q && s2_valid_q && s2_hold_eq_q;
+  assign s3_held = hold_q && s3_valid_q && skid_valid_q && s3_hold_eq_q;
   assign front_push = (s2_held || s3_held) && front_ok;
   assign s2_to_park = front_push && s2_held;
   assign s3_to_park = front_push && !s2_held;
@@ -535,6 +551,41 @@ module rhm_remap
   assign s2_row  = '{rank: s2_req_q.rank, bg: s2_req_q.bg, ba: s2_req_q.ba, row: s2_req_q.row};
   assign s2_dest = s2_negative_q ? s2_row : slot_location(s2_slot_q, quar_base_q);
 
+  // Held compares of S1's, S2's and S3's rows in the next cycle, from the
+  // hold and install registers of the next cycle, so that neither the request
+  // valid nor the head push waits for them. As with the park compare, the
+  // late moves only steer which compare is kept. The hold row of the next
+  // cycle is taken as hold_row_i, because it counts only when hold_valid_i is
+  // high.
+  logic [1:0] next_held;
+
+  always_comb begin
+    for (int unsigned load = 0; load < 2; load++) begin
+      row_addr_t row;
+      row = (load != 0) ? in_row_id : s1_row;
+      next_held[load] = (hold_valid_i && (row == hold_row_i)) ||
+          (inst_valid_q && (inst_q.kind != INSTALL_FILTER) && (row == inst_q.row));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_held_q    <= 1'b0;
+      s2_hold_eq_q <= 1'b0;
+      s3_hold_eq_q <= 1'b0;
+    end else begin
+      s1_held_q    <= next_held[accept];
+      s2_hold_eq_q <= s1_to_s2 ? (s1_row == hold_row_i) : (s2_row == hold_row_i);
+      if (s3_free && s2_valid_q) begin
+        s3_hold_eq_q <= s2_row == hold_row_i;
+      end else if (s3_free) begin
+        s3_hold_eq_q <= rel_home == hold_row_i;
+      end else begin
+        s3_hold_eq_q <= s3_home_q == hold_row_i;
+      end
+    end
+  end
+
   // Hold of a moved row, kept until the cycle after the install's writes
   logic out_hold_match;
 
@@ -624,7 +675,14 @@ module rhm_remap
   `RHM_ASSERT_IMPLY(FrontNotOffered, s3_to_park, skid_valid_q && !s2_to_park)
   `RHM_ASSERT_IMPLY(HoldRowStable, hold_valid_i && hold_q, hold_row_i == hold_row_q)
   `RHM_ASSERT_IMPLY(NoAcceptClosed, accept, open_q)
+  `RHM_ASSERT_IMPLY(S2HeldEarly, hold_q && s2_valid_q, s2_hold_eq_q == (s2_row == hold_row_q))
+  `RHM_ASSERT_IMPLY(S3HeldEarly, hold_q && s3_valid_q, s3_hold_eq_q == (s3_home_q == hold_row_q))
+  `RHM_ASSERT_IMPLY(S1HeldEarly, s1_valid_q,
+                    s1_held == ((hold_q && (s1_row == hold_row_q)) ||
+                                (inst_hold_q && (s1_row == inst_hold_row_q))))
   `RHM_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
+  `RHM_ASSERT(ReqValidSplit,
+              req_valid_o == (skid_valid_q || s3_valid_q || (s1_valid_q && s1_leave_want)))
   `RHM_ASSERT_KNOWN(ReqReadyKnown, req_ready_o)
   `RHM_ASSERT_IMPLY(ReqOutKnown, req_valid_o, !$isunknown(req_o))
 

@@ -58,6 +58,9 @@ module rhm_remap_filter
   localparam logic [31:0] LFSR_TAPS = 32'h8020_0003;
   localparam addr_t LAST_ADDR = addr_t'(DEPTH - 1);
   localparam int unsigned FOLD_SHIFT = 8;
+  localparam int unsigned BANK_SEL_W = 3;
+  localparam int unsigned BANKS = 1 << BANK_SEL_W;
+  localparam int unsigned BANK_DEPTH = DEPTH / BANKS;
 
   `RHM_ASSERT_INIT(RowIdWidth, ROWID_W >= 3 && ROWID_W <= 32)
 
@@ -164,7 +167,6 @@ module rhm_remap_filter
 
   // Filter parts
   logic [1:0][1:0] part_bit;
-  logic [1:0] blank_q;
   logic set_capture_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,23 +179,30 @@ module rhm_remap_filter
 
   for (genvar half = 0; half < 2; half++) begin : gen_half
     logic sweeping;
+    logic blank;
 
     assign sweeping = init_q || clearing_q[half];
+    assign blank = sweeping || (clear_start_i && (clear_half_i == 1'(half)));
 
     for (genvar part = 0; part < 2; part++) begin : gen_part
       index_t read_index;
       index_t set_index;
-      addr_t  read_addr;
-      logic   write;
-      addr_t  write_addr;
-      word_t  write_data;
-      word_t  read_data;
-      logic   read_error;
-      logic   read_corrected;
-      bit_t   read_bit_q;
-      word_t  forward_word_q;
-      logic   forward_q;
-      word_t  set_word_q;
+      addr_t read_addr;
+      logic write;
+      addr_t write_addr;
+      word_t write_data;
+      logic [BANKS-1:0] bank_write;
+      logic [BANKS-1:0] bank_set;
+      word_t [BANKS-1:0] bank_data;
+      logic [BANKS-1:0] bank_error;
+      word_t bank_bit_q;
+      logic [BANKS-1:0] bank_pick_q;
+      logic forward_q;
+      logic forward;
+      logic look_set_q;
+      logic [BANKS-1:0] look_pick_q;
+      word_t forward_word_q;
+      word_t set_word_q;
 
       assign read_index = bloom_hash(read_row_i, key_q[half][part]);
       assign set_index = bloom_hash(set_row_i, key_q[half][part]);
@@ -202,63 +211,98 @@ module rhm_remap_filter
       assign write_addr = sweeping ? sweep_addr_q : set_index[INDEX_W-1:BIT_W];
       assign write_data = sweeping ? '0 : (set_word_q | (word_t'(1) << set_index[BIT_W-1:0]));
 
-      rhm_ram_1r1w #(
-          .WIDTH(WORD_W),
-          .DEPTH(DEPTH)
-      ) u_ram (
-          .clk_i,
-          .rst_ni,
-          .re_i   (read_i || set_read_i),
-          .raddr_i(read_addr),
-          .rdata_o(read_data),
-          .rcorr_o(read_corrected),
-          .rerr_o (read_error),
-          .we_i   (write),
-          .waddr_i(write_addr),
-          .wdata_i(write_data),
-          .err_inject_i
-      );
+      // Word a is in RAM a mod 8. A sweep writes all eight at once, each
+      // eight times over.
+      for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+        logic read_corrected;
 
-      logic unused_corrected;
-      assign unused_corrected = read_corrected;
+        assign bank_write[bank] = sweeping ||
+            (write && write_addr[BANK_SEL_W-1:0] == BANK_SEL_W'(bank));
 
-      // A read of the word being written takes the written word, because the
-      // RAM returns an undefined word for a read and write of one address
+        rhm_ram_1r1w #(
+            .WIDTH(WORD_W),
+            .DEPTH(BANK_DEPTH)
+        ) u_ram (
+            .clk_i,
+            .rst_ni,
+            .re_i   (read_i || set_read_i),
+            .raddr_i(read_addr[ADDR_W-1:BANK_SEL_W]),
+            .rdata_o(bank_data[bank]),
+            .rcorr_o(read_corrected),
+            .rerr_o (bank_error[bank]),
+            .we_i   (bank_write[bank]),
+            .waddr_i(write_addr[ADDR_W-1:BANK_SEL_W]),
+            .wdata_i(write_data),
+            .err_inject_i
+        );
+
+        // The lookup's bit of this RAM's word, where a parity error reads as a
+        // set bit
+        assign bank_set[bank] = |(bank_data[bank] & bank_bit_q) || bank_error[bank];
+
+        logic unused_corrected;
+        assign unused_corrected = read_corrected;
+      end
+
+      // Selects of the read, as one-hot registers so that only AND-OR gates
+      // follow the RAMs. A read of the word being written takes the written
+      // word, because the RAM returns an undefined word for a read and write
+      // of one address.
+      assign forward = write && (sweeping ?
+          write_addr[ADDR_W-1:BANK_SEL_W] == read_addr[ADDR_W-1:BANK_SEL_W] :
+          write_addr == read_addr);
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           forward_q <= 1'b0;
           forward_word_q <= '0;
-          read_bit_q <= '0;
+          bank_bit_q <= '0;
+          bank_pick_q <= '0;
         end else if (read_i || set_read_i) begin
-          forward_q <= write && (write_addr == read_addr);
+          forward_q <= forward;
           forward_word_q <= write_data;
-          read_bit_q <= read_index[BIT_W-1:0];
+          bank_bit_q <= word_t'(1) << read_index[BIT_W-1:0];
+          bank_pick_q <= BANKS'(1) << read_addr[BANK_SEL_W-1:0];
+        end
+      end
+
+      // The lookup's own selects also carry a forwarded bit and a half being
+      // cleared, which reads as negative, so that the part's bit is one
+      // AND-OR of the RAMs' bits
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          look_set_q  <= 1'b0;
+          look_pick_q <= '0;
+        end else if (read_i) begin
+          look_set_q  <= !blank && forward && write_data[read_index[BIT_W-1:0]];
+          look_pick_q <= (blank || forward) ? '0 : BANKS'(1) << read_addr[BANK_SEL_W-1:0];
         end
       end
 
       // The word of a set, all ones after a parity error, so that a bad word
       // only adds false positives
-      always_ff @(posedge clk_i) begin
-        if (set_capture_q) begin
-          set_word_q <= forward_q ? forward_word_q : (read_error ? '1 : read_data);
+      word_t set_data;
+      logic  set_error;
+
+      always_comb begin
+        set_data  = '0;
+        set_error = 1'b0;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          set_data |= bank_pick_q[bank] ? bank_data[bank] : '0;
+          set_error |= bank_pick_q[bank] && bank_error[bank];
         end
       end
 
-      // A parity error reads as a set bit
-      assign part_bit[half][part] = forward_q ? forward_word_q[read_bit_q] :
-          (read_data[read_bit_q] || read_error);
-    end
-
-    // A half being cleared reads as negative
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        blank_q[half] <= 1'b1;
-      end else if (read_i) begin
-        blank_q[half] <= sweeping || (clear_start_i && (clear_half_i == 1'(half)));
+      always_ff @(posedge clk_i) begin
+        if (set_capture_q) begin
+          set_word_q <= forward_q ? forward_word_q : (set_error ? '1 : set_data);
+        end
       end
+
+      assign part_bit[half][part] = look_set_q || |(bank_set & look_pick_q);
     end
 
-    assign positive_o[half] = !blank_q[half] && part_bit[half][0] && part_bit[half][1];
+    assign positive_o[half] = part_bit[half][0] && part_bit[half][1];
   end
 
   assign clearing_o   = clearing_q;

@@ -26,8 +26,12 @@ module rhm_remap_park
     input row_t quar_base_i,
     input row_t table_base_i,
 
-    // Compare and park from S1
+    // Compare and park from S1. The compare is made a cycle ahead, with the
+    // row that S1 holds in the next cycle.
+    input  logic      cmp_valid_i,
     input  row_addr_t cmp_row_i,
+    input  logic      load_i,
+    input  row_addr_t load_row_i,
     output logic      cmp_hit_o,
     input  logic      push_i,
     input  req_t      push_req_i,
@@ -40,11 +44,14 @@ module rhm_remap_park
     input  req_t front_req_i,
     output logic front_ok_o,
 
-    // Held rows: the move's hold and the install being written
+    // Held rows: the move's hold and the install being written, and their
+    // rows in the next cycle
     input logic      hold_i,
     input row_addr_t hold_row_i,
     input logic      inst_hold_i,
     input row_addr_t inst_hold_row_i,
+    input row_addr_t hold_next_row_i,
+    input row_addr_t inst_next_row_i,
 
     // Translation given by an install
     input logic      inst_i,
@@ -113,20 +120,85 @@ module rhm_remap_park
   // Row compares
   logic [ENTRIES-1:0] match;
   logic [ENTRIES-1:0] hold_match;
+  logic [ENTRIES-1:0] hold_row_match;
+  logic [ENTRIES-1:0] inst_row_match;
   logic [ENTRIES-1:0] held;
   logic [ENTRIES-1:0] want_walk;
   logic [ENTRIES-1:0] can_release;
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_cmp
     assign match[entry] = valid_q[entry] && (row_q[entry] == cmp_row_i);
-    assign hold_match[entry] = hold_i && (row_q[entry] == hold_row_i);
-    assign held[entry] = hold_match[entry] || (inst_hold_i && (row_q[entry] == inst_hold_row_i));
+    assign hold_match[entry] = hold_i && hold_row_match[entry];
+    assign held[entry] = hold_match[entry] || (inst_hold_i && inst_row_match[entry]);
     assign want_walk[entry] = valid_q[entry] && !done_q[entry] && !busy_q[entry] && !held[entry];
     assign can_release[entry] = valid_q[entry] && done_q[entry] && !busy_q[entry] && !held[entry] &&
         (count_q[entry] != '0);
   end
 
-  assign cmp_hit_o = |match;
+  // S1's compare from registers, so that neither the request valid nor the
+  // push waits for it. The rows are compared a cycle ahead, against the
+  // entries' rows and against the rows that a push (S1's row) or a head push
+  // (the held row) would place in a free entry. The late accept only steers
+  // which row is compared, and the entries' valid bits of the next cycle
+  // tell which compare applies.
+  logic [ENTRIES-1:0] row_match_q;
+  logic [ENTRIES-1:0] valid_last_q;
+  logic new_match_q;
+  logic [ENTRIES-1:0] early_match;
+
+  // The held rows are compared a cycle ahead in the same way, so that the
+  // holds of the entries, and through them the releases and the head push,
+  // start from flops
+  logic [ENTRIES-1:0] hold_eq_q;
+  logic [ENTRIES-1:0] inst_eq_q;
+  logic hold_new_eq_q;
+  logic inst_new_eq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_eq_q     <= '0;
+      inst_eq_q     <= '0;
+      hold_new_eq_q <= 1'b0;
+      inst_new_eq_q <= 1'b0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        hold_eq_q[entry] <= row_q[entry] == hold_next_row_i;
+        inst_eq_q[entry] <= row_q[entry] == inst_next_row_i;
+      end
+      hold_new_eq_q <= push_i ? (cmp_row_i == hold_next_row_i) : (hold_row_i == hold_next_row_i);
+      inst_new_eq_q <= push_i ? (cmp_row_i == inst_next_row_i) : (hold_row_i == inst_next_row_i);
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_held_early
+    assign hold_row_match[entry] = valid_last_q[entry] ? hold_eq_q[entry] : hold_new_eq_q;
+    assign inst_row_match[entry] = valid_last_q[entry] ? inst_eq_q[entry] : inst_new_eq_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_match_q  <= '0;
+      valid_last_q <= '0;
+      new_match_q  <= 1'b0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        row_match_q[entry] <= load_i ? (row_q[entry] == load_row_i) : (row_q[entry] == cmp_row_i);
+      end
+      valid_last_q <= valid_q;
+      if (push_i) begin
+        new_match_q <= !load_i || (cmp_row_i == load_row_i);
+      end else begin
+        new_match_q <= load_i ? (hold_row_i == load_row_i) : (hold_row_i == cmp_row_i);
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_early
+    assign early_match[entry] = valid_q[entry] &&
+        (valid_last_q[entry] ? row_match_q[entry] : new_match_q);
+  end
+
+  assign cmp_hit_o = |early_match;
 
   // Lowest set bit of a vector
   function automatic index_t first_set(input logic [ENTRIES-1:0] vector);
@@ -144,7 +216,7 @@ module rhm_remap_park
   index_t push_idx;
   logic   full_match;
 
-  assign match_idx  = first_set(match);
+  assign match_idx  = first_set(early_match);
   assign free_idx   = first_set(~valid_q);
   assign push_idx   = cmp_hit_o ? match_idx : free_idx;
   assign full_match = cmp_hit_o && (count_q[match_idx] == FULL_COUNT);
@@ -177,25 +249,44 @@ module rhm_remap_park
   assign front_ok_o = hold_i && ((|hold_entry) ? (count_q[hold_idx] != FULL_COUNT) :
       (free_count >= (INDEX_W + 1)'(2)));
 
-  // Release of the lowest ready entry
-  index_t rel_idx;
-  req_t   rel_head;
+  // Release of the lowest ready entry, selected one-hot so that the release's
+  // fields need no index decode
+  logic [ENTRIES-1:0] rel_pick;
+  req_t rel_head;
+  row_addr_t rel_dest;
+  logic rel_error;
 
-  assign rel_idx = first_set(can_release);
+  always_comb begin
+    logic lower;
+    lower = 1'b0;
+    rel_head = '0;
+    rel_dest = '0;
+    rel_home_o = '0;
+    rel_error = 1'b0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      rel_pick[entry] = can_release[entry] && !lower;
+      lower |= can_release[entry];
+    end
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      rel_head |= rel_pick[entry] ? store_q[entry][head_q[entry]] : '0;
+      rel_dest |= rel_pick[entry] ? dest_q[entry] : '0;
+      rel_home_o |= rel_pick[entry] ? row_q[entry] : '0;
+      rel_error |= rel_pick[entry] && error_q[entry];
+    end
+  end
+
   assign rel_valid_o = |can_release;
-  assign rel_head = store_q[rel_idx][head_q[rel_idx]];
-  assign rel_home_o = row_q[rel_idx];
 
   always_comb begin
     rel_req_o = '{
-        rank: dest_q[rel_idx].rank,
-        bg: dest_q[rel_idx].bg,
-        ba: dest_q[rel_idx].ba,
-        row: dest_q[rel_idx].row,
+        rank: rel_dest.rank,
+        bg: rel_dest.bg,
+        ba: rel_dest.ba,
+        row: rel_dest.row,
         col: rel_head.col,
         tag: rel_head.tag,
         write: rel_head.write,
-        error: error_q[rel_idx]
+        error: rel_error
     };
   end
 
@@ -256,6 +347,7 @@ module rhm_remap_park
   index_t rsp_idx_q;
   crsp_status_e rsp_status_q;
   fpt_entry_t rsp_word_q;
+  row_addr_t rsp_row_q;
   index_t capture_idx;
   logic [PTR_PER_LINE_W-1:0] capture_pos;
 
@@ -274,6 +366,7 @@ module rhm_remap_park
   always_ff @(posedge clk_i) begin
     if (walk_rsp_valid_i) begin
       rsp_idx_q <= capture_idx;
+      rsp_row_q <= row_q[capture_idx];
       rsp_status_q <= walk_rsp_i.status;
       rsp_word_q <= fpt_entry_t'(walk_rsp_i.data[capture_pos*PTR_BITS+:PTR_BITS]);
     end
@@ -288,7 +381,9 @@ module rhm_remap_park
   logic eval_fatal;
   row_addr_t eval_dest;
 
-  assign eval_row = row_q[rsp_idx_q];
+  // The row is taken with the response, so that the repair's line adds
+  // start from a flop. A busy entry keeps its row.
+  assign eval_row = rsp_row_q;
   assign eval_discard = discard_q[rsp_idx_q];
   assign eval_mirror = mirror_q[rsp_idx_q];
   assign eval_good = ((rsp_status_q == CRSP_OK) || (rsp_status_q == CRSP_CORRECTED)) &&
@@ -359,7 +454,7 @@ module rhm_remap_park
         busy_d[entry] = 1'b1;
       end
 
-      if (rel_take_i && (rel_idx == index_t'(entry))) begin
+      if (rel_take_i && rel_pick[entry]) begin
         head_d[entry]  = head_q[entry] + ptr_t'(1);
         count_d[entry] = count_d[entry] - count_t'(1);
       end
@@ -511,9 +606,17 @@ module rhm_remap_park
   `RHM_ASSERT_HANDSHAKE(Repair, repair_valid_o, repair_ready_i, repair_o)
   `RHM_ASSERT_IMPLY(RepairNeverDropped, repair_push, repair_push_ok)
   `RHM_ASSERT_IMPLY(PushHasRoom, push_i, push_ok_o)
+  `RHM_ASSERT_IMPLY(EarlyMatch, cmp_valid_i, early_match == match)
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_held_check
+    `RHM_ASSERT_IMPLY(HoldRowEarly, valid_q[entry] && hold_i,
+                      hold_row_match[entry] == (row_q[entry] == hold_row_i))
+    `RHM_ASSERT_IMPLY(InstRowEarly, valid_q[entry] && inst_hold_i,
+                      inst_row_match[entry] == (row_q[entry] == inst_hold_row_i))
+  end
   `RHM_ASSERT_IMPLY(FrontHasRoom, front_i, front_ok_o)
   `RHM_ASSERT_IMPLY(OnePushPerCycle, front_i, !push_i && !rel_take_i)
   `RHM_ASSERT_IMPLY(RspTagInRange, walk_rsp_valid_i, 32'(walk_rsp_i.ctag) < ENTRIES)
+  `RHM_ASSERT_IMPLY(RspRowKept, rsp_valid_q, rsp_row_q == row_q[rsp_idx_q])
   `RHM_ASSERT_IMPLY(RspToBusyEntry, walk_rsp_valid_i, busy_q[capture_idx] && valid_q[capture_idx])
   `RHM_ASSERT_IMPLY(ReleaseReady, rel_take_i, rel_valid_o)
   `RHM_ASSERT_ONEHOT0(OneEntryPerRow, match)
