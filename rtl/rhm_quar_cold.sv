@@ -54,11 +54,17 @@ module rhm_quar_cold
   assign last_row = next_bank_q == bank_t'(NUM_BANKS - 1) &&
       next_row_q == phase_row_t'((phase_q ? RPT_ROWS : FPT_ROWS) - 1);
 
-  // Row slots
+  row_t next_dram_row;
+
+  assign next_dram_row = table_base_i + row_t'(phase_q ? RPT_ROW_OFFSET : FPT_ROW_OFFSET) +
+      row_t'(next_row_q);
+
+  // Row slots, each with its DRAM row formed as it is taken
   logic [1:0] slot_valid_q;
-  phase_row_t [1:0] slot_row_q;
+  row_t [1:0] slot_row_q;
   bank_t [1:0] slot_bank_q;
   lines_t [1:0] failed_q;
+  logic [1:0] failed_clear_q;
   logic [1:0] failed_any_q;
   try_t [1:0] tries_q;
   out_t [1:0] out_q;
@@ -158,12 +164,7 @@ module rhm_quar_cold
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_addr_q <= line_addr_t'({
-        slot_bank_q[active_q],
-        table_base_i + row_t'(phase_q ? RPT_ROW_OFFSET : FPT_ROW_OFFSET) +
-            row_t'(slot_row_q[active_q]),
-        pick
-      });
+      req_addr_q <= line_addr_t'({slot_bank_q[active_q], slot_row_q[active_q], pick});
     end
   end
 
@@ -214,30 +215,31 @@ module rhm_quar_cold
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q    <= 1'b0;
-      phase_q      <= 1'b0;
-      next_row_q   <= '0;
-      next_bank_q  <= '0;
-      rows_done_q  <= 1'b0;
-      done_o       <= 1'b0;
-      loss_o       <= 1'b0;
-      slot_valid_q <= '0;
-      slot_row_q   <= '0;
-      slot_bank_q  <= '0;
-      failed_q     <= '0;
-      failed_any_q <= '0;
-      tries_q      <= '0;
-      out_q        <= '0;
-      burst_q      <= 1'b0;
-      active_q     <= 1'b0;
-      todo_q       <= '0;
-      first_q      <= 1'b0;
-      req_full_q   <= 1'b0;
-      req_first_q  <= 1'b0;
-      req_col_q    <= '0;
-      busy_q       <= '0;
-      owner_q      <= '0;
-      high_q       <= '0;
+      running_q      <= 1'b0;
+      phase_q        <= 1'b0;
+      next_row_q     <= '0;
+      next_bank_q    <= '0;
+      rows_done_q    <= 1'b0;
+      done_o         <= 1'b0;
+      loss_o         <= 1'b0;
+      slot_valid_q   <= '0;
+      slot_row_q     <= '0;
+      slot_bank_q    <= '0;
+      failed_q       <= '0;
+      failed_clear_q <= '0;
+      failed_any_q   <= '0;
+      tries_q        <= '0;
+      out_q          <= '0;
+      burst_q        <= 1'b0;
+      active_q       <= 1'b0;
+      todo_q         <= '0;
+      first_q        <= 1'b0;
+      req_full_q     <= 1'b0;
+      req_first_q    <= 1'b0;
+      req_col_q      <= '0;
+      busy_q         <= '0;
+      owner_q        <= '0;
+      high_q         <= '0;
     end else begin
       done_o <= phase_end && phase_q;
       loss_o <= slot_lost != '0;
@@ -259,7 +261,6 @@ module rhm_quar_cold
       for (int slot = 0; slot < 2; slot++) begin
         if (slot_end[slot]) begin
           slot_valid_q[slot] <= 1'b0;
-          failed_q[slot]     <= '0;
           failed_any_q[slot] <= 1'b0;
         end
       end
@@ -270,7 +271,6 @@ module rhm_quar_cold
         first_q                  <= 1'b1;
         active_q                 <= retry_pick;
         todo_q                   <= failed_q[retry_pick];
-        failed_q[retry_pick]     <= '0;
         failed_any_q[retry_pick] <= 1'b0;
         tries_q[retry_pick]      <= tries_q[retry_pick] + 1'b1;
       end else if (start_row) begin
@@ -279,7 +279,7 @@ module rhm_quar_cold
         active_q                <= free_pick;
         todo_q                  <= '1;
         slot_valid_q[free_pick] <= 1'b1;
-        slot_row_q[free_pick]   <= next_row_q;
+        slot_row_q[free_pick]   <= next_dram_row;
         slot_bank_q[free_pick]  <= next_bank_q;
         tries_q[free_pick]      <= '0;
         if (last_row) begin
@@ -315,6 +315,16 @@ module rhm_quar_cold
       if (answer) begin
         busy_q[rsp_i.ctag] <= 1'b0;
       end
+      // A slot's failed lines are cleared in the cycle after it ends or
+      // retries, from a register, because the clear drives every line flag
+      // of the slot. Nothing of the slot is outstanding then, so no time-out
+      // can meet the clear.
+      for (int slot = 0; slot < 2; slot++) begin
+        failed_clear_q[slot] <= slot_end[slot] || (start_retry && retry_pick == slot[0]);
+        if (failed_clear_q[slot]) begin
+          failed_q[slot] <= '0;
+        end
+      end
       if (timeout) begin
         failed_q[answer_slot][answer_col] <= 1'b1;
         failed_any_q[answer_slot]         <= 1'b1;
@@ -333,16 +343,13 @@ module rhm_quar_cold
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_IMPLY(answer_outstanding, answer, busy_q[rsp_i.ctag])
   `RHM_ASSERT_IMPLY(answer_slot_valid, answer, slot_valid_q[answer_slot])
+  `RHM_ASSERT_IMPLY(clear_not_answered, timeout, !failed_clear_q[answer_slot])
   `RHM_ASSERT_IMPLY(start_idle, start_i, !running_q)
   `RHM_ASSERT_IMPLY(send_in_burst, send, burst_q)
   `RHM_ASSERT(outstanding_in_ctags, 32'(out_q[0]) + 32'(out_q[1]) <= CTAGS)
   `RHM_ASSERT(req_valid_current, req_valid_q == (req_full_q && !busy_q[ctag_t'(req_col_q)]))
-  `RHM_ASSERT_IMPLY(req_addr_current, req_full_q,
-                    req_addr_q == line_addr_t'({
-                      slot_bank_q[active_q],
-                      table_base_i + row_t'(phase_q ? RPT_ROW_OFFSET : FPT_ROW_OFFSET) +
-                          row_t'(slot_row_q[active_q]),
-                      req_col_q
-                    }))
+  `RHM_ASSERT_IMPLY(
+      req_addr_current, req_full_q,
+      req_addr_q == line_addr_t'({slot_bank_q[active_q], slot_row_q[active_q], req_col_q}))
 
 endmodule
