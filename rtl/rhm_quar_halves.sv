@@ -157,6 +157,25 @@ module rhm_quar_halves
   end
 
   // Half states, slot counters and occupancy
+  logic [1:0] occupied_up;
+  logic [1:0] occupied_down;
+  slot_cnt_t [1:0] occupied_step;
+  slot_cnt_t [1:0] occupied_step_q;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      occupied_up[half]   = move_done_i && move_into_i && slot_half(move_dst_i) == half[0];
+      occupied_down[half] = move_done_i && move_from_i && slot_half(move_src_i) == half[0];
+      if (occupied_up[half] == occupied_down[half]) begin
+        occupied_step[half] = '0;
+      end else if (occupied_up[half]) begin
+        occupied_step[half] = slot_cnt_t'(1);
+      end else begin
+        occupied_step[half] = '1;
+      end
+    end
+  end
+
   always_comb begin
     half_d = half_q;
     alloc_d = alloc_q;
@@ -179,14 +198,10 @@ module rhm_quar_halves
       slot_d[cur]  = slot_q[cur] + 1'b1;
     end
 
-    // Occupancy follows the install of a move that completed
-    if (move_done_i) begin
-      if (move_into_i) begin
-        occupied_d[slot_half(move_dst_i)] = occupied_d[slot_half(move_dst_i)] + 1'b1;
-      end
-      if (move_from_i) begin
-        occupied_d[slot_half(move_src_i)] = occupied_d[slot_half(move_src_i)] - 1'b1;
-      end
+    // Occupancy follows the install of a move that completed, one cycle
+    // later, with one add per half
+    for (int half = 0; half < 2; half++) begin
+      occupied_d[half] = occupied_q[half] + occupied_step_q[half];
     end
 
     if (drain_end_i) begin
@@ -232,15 +247,17 @@ module rhm_quar_halves
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_q     <= {HALF_WAIT, HALF_WAIT};
-      alloc_q    <= '0;
-      occupied_q <= '0;
-      slot_q     <= {half_base(1'b1), half_base(1'b0)};
+      half_q          <= {HALF_WAIT, HALF_WAIT};
+      alloc_q         <= '0;
+      occupied_q      <= '0;
+      occupied_step_q <= '0;
+      slot_q          <= {half_base(1'b1), half_base(1'b0)};
     end else begin
-      half_q     <= half_d;
-      alloc_q    <= alloc_d;
-      occupied_q <= occupied_d;
-      slot_q     <= slot_d;
+      half_q          <= half_d;
+      alloc_q         <= alloc_d;
+      occupied_q      <= occupied_d;
+      occupied_step_q <= occupied_step;
+      slot_q          <= slot_d;
     end
   end
 
@@ -265,6 +282,7 @@ module rhm_quar_halves
       slot_follows_count,
       slot_q[0] == slot_t'(alloc_q[0]) && slot_q[1] == slot_t'(alloc_q[1]) + slot_t'(SLOTS_PER_HALF))
   `RHM_ASSERT_IMPLY(allocate_allowed, allocate_i, move_ok_o)
+  `RHM_ASSERT_IMPLY(drain_end_settled, drain_end_i || start_done_i, occupied_step_q == '0)
   `RHM_ASSERT_IMPLY(clear_done_sent, clear_done_i, clear_sent_q)
 
 endmodule
