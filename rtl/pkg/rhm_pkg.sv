@@ -202,7 +202,6 @@ package rhm_pkg;
 
   // Decrement from dispatch back to the tracker
   typedef struct packed {
-    job_id_t id;
     bank_t bank;
     row_t row;
     count_t amount;
