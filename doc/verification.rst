@@ -1111,6 +1111,13 @@ run are the longest path, at about 10 minutes of the 15 to 20 that we
 expect. These are estimates from CPU time on a loaded machine, not a run of
 ``make ci``.
 
+``.ci/run`` on a clean clone of commit 38a60fe, on 8 cores with nothing else
+running, passed in 15 minutes 2 seconds and 7,105 CPU-seconds (6,810 user,
+295 system): 232 tests passed and 2 known failures, 5 proofs proved, 28
+mutants killed and 2 waived, 97.5% of lines and 94.8% of branches, and all
+114 cover points. At full use of 2 cores that CPU time is at least 60
+minutes. The time on 2 cores was not measured.
+
 What is left to cut is the second simulator, which runs most tests. Each of
 its runs keeps two threads busy although it is given one, and a run held to
 one core took a quarter less CPU time. The -O0 compile of the testbench's
