@@ -2,7 +2,10 @@ rhm_regs: registers
 ===================
 
 rhm_regs is an APB4 slave on the block clock. Software sets the static
-configuration while the block is disabled, then sets ``CTRL.ENABLE``.
+configuration after a reset, before the first write of 1 to ``CTRL.ENABLE``.
+The register file also takes static writes after the block has been disabled
+again, but work of the earlier enable may still be running on the old values,
+so the block's behaviour after such a write is free.
 Thresholds can be changed at any time. They are written to shadow registers
 and take effect together at the next epoch boundary. The block also keeps an
 interrupt status, a saturating counter per statistic and a log of hot-row
@@ -29,8 +32,10 @@ them in its last cycle.
 
 ``PSTRB`` selects the bytes that a write changes. A register's checks apply to
 its value after the merge, so a partial write is refused if the merged value
-is illegal. ``PPROT`` is accepted and ignored, so every register can be
-reached with any protection attributes.
+is illegal. A write with a bit set outside the fields fails for ``T_RH``,
+``SLACK``, ``T_G``, ``N_PRO``, ``BLAST``, ``REFS_PER_EPOCH`` and ``TREFI``,
+and every other register drops such bits. ``PPROT`` is accepted and ignored,
+so every register can be reached with any protection attributes.
 
 A transfer fails with ``PSLVERR`` and changes nothing when:
 
@@ -43,7 +48,9 @@ Register map
 ------------
 
 Offsets are in bytes. "RW" registers read back what was written, masked to
-their fields. Reset values are those of the full configuration.
+their fields. Reset values are those of the full configuration. In the
+reduced configuration ``HWCFG`` resets to 0x0003030D, ``TABLE_BASE`` to
+0x1F80 and ``QUAR_BASE`` to 0x1F40, and the others as in the table.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +82,12 @@ their fields. Reset values are those of the full configuration.
      - W once
      - 0
      - writing 1 to [0] pulses ``cold_boot_exit_o`` for one cycle and sets
-       [0]; a later write of 1 to [0] fails; writing 0 does nothing
+       [0], and a later write of 1 to [0] fails. Writing 0, or a write that
+       does not strobe byte 0, completes and changes nothing, also once [0]
+       is set. Software writes 1 only after a power-up of the DRAM, while no
+       row has been activated in the current refresh window, and never after
+       a reset of the block alone, because the block cannot tell the two
+       apart and the exit would drop every count that fail-safe mode covers.
    * - 0x010
      - ``T_RH``
      - shadow
@@ -208,9 +220,11 @@ their fields. Reset values are those of the full configuration.
      - ``SWZ_PERM``
      - static
      - identity
-     - rank ``r``, word ``w`` (0 to 4): permutation index ``i = 4 w + b``
-       in byte ``b`` bits [4:0], each below ``ROW_W`` and on the same side
-       of ``TABLE_IDX_W`` as ``i``
+     - rank ``r``, word ``w`` for ``4 w`` below ``ROW_W`` (0 to 4 at full
+       size, 0 to 3 reduced): permutation index ``i = 4 w + b`` in byte
+       ``b`` bits [4:0], each below ``ROW_W`` and on the same side of
+       ``TABLE_IDX_W`` as ``i``. Bytes of positions at or above ``ROW_W``
+       read 0 and ignore writes.
    * - 0x098 + 0x20 r
      - ``SWZ_XOR``
      - static
@@ -281,7 +295,7 @@ values. A write there is checked as in the full build, with the same
 against each other, so software that raises both writes ``RAAMMT`` first, and
 software that lowers both writes ``RAAIMT`` first. The value checks look at
 the field bits only, so a write of 0x10000 to ``PRAC_STUCK`` fails as a write
-of 0 does. Bits outside the fields are dropped.
+of 0 does.
 
 Thresholds
 ----------
@@ -329,6 +343,15 @@ cycle.
 For example, a write of 1 to bit ``RAMI_RCC`` while the RCC is idle marks
 the next word written in each of the RCC's way RAMs, whenever that write
 comes.
+
+The RAM wrappers are ``rhm_ram_1r1w``, with a read port and a write port, and
+the single-port ``rhm_ram_1p``, which takes one read or write per cycle
+(``req_i``, with ``we_i`` for a write). A read's ``rdata_o``, ``rcorr_o`` and
+``rerr_o`` are valid in the cycle after its request and hold until the next
+read. With ``ECC`` 0 a word has one parity bit, a read of a word with bad
+parity raises ``rerr_o``, and ``rcorr_o`` stays low. With ``ECC`` 1 a read
+raises ``rcorr_o`` for a corrected word and ``rerr_o`` for an uncorrectable
+one. A wrapper does not write a corrected word back.
 
 Interrupt
 ---------

@@ -19,6 +19,8 @@
 #define RHM_CTRL                  0x008u
 #define RHM_CTRL_ENABLE           (1u << 0)
 #define RHM_CTRL_RESET            0x00000000u
+/* Cold-boot exit: write 1 only after a DRAM power-up, before any ACT in the
+   current refresh window, never after a reset of the block alone */
 #define RHM_COLD_BOOT             0x00Cu
 #define RHM_COLD_BOOT_EXIT        (1u << 0)
 
