@@ -306,7 +306,9 @@ The front end must keep these rules:
    every request-path transfer to that row that it accepted before the first
    request of the burst. ``act_allow_o`` does not gate that ACT. This keeps a
    copy from waiting behind a demand write that is held back by
-   ``act_allow_o``.
+   ``act_allow_o``. A reset of the block ends any row burst it left open:
+   the front end performs the requests of the burst it accepted, closes the
+   row, and only then raises ``meta_idle_i``.
 3. An access that activates a row reports that ACT on the observed stream
    with source metadata at least 4 cycles before its response.
 4. Every response carries the tag of an outstanding request. The block drops
@@ -332,9 +334,12 @@ walk, together with every later request to that row, while requests to other
 rows pass. ``req_ready_o`` may also fall for a few cycles while a Bloom
 filter is cleared, so that no request overtakes an earlier one to its row (the
 quarantine specification gives the rule). A request to a row of the reserved
-region leaves with ``error``
-set and is not translated. A request whose translation failed in both copies
-of a pointer table also leaves with ``error`` set.
+region leaves with ``error`` set and is not translated. The region is rows
+``QUAR_BASE`` to ``QUAR_BASE + 2 x QUAR_ROWS_PER_HALF - 1``
+(``QUAR_ROWS_PER_HALF`` is 640 at full size and 32 reduced) and
+``TABLE_BASE`` to ``TABLE_BASE + TABLE_ROWS - 1`` of every bank. A request
+whose translation failed in both copies of a pointer table also leaves with
+``error`` set.
 
 A row that is being moved closes the request path when it is hammered. Its
 requests wait in a queue of four places (rhm_remap specification, Hold of a

@@ -71,7 +71,8 @@ A request accepted in cycle t goes through the following stages.
      - input
      - The row is hashed with the keys of both halves, and the four filter
        parts and the pointer cache are read. The row is compared with the
-       reserved region.
+       reserved region, both quarantine halves and the ``TABLE_ROWS`` table
+       rows (interface specification, Request path).
    * - t+1
      - S1
      - The filter bits and the cache entry arrive. The row is compared with
