@@ -130,6 +130,34 @@ holds slots ``[0, SLOTS_PER_HALF)`` and half 1 the rest. In the full
 configuration a half is 640 rows in each of the 64 banks, 40,960 slots, and
 in the reduced one 32 rows in each of 8 banks, 256 slots.
 
+The tables lie in the table region of every bank in this order, with the
+rest of its ``TABLE_ROWS`` rows unused:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Rows from ``table_base``, full
+     - Rows from ``table_base``, reduced
+   * - RCT
+     - 0 to 15
+     - 0
+   * - FPT
+     - 16 to 79
+     - 1 to 4
+   * - FPT mirror
+     - 80 to 143
+     - 5 to 8
+   * - RPT
+     - 144
+     - 9
+   * - RPT mirror
+     - 145
+     - 10
+
+FPT[X] of row r is in row ``r / 2048`` of its table, column ``(r / 16) mod
+128``, and RPT[s] is in column ``s / (16 x NUM_BANKS)`` of the RPT row.
+
 .. list-table::
    :header-rows: 1
 
