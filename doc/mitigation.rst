@@ -146,8 +146,9 @@ A dispatch, in one clock edge:
   update stage in the next cycle if it is of that bank, otherwise a removal
   that takes the update stage in the cycle after, while the first register
   waits,
-* pulses ``log_valid_o`` in the next cycle (``LOG_MIT_PRO`` or
-  ``LOG_MIT_VREF``) and ``STAT_MIT_PRO`` or ``STAT_MIT_VREF``.
+* pulses ``log_valid_o`` in the next cycle (``LOG_MIT_QUAR`` for a due job
+  that the quarantine takes, else ``LOG_MIT_PRO`` or ``LOG_MIT_VREF``) and
+  ``STAT_MIT_QUAR``, ``STAT_MIT_PRO`` or ``STAT_MIT_VREF`` to match.
 
 A job leaves the table in the cycle after ``vref_done_valid_i`` names its id,
 because retirements are registered on arrival. The bank counts as busy for
