@@ -35,9 +35,11 @@ level, while ``ALERT_EN`` is set, starts a back-off and pulses
 ``STAT_ALERT``. ACTs stay allowed for ``PRAC_WINDOW`` cycles, then
 ``act_stop_o`` rises on every bank of every rank, because one alert pin serves
 both ranks. At the same time the block queues ``n`` RFMab for each rank, where
-``n`` is 1, 2 or 4 from ``PRAC_CTRL.RFM_PER_ALERT``. A rank is released, and
-its banks' stop falls, once ``n`` RFMab of that rank have been observed since
-the stop rose. RFMabs that the scheduler issues on its own count too, and the
+``n`` is 1, 2 or 4 from ``PRAC_CTRL.RFM_PER_ALERT``. A rank is released
+once ``n`` RFMab of that rank have been observed, counting those on the
+``obs_i`` port of ``rhm_top`` from three cycles before ``act_stop_o`` rises,
+and its banks' stop falls four cycles after the last of them is on that port.
+RFMabs that the scheduler issues on its own count too, and the
 block then injects only as many as the rank still owes. The back-off ends
 when both ranks are released.
 
@@ -49,7 +51,8 @@ after the alert. ``W`` is therefore tABO_ACT in cycles less 6, and the reset
 value 102 gives the 180 ns of tABO_ACT at 600 MHz (108 cycles). For example,
 with ``W = 20`` and two RFMs per alert, an alert at cycle 0 raises
 ``act_stop_o`` at cycle 24, four RFMab are injected, and a rank's banks are
-released three cycles after its second RFMab is on the block's ``obs_i``.
+released four cycles after its second RFMab is on the ``obs_i`` port of
+``rhm_top``.
 
 The block watches the alert only while ``CTRL.ENABLE`` and ``ALERT_EN`` are
 both set, and the level seen before that does not count. An alert that is
@@ -62,8 +65,10 @@ shows both bits set, and ``act_stop_o`` rises on the ``W + 3``\ th clock edge
 after ``cfg_i`` shows them.
 
 A rising edge during a back-off is kept and starts another back-off as soon
-as the current one ends. The level itself is not a request, so an alert that
-is still high after its RFMs causes no further back-off.
+as the current one ends. Several edges during one back-off start one further
+back-off, and ``STAT_ALERT`` pulses for each of them. The level itself is not
+a request, so an alert that is still high after its RFMs causes no further
+back-off.
 
 An alert that stays high for ``PRAC_STUCK + 1`` cycles of the synchronized
 level is reported once with ``ERR_ALERT_STUCK``, and again only after it has
@@ -127,8 +132,9 @@ first. From the second
 rising clock edge after ``cfg_i`` shows ``ENABLE`` and ``RAA_EN``,
 ``act_stop_o`` is high on every bank, and the block injects one RFMab to each
 rank at once. A rank's banks are released three cycles after its RFMab is on
-``obs_i``, so the stop lasts as long as the scheduler takes to precharge the
-rank and issue the RFMab, plus about six cycles. A bank whose count after the
+the ``obs_i`` port of ``rhm_top``, so the stop lasts as long as the
+scheduler takes to precharge the rank and issue the RFMab, plus about six
+cycles. A bank whose count after the
 credit is still at the stop level (only when ``RAAMMT - RAAIMT`` plus its ACTs
 since the reset reaches it) stays stopped for further RFMs. A reset does not
 change what ``RAA_EN`` off means: the block then stops nothing.
