@@ -4,7 +4,9 @@ rhm_regs: registers
 rhm_regs is an APB4 slave on the block clock. Software sets the static
 configuration while the block is disabled, then sets ``CTRL.ENABLE``.
 Thresholds can be changed at any time. They are written to shadow registers
-and take effect together at the next epoch boundary. The block also keeps an
+and take effect together at the next epoch boundary, except that the values
+written before the first enable after a reset take effect at that enable. The
+block also keeps an
 interrupt status, a saturating counter per statistic and a log of hot-row
 events. ``sw/rhm_regs.h`` gives the offsets, fields and reset values of the
 full configuration.
@@ -286,16 +288,22 @@ of 0 does. Bits outside the fields are dropped.
 Thresholds
 ----------
 
-``thr_o`` changes only on the clock edge where ``epoch_i.boundary`` is high.
-It then loads, from the shadow values of that cycle:
+From reset until the first cycle in which ``CTRL.ENABLE`` is 1, ``thr_o``
+follows the shadow values. It loads them on every clock edge, including the
+edge that sets ``CTRL.ENABLE``, so the values written before the first enable
+after a reset take effect at that enable. The tracker ignores ACTs while the
+block is disabled, and the first epoch has no earlier thresholds to keep. From
+then on ``thr_o`` changes only on the clock edge where ``epoch_i.boundary`` is
+high, also after software clears ``CTRL.ENABLE`` again. A load takes, from the
+shadow values of that cycle:
 
 - ``t_rh = T_RH`` and ``slack = SLACK``;
 - ``t_h = T_RH / 2 - SLACK`` (``T_RH / 2`` rounds down);
 - ``t_g = min(T_G, t_h - 1)``;
 - ``n_pro = N_PRO`` and ``blast2 = (BLAST == 2)``.
 
-A shadow write whose completing cycle is the boundary cycle itself is applied
-at the following boundary. Note that ``N_PRO`` does not follow ``T_RH``. Its
+Once the block has been enabled, a shadow write whose completing cycle is the
+boundary cycle itself is applied at the following boundary. Note that ``N_PRO`` does not follow ``T_RH``. Its
 reset value is half the reset ``t_h`` and software sets it again after
 changing the thresholds. For example, with ``T_RH = 200``, ``SLACK = 10`` and
 ``T_G = 200``, the boundary loads ``t_h = 90`` and ``t_g = 89``. The checks
@@ -367,7 +375,8 @@ Outputs
    * - Port
      - Timing
    * - ``thr_o``
-     - register, loaded at the epoch boundary edge
+     - register, loaded at the epoch boundary edge, and on every edge until
+       the first cycle with ``CTRL.ENABLE`` set after a reset
    * - ``cfg_o``, ``quar_cfg_o``, ``prac_cfg_o``
      - registers, from the edge that completes the write
    * - ``cold_boot_exit_o``, ``ram_inject_o``
