@@ -4,9 +4,10 @@
 // The first access cycle decodes them, checks a write and registers the read
 // data and PSLVERR, and the second completes with PRDATA from a flop, so every
 // transfer has one wait state. Thresholds are written to shadow registers and
-// reach thr_o on the clock edge where epoch_i.boundary is high. Static
-// registers refuse writes while CTRL.ENABLE is set. The quarantine and PRAC
-// registers keep their reset values in a build without the feature.
+// reach thr_o on the clock edge where epoch_i.boundary is high, and on every
+// edge until the block is first enabled after reset. Static registers refuse
+// writes while CTRL.ENABLE is set. The quarantine and PRAC registers keep
+// their reset values in a build without the feature.
 `include "rhm_assert.svh"
 
 module rhm_regs
@@ -50,6 +51,7 @@ module rhm_regs
   localparam int unsigned STRB_W = APB_DATA_W / 8;
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
   localparam int unsigned IDX_W = $bits(bit_idx_t);
+  localparam int unsigned PERM_FIELD_W = 5;
   localparam int unsigned PERM_PER_WORD = 4;
   localparam int unsigned PERM_WORDS = (ROW_W + PERM_PER_WORD - 1) / PERM_PER_WORD;
   localparam int unsigned LOG_DEPTH = 16;
@@ -134,6 +136,8 @@ module rhm_regs
 
   // Registers
   logic enable_q;
+  logic thr_follow_q;
+  logic thr_follow;
   logic swizzle_ok_q;
   logic cold_done_q;
   logic cold_pulse_q;
@@ -388,12 +392,14 @@ module rhm_regs
               for (int unsigned lane = 0; lane < PERM_PER_WORD; lane++) begin
                 if (index * PERM_PER_WORD + lane < ROW_W) begin
                   rdata_d[8*lane+:IDX_W] = swizzle_q[rank].perm[index*PERM_PER_WORD+lane];
-                  merged[8*lane+:IDX_W] =
-                      strobe_q[lane] ? wdata_q[8*lane+:IDX_W] : rdata_d[8*lane+:IDX_W];
+                  // Check the whole field, which is wider than an index in
+                  // the reduced size, so that no high index wraps into range
+                  merged[8*lane+:PERM_FIELD_W] = strobe_q[lane] ?
+                      wdata_q[8*lane+:PERM_FIELD_W] : rdata_d[8*lane+:PERM_FIELD_W];
                   // The low physical bits, which number the table's rows,
                   // take low logical bits and the others the rest
-                  if ((32'(merged[8*lane+:IDX_W]) >= ROW_W) ||
-                      ((32'(merged[8*lane+:IDX_W]) < TABLE_IDX_W) !=
+                  if ((32'(merged[8*lane+:PERM_FIELD_W]) >= ROW_W) ||
+                      ((32'(merged[8*lane+:PERM_FIELD_W]) < TABLE_IDX_W) !=
                        (index * PERM_PER_WORD + lane < TABLE_IDX_W))) begin
                     value_ok = 1'b0;
                   end
@@ -578,7 +584,19 @@ module rhm_regs
   assign quar_cfg_o = quar_cfg;
   assign prac_cfg_o = prac_cfg;
 
-  // Active thresholds, loaded from the shadows at the epoch boundary
+  // Active thresholds, loaded from the shadows at the epoch boundary. Until
+  // the first enable after reset they follow the shadows, because the tracker
+  // has counted nothing yet and the reset values would hold for a whole epoch.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thr_follow_q <= 1'b1;
+    end else if (enable_q) begin
+      thr_follow_q <= 1'b0;
+    end
+  end
+
+  assign thr_follow = thr_follow_q && !enable_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       thr_q <= '{
@@ -589,7 +607,7 @@ module rhm_regs
           n_pro: N_PRO_RESET,
           blast2: 1'b1
       };
-    end else if (epoch_i.boundary) begin
+    end else if (epoch_i.boundary || thr_follow) begin
       thr_q <= thresholds(t_rh_q, slack_q, t_g_q, n_pro_q, blast_q == 2'd2);
     end
   end
@@ -702,7 +720,7 @@ module rhm_regs
   `RHM_ASSERT(PenableAfterSetup, (psel_i && !penable_i) |=> (psel_i && penable_i))
   `RHM_ASSERT(AccessHeld, (psel_i && penable_i && !pready_o) |=> (psel_i && penable_i && $stable
                           (paddr_i) && $stable(pwrite_i)))
-  `RHM_ASSERT(ThrOnlyAtBoundary, !epoch_i.boundary |=> $stable(thr_o))
+  `RHM_ASSERT(ThrOnlyAtBoundary, !(epoch_i.boundary || thr_follow) |=> $stable(thr_o))
   `RHM_ASSERT(StaticWhileEnabled, enable_q |=> $stable(static_fields))
   `RHM_ASSERT(ThresholdsSafe, (thr_q.t_h >= count_t'(2)) && (thr_q.t_g < thr_q.t_h))
   `RHM_ASSERT_IMPLY(ColdBootDone, cold_pulse_q, cold_done_q)

@@ -13,6 +13,7 @@ module tb_rhm_regs;
 
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned IDX_W = $bits(bit_idx_t);
+  localparam int unsigned PERM_FIELD_W = 5;
   localparam int unsigned PERM_WORDS = (ROW_W + 3) / 4;
 
   typedef enum int {
@@ -94,6 +95,7 @@ module tb_rhm_regs;
   // Model state
   logic [31:0] value[int unsigned];
   thr_t m_thr;
+  logic m_thr_follow;
   logic m_cold_done;
   logic m_cold_pulse;
   logic [31:0] m_inject;
@@ -242,6 +244,7 @@ module tb_rhm_regs;
   task automatic model_reset();
     foreach (regs[index]) value[regs[index].addr] = reset_value[regs[index].addr];
     m_thr = compute_thr();
+    m_thr_follow = 1;
     m_cold_done = 0;
     m_cold_pulse = 0;
     m_inject = 0;
@@ -341,7 +344,7 @@ module tb_rhm_regs;
         int unsigned position;
         int unsigned source;
         position = 4 * ((entry.addr % 'h20) / 4) + lane;
-        source = (merged >> (8 * lane)) & field_mask(IDX_W);
+        source   = (merged >> (8 * lane)) & field_mask(PERM_FIELD_W);
         if (entry.mask[8*lane] && (source >= ROW_W || ((source < TABLE_IDX_W) != (position < TABLE_IDX_W)))) begin
           error = 1;
         end
@@ -440,6 +443,7 @@ module tb_rhm_regs;
       logic [NUM_ERR-1:0] status_before;
       logic [NUM_ERR-1:0] enable_before;
       thr_t thr_next;
+      bit thr_follow;
       logic [31:0] stat_before[NUM_STAT];
       bit log_pop;
       bit log_full;
@@ -466,6 +470,8 @@ module tb_rhm_regs;
       status_before = m_status;
       enable_before = value['h104][NUM_ERR-1:0];
       thr_next = compute_thr();
+      thr_follow = m_thr_follow && !value['h008][0];
+      if (value['h008][0]) m_thr_follow = 0;
       stat_before = m_stat;
       m_cold_pulse = 0;
       m_inject = 0;
@@ -550,11 +556,10 @@ module tb_rhm_regs;
         end
       end
 
-      // Thresholds from the shadows of this cycle
-      if (epoch.boundary) begin
-        m_thr = thr_next;
-        boundaries++;
-      end
+      // Thresholds from the shadows of this cycle, at a boundary or on
+      // every edge until the first enabled cycle after reset
+      if (epoch.boundary || thr_follow) m_thr = thr_next;
+      boundaries += epoch.boundary;
     end
   end
 
@@ -702,6 +707,85 @@ module tb_rhm_regs;
     write_expect('h070, 32'h1, 0, p ? 32'h1 : 0);
   endtask
 
+  // Active thresholds as THR_ACTIVE and THR_RH_ACTIVE must read them
+  task automatic expect_active(int unsigned t_rh, int unsigned slack, int unsigned t_g,
+                               int unsigned n_pro, int unsigned blast, string when);
+    int unsigned t_h;
+    t_h = t_rh / 2 - slack;
+    read('h024);
+    if (last_rdata !== (t_h | ((t_g < t_h ? t_g : t_h - 1) << 8) | (n_pro << 16) |
+                        (32'(blast == 2) << 24))) begin
+      fail($sformatf("THR_ACTIVE %h %s", last_rdata, when));
+    end
+    read('h028);
+    if (last_rdata !== (t_rh | (slack << 16))) begin
+      fail($sformatf("THR_RH_ACTIVE %h %s", last_rdata, when));
+    end
+  endtask
+
+  // Thresholds written before the first enable after reset, and after it
+  task automatic first_enable();
+    int unsigned n_pro_reset;
+    n_pro_reset = (T_RH_DEFAULT / 2 - SLACK_DEFAULT) / 2;
+    expect_active(T_RH_DEFAULT, SLACK_DEFAULT, T_G_DEFAULT, n_pro_reset, 2, "after reset");
+    write('h010, 128);
+    write('h01C, 27);
+    write('h020, 1);
+    expect_active(128, SLACK_DEFAULT, T_G_DEFAULT, 27, 1, "before the first enable");
+    write('h008, 1);
+    expect_active(128, SLACK_DEFAULT, T_G_DEFAULT, 27, 1, "after the first enable");
+
+    // Enabled, and then disabled again: writes wait for the boundary
+    write('h010, 300);
+    expect_active(128, SLACK_DEFAULT, T_G_DEFAULT, 27, 1, "while enabled, before a boundary");
+    @(negedge clk) boundary_request = 1'b1;
+    @(negedge clk) boundary_request = 1'b0;
+    idle(2);
+    expect_active(300, SLACK_DEFAULT, T_G_DEFAULT, 27, 1, "after a boundary");
+    write('h008, 0);
+    write('h010, 200);
+    write('h018, 40);
+    expect_active(300, SLACK_DEFAULT, T_G_DEFAULT, 27, 1, "disabled after an enable");
+    @(negedge clk) boundary_request = 1'b1;
+    @(negedge clk) boundary_request = 1'b0;
+    idle(2);
+    expect_active(200, SLACK_DEFAULT, 40, 27, 1, "disabled, after a boundary");
+
+    // A reset starts over
+    do_reset(2);
+    idle(2);
+    expect_active(T_RH_DEFAULT, SLACK_DEFAULT, T_G_DEFAULT, n_pro_reset, 2, "after a second reset");
+    write('h010, 256);
+    write('h014, 20);
+    expect_active(256, 20, T_G_DEFAULT, n_pro_reset, 2, "before the enable after a second reset");
+    write('h008, 1);
+    write('h014, 30);
+    expect_active(256, 20, T_G_DEFAULT, n_pro_reset, 2, "after the enable after a second reset");
+  endtask
+
+  // Every value of the five-bit field at every permutation index
+  task automatic swizzle_field();
+    for (int unsigned rank = 0; rank < NUM_RANKS; rank++) begin
+      for (int unsigned word = 0; word < PERM_WORDS; word++) begin
+        logic [31:0] identity;
+        identity = reset_value['h080+'h20*rank+4*word];
+        for (int unsigned lane = 0; lane < 4 && 4 * word + lane < ROW_W; lane++) begin
+          int unsigned position;
+          position = 4 * word + lane;
+          for (int unsigned source = 0; source < 32; source++) begin
+            logic [31:0] data;
+            bit refused;
+            data = identity;
+            data[8*lane+:8] = 8'(source);
+            refused = source >= ROW_W || ((source < TABLE_IDX_W) != (position < TABLE_IDX_W));
+            write_expect('h080 + 'h20 * rank + 4 * word, data, refused, refused ? identity : data);
+            if (!refused) write('h080 + 'h20 * rank + 4 * word, identity);
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic every_register_reset();
     foreach (regs[index]) read(regs[index].addr);
   endtask
@@ -792,6 +876,7 @@ module tb_rhm_regs;
       end
       "boundary": begin
         p_boundary = 0;
+        write('h008, 1);
         for (int unsigned round = 0; round < 200; round++) begin
           int unsigned shadow;
           shadow = $urandom_range(4);
@@ -811,6 +896,8 @@ module tb_rhm_regs;
           read('h028);
         end
       end
+      "first_enable": first_enable();
+      "swizzle_field": swizzle_field();
       "cold_boot": begin
         read('h00C);
         write('h00C, 0);
