@@ -203,6 +203,8 @@ module rhm_rcc_lookup
 
   assign way_o = (act_o == ACT_HIT) ? hit_way : victim_way;
 
-  `RHM_ASSERT_ONEHOT0(HitOnce, hit_o)
+  // An idle cycle or an INIT still compares the words of the always-on read,
+  // whose errors are masked, so only an op that read the ways has one hit
+  `RHM_ASSERT_IMPLY(HitOnce, valid_i && read_i, $onehot0(hit_o))
 
 endmodule
