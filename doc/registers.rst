@@ -405,7 +405,14 @@ not compare ``quar_cfg_o`` and ``prac_cfg_o`` with its model.
        of each rule, unmapped and unaligned addresses, ``CTRL.ENABLE``
        toggling
    * - ``regs_boundary``
-     - shadow writes in the setup and access cycles around a boundary
+     - shadow writes in the setup and access cycles around a boundary, with
+       the block enabled
+   * - ``regs_first_enable``
+     - thresholds written before the first enable after reset, after it, and
+       after the block is disabled again
+   * - ``regs_swizzle_field``, ``regs_swizzle_reduced``
+     - every value 0 to 31 of each ``SWZ_PERM`` index, at full and reduced
+       size
    * - ``regs_cold_boot``
      - write-once exit, again after reset
    * - ``regs_irq_stats``, ``regs_saturate``

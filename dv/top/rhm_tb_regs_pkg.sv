@@ -62,8 +62,8 @@ package rhm_tb_regs_pkg;
   localparam int unsigned REG_N_PRO_RESET = 121;
   localparam int unsigned REG_BLAST_RESET = 2;
 
-  // Threshold writes wait for an epoch boundary even while the block is disabled
-  localparam bit REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED = 1'b0;
+  // Threshold writes before the first enable after reset act at once
+  localparam bit REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED = 1'b1;
 
   // Interrupt status bits, one per err_e
   localparam int unsigned ERR_RCT_LINE_BIT = 3;
