@@ -36,6 +36,12 @@ module rhm_tb_meta
 
   // Pointer lines that answer every read with a fault until they are written
   fault_e bad_line[longint unsigned];
+
+  // Lines whose responses are held back while they are listed, and the cycle
+  // of the last request to each line and of its last response
+  bit hold_line[longint unsigned];
+  longint unsigned line_req_at[longint unsigned];
+  longint unsigned line_rsp_at[longint unsigned];
   longint unsigned bad_line_reads;
   longint unsigned ptr_entries_written;
 
@@ -255,6 +261,7 @@ module rhm_tb_meta
     host_data.delete();
     host_data_complete = 1'b1;
     bad_line.delete();
+    hold_line.delete();
     unknown_tag_pending = 0;
     write_timeout_pending = 0;
     for (int unsigned b = 0; b < NUM_BANKS; b++) burst_open[b] = 1'b0;
@@ -370,6 +377,7 @@ module rhm_tb_meta
       // A read is performed when it is accepted, after every request-path
       // transfer accepted earlier, so that a later transfer is never copied
       key_in = line_key(meta_req_i.addr);
+      line_req_at[key_in] = now;
       e.rdata = dram_data.exists(key_in) ? dram_data[key_in] : '0;
       if (meta_req_i.op == META_RD && bad_line.exists(key_in)) begin
         e.fault = bad_line[key_in];
@@ -403,7 +411,8 @@ module rhm_tb_meta
       ready_count = 0;
       foreach (held[i]) begin
         if (meta_act_done.exists(held[i].act_id) && now >= held[i].earliest &&
-            now >= meta_act_done[held[i].act_id] + 4) begin
+            now >= meta_act_done[held[i].act_id] + 4 &&
+            !hold_line.exists(line_key(held[i].req.addr))) begin
           ready_count++;
           if ($urandom % ready_count == 0) pick = i;
         end
@@ -435,6 +444,7 @@ module rhm_tb_meta
           held[pick].earliest = now + 2 * knobs.meta_timeout + urange(0, 64);
         end else begin
           held.delete(pick);
+          line_rsp_at[key] = now;
           rsp.tag = e.req.tag;
           rsp.status = RSP_OK;
           if (e.late) late_rsp++;
