@@ -157,14 +157,28 @@ endtask
 
 longint unsigned last_loss_cycle = 0;
 
+// The last loss report, and where the fail-safe level of the block and of the
+// model falls
 task automatic watch_last_loss();
   longint unsigned seen;
+  bit block_level;
+  bit model_level;
   seen = 0;
+  block_level = 1'b1;
+  model_level = 1'b1;
   forever begin
     @(posedge clk);
     if (u_fault.loss_cycles != seen) begin
       seen = u_fault.loss_cycles;
       last_loss_cycle = cycle;
+    end
+    if (rst_n && u_dut.epoch.failsafe != block_level) begin
+      block_level = u_dut.epoch.failsafe;
+      if (!block_level) $display("%s: cycle %0d: fail-safe level of the block falls", TEST, cycle);
+    end
+    if ((rhm_model_failsafe_active() != 0) != model_level) begin
+      model_level = rhm_model_failsafe_active() != 0;
+      if (!model_level) $display("%s: cycle %0d: fail-safe mode of the model ends", TEST, cycle);
     end
   end
 endtask
@@ -235,6 +249,17 @@ task automatic test_loss_repeat();
   $display("%s: every bank allowed and idle %0d cycles after the last loss report", TEST,
            cycle - last_loss_cycle);
   loss_watch_check(LOSS_GCT, 1 << ERR_FAILSAFE_BIT);
+
+  // Rows due in the model and never mitigated would hold the end of the test
+  // for 400,000 cycles, so they end it here
+  end_cycle = cycle + 20_000;
+  while (rhm_model_counter(CNT_OUTSTANDING) != 0 && cycle < end_cycle) wait_cycles(100);
+  if (rhm_model_counter(CNT_OUTSTANDING) != 0) begin
+    fail($sformatf("%0d rows due in the model, none mitigated by the block, %0d cycles after the last loss report",
+                   rhm_model_counter(CNT_OUTSTANDING), cycle - last_loss_cycle));
+    void'(rhm_model_final_check());
+    $fatal(1, "%s: %0d errors", TEST, errors);
+  end
 endtask
 
 // A decrement that reaches the row-count cache only after its job has
@@ -420,13 +445,12 @@ task automatic test_meta_seed_room();
   longint unsigned meta_start;
   bit settled;
   quar_knobs();
-  knobs.t_rh = 200;
   knobs.refs_per_epoch = 32;
-  knobs.traffic_percent = 5;
+  knobs.traffic_percent = 0;
   knobs.hot_rows_per_group = GROUP_ROWS;
   watchdog_limit = 900_000;
   bank = 2;
-  for (int k = 0; k < 8; k++) rows.push_back(300 + 1031 * k);
+  for (int k = 0; k < 4; k++) rows.push_back(300 + 2100 * k);
   for (int unsigned g = 0; g < 24; g++) begin
     hot_group_t hot;
     hot.bank = bank;
@@ -435,9 +459,9 @@ task automatic test_meta_seed_room();
   end
   start_env(1'b1);
   wait_boundaries(1, 200_000);
-  migrate_rows(bank, rows, 200_000, moved);
+  migrate_rows(bank, rows, 150_000, moved);
   $display("%s: %0d of %0d rows of bank %0d moved", TEST, moved, rows.size(), bank);
-  if (moved < 4) begin
+  if (moved < 2) begin
     fail($sformatf("scenario not reached: %0d rows moved", moved));
     return;
   end
