@@ -266,8 +266,9 @@ endtask
 // retired, with a count event of the row made in between. Row X is brought
 // to T_H - 1 through hits, evicted by rows of its cache set in the other
 // banks of its rank, and then activated once while the front end holds its
-// RCT line, so that the increment waits in a miss entry. Seven rows of one
-// line of another bank, also held, take the rank's other miss entries. The
+// RCT line, so that the increment waits in a miss entry. Seven rows of the
+// rank, each in its own held line, take the rank's other miss entries, two
+// to a bank because act_allow holds a bank with two unresolved ACTs. The
 // next REF dispatches X proactively at T_H - 1, and its decrement finds no
 // miss entry free, so it waits in front of the cache while the job's
 // refreshes are seen and the job retires. Then X's line alone is answered,
@@ -307,10 +308,10 @@ task automatic test_dec_late();
   int unsigned local_bank;
   int unsigned pressure_bank[$];
   int unsigned pressure_row[$];
-  int unsigned other_bank;
-  int unsigned other_first;
+  int unsigned other_bank[7];
+  int unsigned other_row[7];
   line_addr_t x_line;
-  line_addr_t other_line;
+  line_addr_t other_line[7];
   longint unsigned read_at;
   longint unsigned retired_at;
   longint unsigned released_at;
@@ -329,8 +330,6 @@ task automatic test_dec_late();
   dec_bank = 1;
   dec_row = 2000 + 5;
   local_bank = dec_bank % BANKS_PER_RANK;
-  other_bank = dec_bank ^ 2;
-  other_first = GROUP_ROWS * 40;
   start_env(1'b1);
   wait_boundaries(1, 100_000);
   t_h = rhm_model_t_h();
@@ -358,7 +357,12 @@ task automatic test_dec_late();
   for (int unsigned i = 0; i < pressure_row.size(); i += 4) begin
     hammer_row(pressure_bank[i], pressure_row[i] ^ 1, knobs.t_g + 1);
   end
-  hammer_row(other_bank, other_first + 100, knobs.t_g + 1);
+  for (int unsigned k = 0; k < 7; k++) begin
+    other_bank[k] = (k == 6) ? dec_bank : (dec_bank + 1 + k / 2) % BANKS_PER_RANK +
+        rank_of_bank(dec_bank) * BANKS_PER_RANK;
+    other_row[k] = GROUP_ROWS * (40 + k);
+    hammer_row(other_bank[k], other_row[k] + 100, knobs.t_g + 1);
+  end
   hammer_row(dec_bank, dec_row ^ 1, knobs.t_g + 1);
   wait_host_empty(50_000);
   hammer_row(dec_bank, dec_row, t_h - 11 - knobs.t_g);
@@ -377,13 +381,13 @@ task automatic test_dec_late();
   wait_host_empty(50_000);
   while (!u_meta.quiet()) @(posedge clk);
   x_line = spec_rct_line(dec_bank, dec_row);
-  other_line = spec_rct_line(other_bank, other_first);
+  for (int unsigned k = 0; k < 7; k++) other_line[k] = spec_rct_line(other_bank[k], other_row[k]);
   read_at = u_meta.line_req_at.exists(longint'(x_line)) ? u_meta.line_req_at[longint'(x_line)] : 0;
   u_meta.hold_line[longint'(x_line)] = 1'b1;
-  u_meta.hold_line[longint'(other_line)] = 1'b1;
+  foreach (other_line[k]) u_meta.hold_line[longint'(other_line[k])] = 1'b1;
   dispatches = dec_dispatch_at.size();
   hammer_row(dec_bank, dec_row, 1);
-  for (int unsigned k = 0; k < 7; k++) hammer_row(other_bank, other_first + k, 1);
+  for (int k = 6; k >= 0; k--) hammer_row(other_bank[k], other_row[k], 1);
   end_cycle = cycle + 2 * knobs.timing.refi;
   while (dec_dispatch_at.size() == dispatches && cycle < end_cycle) @(posedge clk);
   if (!u_meta.line_req_at.exists(longint'(x_line)) || u_meta.line_req_at[longint'(x_line)] == read_at) begin
@@ -411,16 +415,20 @@ task automatic test_dec_late();
   hammer_row(dec_bank, dec_row, 4);
   wait_cycles(500);
 
-  // X's line answered first, the other line later
+  // X's line answered first, the other lines later
   u_meta.hold_line.delete(longint'(x_line));
   released_at = cycle;
   wait_cycles(300);
-  u_meta.hold_line.delete(longint'(other_line));
+  u_meta.hold_line.delete();
   wait_host_empty(50_000);
   wait_cycles(2000);
-  $display("%s: X (bank %0d row %0d): RCT line %h read at %0d and held, line %h of seven other rows read at %0d and held, dispatch at %0d (count %0d), job retired at %0d, line released at %0d and answered at %0d, %0d dispatches of X since",
-           TEST, dec_bank, dec_row, x_line, u_meta.line_req_at[longint'(x_line)], other_line,
-           u_meta.line_req_at.exists(longint'(other_line)) ? u_meta.line_req_at[longint'(other_line)] : 0,
+  foreach (other_line[k]) begin
+    $display("%s: line %h of bank %0d row %0d read at %0d and held", TEST, other_line[k],
+             other_bank[k], other_row[k], u_meta.line_req_at.exists(longint'(other_line[k])) ?
+             u_meta.line_req_at[longint'(other_line[k])] : 0);
+  end
+  $display("%s: X (bank %0d row %0d): RCT line %h read at %0d and held, dispatch at %0d (count %0d), job retired at %0d, line released at %0d and answered at %0d, %0d dispatches of X since",
+           TEST, dec_bank, dec_row, x_line, u_meta.line_req_at[longint'(x_line)],
            dec_dispatch_at[dispatches], dec_dispatch_count[dispatches], retired_at, released_at,
            u_meta.line_rsp_at.exists(longint'(x_line)) ? u_meta.line_rsp_at[longint'(x_line)] : 0,
            dec_dispatch_at.size() - dispatches - 1);
@@ -437,6 +445,25 @@ endtask
 // in the row-count cache, so that metadata ACTs open the bank's table rows
 // while its chain runs. Every due row must be mitigated, no row may flip, and
 // the bank's act_allow must come back once the work is done.
+// Peak rows due at once in a bank by the model, and the table rows that
+// metadata ACTs opened in it
+int unsigned seed_bank;
+int unsigned seed_due_peak = 0;
+bit seed_table_rows[int unsigned];
+
+task automatic watch_seed_bank();
+  forever begin
+    @(posedge clk);
+    if (u_device.due_acts[seed_bank].size() > seed_due_peak) begin
+      seed_due_peak = u_device.due_acts[seed_bank].size();
+    end
+    if (obs_valid && obs.cmd == CMD_ACT && obs.src == SRC_META &&
+        bank_index(obs.rank, obs.bg, obs.ba) == seed_bank && is_table_row(obs.row)) begin
+      seed_table_rows[obs.row] = 1'b1;
+    end
+  end
+endtask
+
 task automatic test_meta_seed_room();
   int unsigned bank;
   int unsigned rows[$];
@@ -470,6 +497,10 @@ task automatic test_meta_seed_room();
   while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
 
   // Reset alone, warm start, then walks and misses into the bank
+  seed_bank = bank;
+  fork
+    watch_seed_bank();
+  join_none
   knobs.quar_warm = 1'b1;
   reset_block(8);
   program_block(1'b0);
@@ -481,6 +512,8 @@ task automatic test_meta_seed_room();
   $display("%s: %0d metadata requests in the fail-safe mode after the reset, model fail-safe %0d",
            TEST, stat_meta_req - meta_start, rhm_model_failsafe_active());
   wait_failsafe_end();
+  $display("%s: bank %0d: at most %0d rows due at once in the model, %0d table rows opened by metadata ACTs since the reset",
+           TEST, bank, seed_due_peak, seed_table_rows.size());
 
   // The work drains and act_allow of the bank comes back
   knobs.traffic = TRAFFIC_NONE;
