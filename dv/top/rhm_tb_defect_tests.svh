@@ -266,10 +266,10 @@ endtask
 // retired, with a count event of the row made in between. Row X is brought
 // to T_H - 1 through hits, evicted by rows of its cache set in the other
 // banks of its rank, and then activated once while the front end holds its
-// RCT line, so that the increment waits in a miss entry. Seven rows of the
-// rank, each in its own held line, take the rank's other miss entries, two
-// to a bank because act_allow holds a bank with two unresolved ACTs. The
-// next REF dispatches X proactively at T_H - 1, and its decrement finds no
+// RCT line, so that the increment waits in a miss entry. The refreshes of
+// two jobs in other banks of the rank, whose victims' lines are held too,
+// take the rank's other seven miss entries (act_allow lets a bank have one
+// unresolved demand ACT, and refresh ACTs are not held). The next REF dispatches X proactively at T_H - 1, and its decrement finds no
 // miss entry free, so it waits in front of the cache while the job's
 // refreshes are seen and the job retires. Then X's line alone is answered,
 // and its fill makes the event (X, T_H) before the decrement is taken. The
@@ -303,16 +303,29 @@ task automatic watch_dec_dispatches();
   end
 endtask
 
+// Metadata requests to the lines a test holds, as the front end accepts them
+task automatic watch_held_lines();
+  forever begin
+    @(posedge clk);
+    if (rst_n && meta_req_valid && meta_req_ready &&
+        u_meta.hold_line.exists(longint'(meta_req.addr))) begin
+      $display("%s: cycle %0d: metadata %s of held line %h", TEST, cycle,
+               meta_req.op == META_RD ? "read" : "write", meta_req.addr);
+    end
+  end
+endtask
+
 task automatic test_dec_late();
   int unsigned t_h;
   int unsigned local_bank;
   int unsigned pressure_bank[$];
   int unsigned pressure_row[$];
-  int unsigned other_bank[7];
-  int unsigned other_row[7];
+  int unsigned fill_bank[2];
+  int unsigned fill_row[2];
   line_addr_t x_line;
-  line_addr_t other_line[7];
+  line_addr_t fill_line[2];
   longint unsigned read_at;
+  longint unsigned held_from;
   longint unsigned retired_at;
   longint unsigned released_at;
   longint unsigned end_cycle;
@@ -338,6 +351,7 @@ task automatic test_dec_late();
   wait_boundaries(1, 100_000);
   fork
     watch_dec_dispatches();
+    watch_held_lines();
   join_none
 
   // Rows of X's cache set in the other banks of its rank: the set is the low
@@ -357,19 +371,19 @@ task automatic test_dec_late();
   for (int unsigned i = 0; i < pressure_row.size(); i += 4) begin
     hammer_row(pressure_bank[i], pressure_row[i] ^ 1, knobs.t_g + 1);
   end
-  for (int unsigned k = 0; k < 7; k++) begin
-    other_bank[k] = (k == 6) ? dec_bank : (dec_bank + 1 + k / 2) % BANKS_PER_RANK +
-        rank_of_bank(dec_bank) * BANKS_PER_RANK;
-    other_row[k] = GROUP_ROWS * (40 + k);
-    hammer_row(other_bank[k], other_row[k] + 100, knobs.t_g + 1);
-  end
+  // Rows W whose victims miss: four victims of row 5000 of the rank's first
+  // bank and three of row 1 of its third, each W two below T_H
+  fill_bank = '{rank_of_bank(dec_bank) * BANKS_PER_RANK, rank_of_bank(dec_bank) * BANKS_PER_RANK + 2};
+  fill_row = '{5000, 1};
+  foreach (fill_row[k]) hammer_row(fill_bank[k], fill_row[k] - fill_row[k] % GROUP_ROWS + 100, knobs.t_g + 1);
   hammer_row(dec_bank, dec_row ^ 1, knobs.t_g + 1);
   wait_host_empty(50_000);
+  foreach (fill_row[k]) hammer_row(fill_bank[k], fill_row[k], t_h - 2 - knobs.t_g);
   hammer_row(dec_bank, dec_row, t_h - 11 - knobs.t_g);
   wait_host_empty(50_000);
 
-  // Right after a REF of X's rank: X to T_H - 1, evicted, and its increment
-  // and seven others of one line held in the rank's eight miss entries
+  // Right after a REF of X's rank: X to T_H - 1, evicted, the victims of the
+  // W rows and X's increment held in the rank's eight miss entries
   begin
     longint unsigned refs;
     refs = u_device.refs_since[dec_bank];
@@ -381,13 +395,23 @@ task automatic test_dec_late();
   wait_host_empty(50_000);
   while (!u_meta.quiet()) @(posedge clk);
   x_line = spec_rct_line(dec_bank, dec_row);
-  for (int unsigned k = 0; k < 7; k++) other_line[k] = spec_rct_line(other_bank[k], other_row[k]);
+  foreach (fill_row[k]) fill_line[k] = spec_rct_line(fill_bank[k], fill_row[k]);
   read_at = u_meta.line_req_at.exists(longint'(x_line)) ? u_meta.line_req_at[longint'(x_line)] : 0;
   u_meta.hold_line[longint'(x_line)] = 1'b1;
-  foreach (other_line[k]) u_meta.hold_line[longint'(other_line[k])] = 1'b1;
+  held_from = cycle;
+  foreach (fill_line[k]) u_meta.hold_line[longint'(fill_line[k])] = 1'b1;
   dispatches = dec_dispatch_at.size();
+  foreach (fill_row[k]) hammer_row(fill_bank[k], fill_row[k], 2);
+  wait_host_empty(50_000);
+  foreach (fill_row[k]) begin
+    key = longint'(fill_bank[k]) * ROWS_PER_BANK + fill_row[k];
+    end_cycle = cycle + 2_000;
+    while (!u_device.mitigated_at.exists(key) && cycle < end_cycle) @(posedge clk);
+    $display("%s: W bank %0d row %0d: job %s at cycle %0d, its victims' line %h held", TEST,
+             fill_bank[k], fill_row[k], u_device.mitigated_at.exists(key) ? "retired" : "open",
+             u_device.mitigated_at.exists(key) ? u_device.mitigated_at[key] : cycle, fill_line[k]);
+  end
   hammer_row(dec_bank, dec_row, 1);
-  for (int k = 6; k >= 0; k--) hammer_row(other_bank[k], other_row[k], 1);
   end_cycle = cycle + 2 * knobs.timing.refi;
   while (dec_dispatch_at.size() == dispatches && cycle < end_cycle) @(posedge clk);
   if (!u_meta.line_req_at.exists(longint'(x_line)) || u_meta.line_req_at[longint'(x_line)] == read_at) begin
@@ -422,13 +446,8 @@ task automatic test_dec_late();
   u_meta.hold_line.delete();
   wait_host_empty(50_000);
   wait_cycles(2000);
-  foreach (other_line[k]) begin
-    $display("%s: line %h of bank %0d row %0d read at %0d and held", TEST, other_line[k],
-             other_bank[k], other_row[k], u_meta.line_req_at.exists(longint'(other_line[k])) ?
-             u_meta.line_req_at[longint'(other_line[k])] : 0);
-  end
-  $display("%s: X (bank %0d row %0d): RCT line %h read at %0d and held, dispatch at %0d (count %0d), job retired at %0d, line released at %0d and answered at %0d, %0d dispatches of X since",
-           TEST, dec_bank, dec_row, x_line, u_meta.line_req_at[longint'(x_line)],
+  $display("%s: X (bank %0d row %0d): RCT line %h held from %0d, dispatch at %0d (count %0d), job retired at %0d, line released at %0d, last answer at %0d, %0d dispatches of X since",
+           TEST, dec_bank, dec_row, x_line, held_from,
            dec_dispatch_at[dispatches], dec_dispatch_count[dispatches], retired_at, released_at,
            u_meta.line_rsp_at.exists(longint'(x_line)) ? u_meta.line_rsp_at[longint'(x_line)] : 0,
            dec_dispatch_at.size() - dispatches - 1);
