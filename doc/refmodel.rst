@@ -36,7 +36,10 @@ the thresholds in force in the current epoch:
   REFs in the cycle after the completing REF are lost, as in the block. REFs
   of a rank in self-refresh, and REFs while the block is in reset, are not
   counted. At the boundary every count restarts from zero, and thresholds
-  written with ``rhm_model_set_thresholds`` take effect.
+  written with ``rhm_model_set_thresholds`` take effect. From a reset until
+  the first enable after it (``rhm_model_set_enable``) they take effect at
+  once, because the block's active thresholds follow its shadow registers
+  until then.
 * While the block is disabled, the tracker ignores ACTs.
 
 A row is due when its estimate reaches T_H. It stays due, across epoch

@@ -240,10 +240,12 @@ build works.
      - Measures
      - Review finding
    * - ``top_uniform``
-     - Uniform random requests at the peak rate of one ACT every two cycles,
-       at T_RH 500, with 64 REFs per epoch so that a group receives about
-       136 ACTs per epoch as in the full size. tRC is shortened to 10 cycles
-       because 8 banks could not carry the peak rate otherwise. 1% of the
+     - Uniform random requests at about one ACT every two cycles (0.47
+       demand ACTs per cycle), which is half the peak rate of the observed
+       stream (``top_peak_rate`` runs at the peak), at T_RH 500, with 64 REFs
+       per epoch so that a group receives about 136 ACTs per epoch as in the
+       full size. tRC is shortened to 10 cycles because 8 banks could not
+       carry that rate otherwise. 1% of the
        requests go to the table groups. Fails if act_allow is low on 1% or
        more of the cycles on any bank, or if the demand rate falls below
        0.45 ACTs per cycle.
@@ -609,6 +611,83 @@ ACTs fails ``make test`` until the header follows it. The header gives one
 macro per build (``RHM_SLACK_MIN`` with both features, then
 ``RHM_SLACK_MIN_NOPRAC``, ``RHM_SLACK_MIN_NOQUAR`` and
 ``RHM_SLACK_MIN_BASE``), and software picks it by ``HWCFG``.
+
+Configuration tests
+-------------------
+
+These tests in ``dv/top/rhm_tb_config_tests.svh`` program the block in ways
+that the tests above leave at their defaults: thresholds written before the
+first enable, refused register values, an error in the row-count cache's
+ways, the peak ACT rate of the observed stream, and metadata grants to a
+table row just before it becomes due. The stream carries at most one ACT per
+cycle, because each of the two ranks takes one every two cycles (tRRD_S), so
+``top_peak_rate`` offers a request every cycle where ``top_uniform`` runs at
+half that rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and what it checks
+   * - ``top_first_epoch_thr``, ``top_first_epoch_thr_base``
+     - After power-up, T_RH 128, 64 REFs per epoch, tREFI 400 and the
+       cold-boot exit are written before ``CTRL.ENABLE``, and N_PRO is 255
+       so that mitigations come from the due rows. From reset until the
+       first enable the active thresholds follow the shadow registers, so
+       ``THR_RH_ACTIVE`` and ``THR_ACTIVE`` must read T_RH 128 and t_h 54 in
+       the first epoch, read as soon as the enable write completes, and the
+       model takes the values at the enable too. Then 300 requests go to one
+       row (closed page, tRC 10 cycles). Without the quarantine they all
+       fall in the first epoch of 25,600 cycles, and the row must be due at
+       its 54th ACT and mitigated before a victim reaches 128. On the
+       default build the quarantine's cold start (about 28,000 cycles at
+       this tREFI) outlasts the first epoch and holds requests, so there the
+       row is hammered in the epoch after the start.
+   * - ``regs_swz_range``, ``regs_swz_range_base``, ``regs_swz_range_noprac``,
+       ``regs_swz_range_noquar``
+     - With the block disabled, ``SWZ_PERM`` of rank 0, word 0 is written
+       with 0x03020110 (index 16 at position 0), then every index from
+       ``ROW_W`` (13 in the reduced size) to 31 at positions 0, 1, 5, 6, 7,
+       8 and 12 of both ranks, on both sides of ``TABLE_IDX_W``. Every such
+       write must fail with ``PSLVERR`` and leave the register as it was. A
+       legal write then shows that the register takes values at all.
+   * - ``top_ecc_rcc_double``
+     - Hot groups in four banks keep the row-count cache filling and writing
+       its ways. Near the end of an epoch ``RAM_INJECT`` is written with
+       0x00150004 (``MULTI`` of the cache's class, bit 21), so each way takes
+       the double flip at its next write, a fill or the scrub after the
+       boundary. The set of the lost word is unknown to the testbench, so
+       the model tolerates mitigations that it does not owe from then on.
+       Fails on any assertion, if no local loss is counted within 40,000
+       cycles, on a global fail-safe entry, and on a missing or late
+       mitigation or a flip.
+   * - ``top_peak_rate``, ``top_peak_rate_base``, ``top_peak_rate_noprac``,
+       ``top_peak_rate_noquar``
+     - Uniform random requests over every row outside the table (and
+       quarantine) rows of all 8 banks, one offered every cycle, at T_RH 500
+       with 64 REFs per epoch at tREFI 2,340. The scheduler issues up to one
+       ACT per cycle, alternating ranks, with auto-precharge and tRC of 8
+       cycles. The window of 200,000 cycles starts when the block is
+       enabled (on the default build, when the quarantine's start ends) and
+       crosses one boundary. Fails if the demand rate is below 0.75 ACTs per
+       cycle (not the peak rate), or if act_allow is low on 1% or more of
+       the cycles of any bank.
+   * - ``top_meta_early_grant``
+     - T_RH 128, slack ``SLACK_MIN`` and T_G 1, so that every group is hot
+       and each new row misses in the row-count cache. In each of eight
+       banks in turn, misses on rows of new lines, one at a time, bring the
+       bank's RCT row (a table row) to t_h - 1. Two more misses then wait at
+       the metadata port until their bank is free of their demand ACTs. The
+       first read is granted while the scheduler holds every metadata ACT,
+       and the release and the second grant are placed so that the second
+       grant comes 0 to 8 cycles before the ACT that makes the row due (a
+       ninth bank, bank 0 again after a boundary, takes offset 8). The
+       requests granted before that ACT follow it. Fails
+       if the row takes more than slack - 1 ACTs after becoming due before
+       its mitigation takes effect (the device's check and the model's late
+       count, and the test's own count per offset), or if no ACT followed
+       the due, so that the case was not built.
 
 Running
 -------

@@ -121,6 +121,7 @@ typedef struct {
   int in_reset;
   int enabled;
   int enable_used;
+  int enabled_since_reset;
   long long completed_cycle;
   int failsafe;
   int failsafe_left;
@@ -773,6 +774,7 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   /* Epoch 2 onward, so that zeroed tags never look current or previous */
   m.epoch = 2;
   m.enabled = 1;
+  m.enabled_since_reset = 1;
   m.completed_cycle = -2;
   m.ready = 1;
   rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
@@ -792,6 +794,7 @@ void rhm_model_set_refs_per_epoch(int refs_per_epoch) {
 void rhm_model_set_enable(int enabled) {
   m.enabled = enabled != 0;
   m.enable_used = 1;
+  if (m.enabled) m.enabled_since_reset = 1;
 }
 
 void rhm_model_set_swizzle_bit(int rank, int phys_bit, int logical_bit) {
@@ -838,9 +841,17 @@ void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int
   update_limit();
 }
 
+/* From a reset until the first enable after it, the active thresholds follow
+ * the shadow values, so those written before the enable are in force at it */
 void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast) {
   m.shadow = make_thresholds(t_rh, slack, t_g, n_pro, blast);
   m.shadow_pending = 1;
+  if (m.enable_used && !m.enabled_since_reset) {
+    m.active = m.shadow;
+    m.shadow_pending = 0;
+    m.prev_t_rh = m.active.t_rh;
+    update_limit();
+  }
 }
 
 /* Design state changes */
@@ -867,6 +878,7 @@ void rhm_model_reset(int asserted) {
   for (rank = 0; rank < m.ranks; rank++) m.self_refresh[rank] = 0;
   m.completed_cycle = -2;
   if (m.enable_used) m.enabled = 0;
+  m.enabled_since_reset = 0;
   enter_failsafe();
 }
 

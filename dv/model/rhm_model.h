@@ -95,7 +95,9 @@ void rhm_model_set_cycle(long long cycle);
  * first; the getter returns the row that REF 0 of each window starts at. */
 
 /* Thresholds. The reset values apply at once and after every rhm_model_reset,
- * rhm_model_set_thresholds at the next epoch boundary. n_pro 0 means T_H/2. */
+ * rhm_model_set_thresholds at the next epoch boundary, or at once while the
+ * block has not been enabled since its last reset (rhm_model_set_enable).
+ * n_pro 0 means T_H/2. */
 void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast);
 void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast);
 

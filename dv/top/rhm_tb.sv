@@ -276,6 +276,7 @@ module rhm_tb
   `include "rhm_tb_ecc_tests.svh"
   `include "rhm_tb_hazard_tests.svh"
   `include "rhm_tb_cov_tests.svh"
+  `include "rhm_tb_config_tests.svh"
 
   // Test selection. Each test file has a dispatch task that runs the sequence
   // of a name it knows and sets found, so a new file of tests adds its
@@ -291,6 +292,7 @@ module rhm_tb
       found = 1'b1;
     end
     if (!found) run_loss_tests(TEST, found);
+    if (!found) run_config_tests(TEST, found);
     if (!found) $fatal(1, "%s: no test file has a test of this name", TEST);
   endtask
 

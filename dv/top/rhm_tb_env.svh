@@ -109,7 +109,8 @@ task automatic reset_block(input int unsigned length, input bit cold = 1'b0,
 endtask
 
 // Thresholds in the registers and in the model; both apply them at the next
-// epoch boundary once the block is enabled
+// epoch boundary once the block has been enabled after its reset, and at once
+// before that
 task automatic write_thresholds(input int unsigned t_rh, input int unsigned slack,
                                 input int unsigned t_g, input int unsigned n_pro,
                                 input int unsigned blast, input bit tell_model = 1'b1);
@@ -157,26 +158,18 @@ task automatic program_block(input bit cold_boot);
     end
     u_apb.write(reg_swz_xor(r), swizzle_xor[r]);
   end
+  // Until the first enable after a reset the active thresholds follow the
+  // shadow values, in the block and in the model
   slack_in_reg = REG_SLACK_RESET;
-  write_thresholds(knobs.t_rh, knobs.slack, knobs.t_g, knobs.n_pro, knobs.blast, 1'b0);
-  if (REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED) begin
-    rhm_model_set_reset_thresholds(int'(knobs.t_rh), int'(knobs.slack), int'(knobs.t_g),
-                                   int'(knobs.n_pro), int'(knobs.blast));
-    u_device.blast_now = knobs.blast;
-  end else begin
-    u_device.blast_now = REG_BLAST_RESET;
-  end
+  write_thresholds(knobs.t_rh, knobs.slack, knobs.t_g, knobs.n_pro, knobs.blast);
+  u_device.blast_now = knobs.blast;
   if (act_allow != '0) fail("act_allow high while the block is disabled");
   if (HAS_QUAR) program_quarantine();
   if (HAS_PRAC) program_prac();
   u_apb.write(REG_CTRL, REG_CTRL_ENABLE);
   if ((prac.enables & PRAC_ALERT_EN) != 0) u_device.prac_release();
 
-  // The model left reset with the block. The shadow values written above go
-  // to it now, because it took the reset thresholds at its release.
   rhm_model_set_enable(1);
-  rhm_model_set_thresholds(int'(knobs.t_rh), int'(knobs.slack), int'(knobs.t_g),
-                           int'(knobs.n_pro), int'(knobs.blast));
   if (cold_boot) begin
     u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
     rhm_model_end_failsafe();

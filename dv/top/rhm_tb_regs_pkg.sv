@@ -62,9 +62,6 @@ package rhm_tb_regs_pkg;
   localparam int unsigned REG_N_PRO_RESET = 121;
   localparam int unsigned REG_BLAST_RESET = 2;
 
-  // Threshold writes wait for an epoch boundary even while the block is disabled
-  localparam bit REG_THRESHOLDS_AT_ONCE_WHEN_DISABLED = 1'b0;
-
   // Interrupt status bits, one per err_e
   localparam int unsigned ERR_RCT_LINE_BIT = 3;
   localparam int unsigned ERR_META_REGION_BIT = 4;

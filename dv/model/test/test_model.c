@@ -496,6 +496,18 @@ static void test_failsafe_chain(void) {
   rhm_model_set_enable(1);
   CHECK_EQ(ACT(50), RHM_MODEL_EV_DUE);
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 50, 242), RHM_MODEL_MIT_MATCHED);
+
+  /* Until the first enable after a reset, thresholds are in force at once */
+  rhm_model_reset(1);
+  rhm_model_reset(0);
+  rhm_model_set_thresholds(300, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
+  rhm_model_set_enable(1);
+  rhm_model_set_thresholds(500, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
+  rhm_model_set_enable(0);
+  rhm_model_set_thresholds(400, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
   CHECK_EQ(rhm_model_final_check(), 0);
   rhm_model_free();
 }
