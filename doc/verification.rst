@@ -653,14 +653,17 @@ half that rate.
        write must fail with ``PSLVERR`` and leave the register as it was. A
        legal write then shows that the register takes values at all.
    * - ``top_ecc_rcc_double``
-     - Hot groups in four banks keep the row-count cache filling and writing
-       its ways. Near the end of an epoch ``RAM_INJECT`` is written with
-       0x00150004 (``MULTI`` of the cache's class, bit 21), so each way takes
-       the double flip at its next write, a fill or the scrub after the
-       boundary. The set of the lost word is unknown to the testbench, so
-       the model tolerates mitigations that it does not owe from then on.
-       Fails on any assertion, if no local loss is counted within 40,000
-       cycles, on a global fail-safe entry, and on a missing or late
+     - Hot groups in four banks (30% of the cycles) keep the row-count cache
+       filling and writing its ways, with 16 REFs per epoch. Two REFs before
+       a boundary the traffic pauses until the cache is idle, and
+       ``RAM_INJECT`` is written with 0x00150004 (``MULTI`` of the cache's
+       class, bit 21), so each way takes the double flip at its next write,
+       which for most ways is the scrub that clears every set after the
+       boundary. Then the hot traffic runs again for at least 20,000 cycles.
+       The set of a lost word is unknown to the testbench, so the model
+       tolerates mitigations that it does not owe from then on. Fails on any
+       assertion, if no local loss is counted within 40,000 cycles of the
+       restart, on a global fail-safe entry, and on a missing or late
        mitigation or a flip.
    * - ``top_peak_rate``, ``top_peak_rate_base``, ``top_peak_rate_noprac``,
        ``top_peak_rate_noquar``

@@ -266,18 +266,18 @@ bit grant_watch_due;
 task automatic watch_table_row_grants();
   longint unsigned key;
   forever begin
+    bit seen_grant;
     bit seen_act;
     @(posedge clk);
-    if (meta_req_valid && meta_req_ready &&
+    seen_grant = meta_req_valid && meta_req_ready &&
         bank_index(meta_req.addr.rank, meta_req.addr.bg, meta_req.addr.ba) == grant_bank &&
-        meta_req.addr.row == row_t'(grant_row)) begin
-      grant_cycles.push_back(cycle);
-    end
+        meta_req.addr.row == row_t'(grant_row);
     seen_act = obs_valid && obs.cmd == CMD_ACT &&
         bank_index(obs.rank, obs.bg, obs.ba) == grant_bank && obs.row == row_t'(grant_row);
 
     // The device has taken the ACT to the model at this edge
     @(negedge clk);
+    if (seen_grant) grant_cycles.push_back(cycle);
     if (!seen_act) continue;
     key = longint'(grant_bank) * ROWS_PER_BANK + grant_row;
     if (!grant_watch_due) begin
@@ -311,6 +311,21 @@ task automatic rct_miss(input int unsigned bank, input int unsigned row);
   target = served_bank[bank] + 1;
   host_q.push_back(make_req(bank, row, 0, 1'b0));
   while (served_bank[bank] < target) @(posedge clk);
+endtask
+
+// Open the metadata port for one cycle at a time until one request is
+// granted. The port's ready is registered, so a knob set at a falling edge
+// decides the next cycle alone.
+task automatic grant_one(input longint unsigned end_cycle);
+  int unsigned granted;
+  granted = grant_cycles.size();
+  while (grant_cycles.size() == granted && cycle < end_cycle) begin
+    @(negedge clk);
+    knobs.meta_bp_percent = 0;
+    @(negedge clk);
+    knobs.meta_bp_percent = 100;
+    repeat (2) @(posedge clk);
+  end
 endtask
 
 // The RCT row of a bank is a table row that only metadata ACTs reach. Cache
@@ -358,16 +373,23 @@ task automatic test_meta_early_grant();
     next_row[bank] = 64 * offset + 5;
     wait_meta_settled();
 
-    // To t_h - 1, one miss at a time, each new row in a line of its own
-    count = rhm_model_estimate(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
-                               int'(grant_row));
-    end_cycle = cycle + 200_000;
-    while (count + 1 < t_h && cycle < end_cycle) begin
-      rct_miss(bank, next_row[bank]);
-      next_row[bank] += RCT_ROWS_PER_LINE + 1;
+    // To t_h - 1, one miss at a time, each new row in a line of its own. A
+    // miss that also writes a line back can pass t_h - 1, and then the row
+    // is mitigated and brought up again.
+    end_cycle = cycle + 400_000;
+    count = 0;
+    for (int attempt = 0; attempt < 3 && count + 1 != t_h; attempt++) begin
+      wait_cycles(2_000);
       wait_meta_settled();
       count = rhm_model_estimate(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
                                  int'(grant_row));
+      while (count + 1 < t_h && cycle < end_cycle) begin
+        rct_miss(bank, next_row[bank]);
+        next_row[bank] = (next_row[bank] + RCT_ROWS_PER_LINE + 1) % host_row_limit();
+        wait_meta_settled();
+        count = rhm_model_estimate(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
+                                   int'(grant_row));
+      end
     end
     if (count + 1 != t_h) begin
       fail($sformatf("offset %0d: scenario not reached: the RCT row of bank %0d counts %0d, t_h - 1 is %0d",
@@ -376,35 +398,38 @@ task automatic test_meta_early_grant();
     end
 
     // Two more misses, whose reads wait at the port until the bank is free
-    // of their own demand ACTs. The first read is granted with every
-    // metadata ACT held, then the release of the ACTs and the grant of the
-    // second read are placed so that the ACT that makes the row due is
-    // seen about offset cycles after that grant (3 cycles is the least from
-    // a grant to its ACT on the observed stream).
+    // of their own demand ACTs. The port is then opened for one cycle at a
+    // time, so that the first read is granted while the scheduler holds
+    // every metadata ACT, and the second is granted offset cycles before
+    // the first one's ACT is seen.
     grant_cycles.delete();
     grant_watch_due = 1'b0;
     meta_act_not_before = '1;
     knobs.meta_bp_percent = 100;
     rct_miss(bank, next_row[bank]);
     rct_miss(bank, next_row[bank] + 2 * RCT_ROWS_PER_LINE + 3);
-    next_row[bank] += 4 * RCT_ROWS_PER_LINE;
+    next_row[bank] = (next_row[bank] + 4 * RCT_ROWS_PER_LINE) % host_row_limit();
     wait_cycles(knobs.timing.rc + 16);
-    knobs.meta_bp_percent = 0;
     end_cycle = cycle + 20_000;
-    while (grant_cycles.size() < 1 && cycle < end_cycle) @(posedge clk);
-    knobs.meta_bp_percent = 100;
-    wait_cycles(8);
-    if (grant_cycles.size() >= 2) begin
-      meta_act_not_before = grant_cycles[1] + offset - 1;
-    end else if (offset >= 3) begin
-      knobs.meta_bp_percent = 0;
-      while (grant_cycles.size() < 2 && cycle < end_cycle) @(posedge clk);
-      meta_act_not_before = grant_cycles[1] + offset - 1;
-    end else begin
-      meta_act_not_before = cycle + 1;
-      wait_cycles(3 - offset);
-      knobs.meta_bp_percent = 0;
+    grant_one(end_cycle);
+    wait_cycles(4);
+
+    // A port opened at a falling edge grants in the second cycle after it,
+    // and a released ACT is seen in the cycle after its release
+    begin
+      int unsigned granted;
+      granted = grant_cycles.size();
+      while (grant_cycles.size() == granted && cycle < end_cycle) begin
+        @(negedge clk);
+        meta_act_not_before = cycle + 1 + offset;
+        knobs.meta_bp_percent = 0;
+        @(negedge clk);
+        knobs.meta_bp_percent = 100;
+        repeat (2) @(posedge clk);
+        if (grant_cycles.size() == granted) meta_act_not_before = '1;
+      end
     end
+    knobs.meta_bp_percent = 0;
     while (grant_cycles.size() < 2 && cycle < end_cycle) @(posedge clk);
     if (grant_cycles.size() < 2) begin
       meta_act_not_before = 0;
