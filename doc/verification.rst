@@ -692,6 +692,14 @@ half that rate.
        count, and the test's own count per offset), or if no ACT followed
        the due, so that the case was not built.
 
+On this tree ``top_meta_early_grant`` passes at every offset. The RCT row
+takes 3 ACTs after its due before its mitigation takes effect, within the 8
+that slack 9 allows: the second read and two more reads of the row, which
+are granted up to 8 cycles after the ACT that made it due, before the due
+query covers the row. With ``META_CREDITS`` of 4 no more reads of the row
+can be outstanding. The other configuration tests fail as
+``dv/known_issues.list`` gives, with the figures there.
+
 Running
 -------
 

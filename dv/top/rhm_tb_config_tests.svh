@@ -442,9 +442,16 @@ task automatic test_meta_early_grant();
     wait_host_empty(100_000);
     wait_meta_settled();
     wait_cycles(2_000);
-    $display("%s: offset %0d: bank %0d RCT row due at its ACT %0d cycles after the second grant, %0d grants from the first one on, %0d ACTs after it before its mitigation, slack %0d",
-             TEST, offset, bank, longint'(due_act_cycle) - longint'(grant_cycles[1]),
-             grant_cycles.size(), acts_after_due, knobs.slack);
+    begin
+      string grants;
+      grants = "";
+      foreach (grant_cycles[g]) begin
+        grants = {grants, $sformatf(" %0d", longint'(grant_cycles[g]) - longint'(due_act_cycle))};
+      end
+      $display("%s: offset %0d: bank %0d RCT row due at its ACT %0d cycles after the second grant, grants at%s cycles from that ACT, %0d ACTs after it before its mitigation, slack %0d",
+               TEST, offset, bank, longint'(due_act_cycle) - longint'(grant_cycles[1]), grants,
+               acts_after_due, knobs.slack);
+    end
     if (!grant_watch_due) fail($sformatf("offset %0d: the RCT row of bank %0d did not become due", offset, bank));
     if (acts_after_due == 0) begin
       fail($sformatf("offset %0d: scenario not reached: no ACT of the RCT row after its due", offset));
