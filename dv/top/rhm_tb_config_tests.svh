@@ -1,5 +1,4 @@
-// Test sequences of rhm_tb for programmed configuration: thresholds at the first enable,
-// register refusals, errors in the row-count cache, the peak ACT rate and metadata grants
+// Test sequences of rhm_tb for the programmed configuration and its edges
 
 localparam int unsigned FIRST_EPOCH_BANK = 2;
 localparam int unsigned FIRST_EPOCH_ROW = 2100;
@@ -85,15 +84,21 @@ task automatic test_first_epoch_thr();
   key = longint'(FIRST_EPOCH_BANK) * ROWS_PER_BANK + FIRST_EPOCH_ROW;
   $display("%s: %0d ACTs of bank %0d row %0d in epoch %0d after the reset, mitigated %s", TEST,
            watched_acts, FIRST_EPOCH_BANK, FIRST_EPOCH_ROW, boundaries_at_start + 1,
-           u_device.mitigated_at.exists(key) ? $sformatf("at cycle %0d", u_device.mitigated_at[key]) :
-                                               "never");
-  if (!thr_read_first_epoch) fail("scenario not reached: the thresholds were not read in the first epoch");
-  if (!HAS_QUAR && boundaries_at_start != 0) fail("scenario not reached: the hammering began after a boundary");
+           u_device.mitigated_at.exists(key) ?
+               $sformatf("at cycle %0d", u_device.mitigated_at[key]) : "never");
+  if (!thr_read_first_epoch) begin
+    fail("scenario not reached: the thresholds were not read in the first epoch");
+  end
+  if (!HAS_QUAR && boundaries_at_start != 0) begin
+    fail("scenario not reached: the hammering began after a boundary");
+  end
   if (watched_acts < t_h + knobs.slack) begin
     fail($sformatf("scenario not reached: %0d ACTs of the row in its epoch, %0d needed",
                    watched_acts, t_h + knobs.slack));
   end
-  if (!u_device.mitigated_at.exists(key)) fail("the row was not mitigated in the epoch of its hammering");
+  if (!u_device.mitigated_at.exists(key)) begin
+    fail("the row was not mitigated in the epoch of its hammering");
+  end
   wait_host_empty(200_000);
 endtask
 
@@ -112,10 +117,12 @@ task automatic test_regs_swz_range();
   reset_block(urange(4, 12));
   check_build_features();
 
-  // The case as reported, then every index from ROW_W up at positions around
-  // the table's index bits and at both ends, in both ranks
+  // Index 16 at position 0, then every index from ROW_W up at positions
+  // around the table's index bits and at both ends, in both ranks
   u_apb.read(reg_swz_perm(0, 0), old_value);
-  if (old_value != 'h0302_0100) fail($sformatf("SWZ_PERM rank 0 word 0 reads %h after reset", old_value));
+  if (old_value != 'h0302_0100) begin
+    fail($sformatf("SWZ_PERM rank 0 word 0 reads %h after reset", old_value));
+  end
   u_apb.write_expect_error(reg_swz_perm(0, 0), 'h0302_0110);
   u_apb.read(reg_swz_perm(0, 0), value);
   if (value != old_value) begin
@@ -157,7 +164,9 @@ task automatic test_regs_swz_range();
   // A legal write is taken, so the refusals above come from the index
   u_apb.write(reg_swz_perm(0, 0), 'h0302_0001);
   u_apb.read(reg_swz_perm(0, 0), value);
-  if (value != 'h0302_0001) fail($sformatf("SWZ_PERM rank 0 word 0 reads %h after a legal write", value));
+  if (value != 'h0302_0001) begin
+    fail($sformatf("SWZ_PERM rank 0 word 0 reads %h after a legal write", value));
+  end
   u_apb.write(reg_swz_perm(0, 0), 'h0302_0100);
 endtask
 
@@ -217,7 +226,9 @@ task automatic test_ecc_rcc_double();
   end
   $display("%s: %0d local losses, %0d fail-safe entries after the injection", TEST,
            after.loss_local - prior.loss_local, after.failsafe - prior.failsafe);
-  if (after.loss_local == prior.loss_local) fail("no local loss within 40000 cycles of the injection");
+  if (after.loss_local == prior.loss_local) begin
+    fail("no local loss within 40000 cycles of the injection");
+  end
   if (after.failsafe != prior.failsafe) fail("a lost cache word entered the global fail-safe");
   wait_cycles(20_000);
   $display("%s: %0d mitigations tolerated after the loss", TEST, rhm_model_tolerated());
@@ -249,7 +260,9 @@ task automatic test_peak_rate();
              real'(u_device.meas_bank_low[b]) * 100.0 / real'(u_device.meas_cycles));
   end
   measure_end(1.0);
-  if (u_device.boundaries == boundaries_before) fail("scenario not reached: no boundary in the window");
+  if (u_device.boundaries == boundaries_before) begin
+    fail("scenario not reached: no boundary in the window");
+  end
   if (rate < 0.75) fail($sformatf("%.3f demand ACTs per cycle, not the peak rate (0.75)", rate));
 endtask
 
@@ -287,7 +300,8 @@ task automatic watch_table_row_grants();
         due_act_cycle = cycle;
         acts_after_due = 0;
       end
-    end else if (!u_device.mitigated_at.exists(key) || u_device.mitigated_at[key] < due_act_cycle) begin
+    end else if (!u_device.mitigated_at.exists(key) ||
+                 u_device.mitigated_at[key] < due_act_cycle) begin
       acts_after_due++;
     end
   end
@@ -452,7 +466,9 @@ task automatic test_meta_early_grant();
                TEST, offset, bank, longint'(due_act_cycle) - longint'(grant_cycles[1]), grants,
                acts_after_due, knobs.slack);
     end
-    if (!grant_watch_due) fail($sformatf("offset %0d: the RCT row of bank %0d did not become due", offset, bank));
+    if (!grant_watch_due) begin
+      fail($sformatf("offset %0d: the RCT row of bank %0d did not become due", offset, bank));
+    end
     if (acts_after_due == 0) begin
       fail($sformatf("offset %0d: scenario not reached: no ACT of the RCT row after its due", offset));
     end
