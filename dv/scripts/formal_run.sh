@@ -6,9 +6,10 @@
 #
 # A proof passes only when sby ends with status PASS. FAIL, ERROR, UNKNOWN, a
 # time-out (FORMAL_TIMEOUT wall-clock seconds, 900 unless set) or no status
-# at all fails it, unless dv/known_issues.list names the proof. The result
-# line goes to BUILD/formal/NAME/result, with the
-# wall-clock seconds of the run.
+# at all fails it, unless dv/known_issues.list names the proof. A cover run
+# (mode cover) passes only if it also reached at least one cover statement and
+# left none unreached. The result line goes to BUILD/formal/NAME/result, with
+# the wall-clock seconds of the run.
 set -uo pipefail
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -66,14 +67,24 @@ mv "$build/formal/$name.log" "$out/sby.log" 2>/dev/null
 
 status=$(awk 'NR == 1 {print $1}' "$out/status" 2>/dev/null)
 done_line=$(grep -o 'DONE ([A-Z]*, rc=[0-9]*)' "$out/sby.log" | tail -n 1)
+mode=$(awk '/^\[/ {options = ($0 == "[options]")} options && $1 == "mode" {print $2; exit}' \
+  "$sby_file")
+reached=$(grep -c 'summary: *reached cover statement' "$out/sby.log")
+unreached=$(awk '/summary: *unreached cover statements:/ {listed = 1; next}
+  listed && /summary:   / {count++; next} {listed = 0} END {print count + 0}' "$out/sby.log")
 if [[ $code -eq 124 ]]; then
   result="fail time-out after $seconds s"
+elif [[ $mode == cover && $status == PASS && ($reached -eq 0 || $unreached -ne 0) ]]; then
+  result="fail $reached covers reached, $unreached unreached (sby exit $code) after $seconds s"
 elif [[ $status == PASS && $code -eq 0 && $done_line == "DONE (PASS, rc=0)" ]]; then
   result="pass $seconds s"
+  [[ $mode == cover ]] && result="pass $seconds s, $reached covers reached"
 else
   result="fail ${status:-no status} (sby exit $code) after $seconds s"
+  [[ $mode == cover ]] && result+=", $reached covers reached, $unreached unreached"
 fi
 echo "$result" >"$out/result"
 echo "formal $name: $result"
-grep -E 'summary: +(failed|counterexample|engine_[0-9]+ .* returned)' "$out/sby.log" | sed 's/^.*summary: */  /'
+grep -E 'summary: +(failed|counterexample|engine_[0-9]+ .* returned|reached cover|unreached cover)' \
+  "$out/sby.log" | sed 's/^.*summary: */  /'
 [[ $result == pass* ]]
