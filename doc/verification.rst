@@ -1131,12 +1131,22 @@ Formal proofs
 passes only when sby ends with status PASS. A failure, an error, an
 undecided result, a time-out (15 minutes unless ``FORMAL_TIMEOUT`` says
 otherwise) or a missing status fails the target, and the summary lists every
-proof with its wall-clock time. A new proof needs only its ``.sby`` file,
-its harness and a file list beside them.
+proof with its wall-clock time. A cover run (``mode cover``) also fails when
+it leaves a cover statement unreached or has none, so a cover that the depth
+no longer reaches fails CI. A new proof needs only its ``.sby`` file, its
+harness and a file list beside them.
 
 The tracker and queue proofs run the formal size (``RHM_CFG_FORMAL``): one
 rank with one bank of 8 rows, groups of 4 rows, one table group of 4 rows, a
-cache of 2 sets of 2 ways with 2 miss entries and 4 write slots. The
+cache of 2 sets of 2 ways with 2 miss entries and 4 write slots. The queue
+proofs add ``RHM_CFG_FORMAL_QUEUE`` to it, which narrows counts to 4 bits and
+epochs to 2 bits, and leaves each bank 11 slots (5 in the queue and 6 in the
+overflow) and the queue 3 job ids (2 for the normal lane and 1 for table
+rows). The slots are sized from the throttle window and the metadata
+credits, so this size sets the ACT spacing to 6 cycles (one seed in the
+window) and the metadata credits to 0. The queue harness sends no ACT and at
+most 6 events, so neither the throttle nor a full bank is part of its proofs,
+and the narrow fields hold every count and epoch of a trace. The
 migration proofs run a size of their own (see Proof of no lost write). A
 harness instantiates the units at their ports, drives every input from free
 values within the interface rules, keeps a shadow of what the design must
@@ -1169,7 +1179,7 @@ contents are free in the first cycle and then follow the design.
      - table base, XOR mask, watched row, first thresholds
      - the responder's RCT line, the GCT's entry and seen RAMs, the event
        FIFOs and every other unreset register
-   * - ``rhm_fv_mitq``, ``rhm_fv_mitq_progress``
+   * - ``rhm_fv_mitq``, ``rhm_fv_mitq_progress``, ``rhm_fv_mitq_cover``
      - events, decrement and job back-pressure, retirements, REFs, boundaries,
        new thresholds and every other input of ``rhm_mitq``
      - watched row, first thresholds
@@ -1199,8 +1209,10 @@ trace.
 The proofs are bounded. Each proof's depth counts clock cycles from the
 start of reset, and states that no assertion fails in any trace of that many
 cycles. The depth is given in the ``.sby`` file and in the table below.
-Induction (``abc pdr``) had not converged on the queue proof after 6
-minutes, nor on the migration proof after 8, so no proof is unbounded.
+Induction (``abc pdr``) had not converged on the queue proof after 9
+minutes at the queue size (frame 11), nor on the migration proof after 8,
+so no proof is unbounded. The cover run states no property. It shows that
+the queue proof's depth reaches a second dispatch (see Mitigation queue).
 
 .. list-table::
    :header-rows: 1
@@ -1210,52 +1222,59 @@ minutes, nor on the migration proof after 8, so no proof is unbounded.
      - Property
      - Depth
      - Engine
-     - Time
+     - Seconds (CPU)
    * - ``rhm_fv_tracker``
      - ``rhm_gct``, ``rhm_rcc``
      - no row's estimate falls below its true count in the epoch, and a row
        that reached t_h in an epoch is reported due in it
      - 19
      - ``abc bmc3``
-     - 133 s
+     - 122 (92)
    * - ``rhm_fv_mitq``
      - ``rhm_mitq``
      - a due row is dispatched once per due event on its own lane, one job
        of each lane per bank, each decrement is its job's own
-     - 15
+     - 18
      - ``abc bmc3``
-     - 206 s
+     - 376 (186)
    * - ``rhm_fv_mitq_progress``
      - ``rhm_mitq``
      - a free bank with a due row dispatches within 6 cycles, and a due row
        waits at most 12 free cycles
      - 19
      - ``abc bmc3``
-     - 271 s
+     - 59 (29)
+   * - ``rhm_fv_mitq_cover``
+     - ``rhm_mitq``
+     - (cover) a lane dispatches a due row again after its first job
+       retired, also the same row, both reached at step 17
+     - 18
+     - ``smtbmc yices``
+     - 32 (17)
    * - ``rhm_fv_migration``
      - ``rhm_quar``, ``rhm_remap``
      - every request of a row leaves for the location of its latest data,
        every input free (the hold, the copy and the pointer writes of a move)
      - 32
      - ``abc bmc3``
-     - 75 s
+     - 135 (57)
    * - ``rhm_fv_migration_release``
      - ``rhm_quar``, ``rhm_remap``
      - the same, with the front end always ready (a whole move, its release
        and the first request at the new location)
      - 42
      - ``abc bmc3``
-     - 192 s
+     - 392 (186)
 
-The times are wall-clock seconds on a machine of 8 cores that other work
-held at a load average of 20 to 22. The migration proofs were timed in one
-run of ``make formal JOBS=2`` (all five proved, in about 8 minutes), and
-the tracker and queue proofs in a later run of their steps of that target
-(``dv/scripts/formal_run.sh``), two at a time. They add up to 877 seconds,
-which bounds the proofs' CPU time in a CI run. The tracker proof went from depth
-17 to 19 with the merge, because the block is now enabled two cycles later
-(see Tracker), which keeps the same cycles after the enable. The migration
-proofs are described in Proof of no lost write.
+The times are wall-clock seconds, with CPU seconds in parentheses, of one
+run of ``make formal JOBS=2`` on a machine of 8 cores that other work held
+at a load average of about 52. All six passed in 11 minutes. The CPU times
+add up to 567 seconds, which bounds the proofs' CPU time in a CI run, and
+the longest proofs take 186 CPU-seconds, well inside the 15-minute limit on
+one core. The tracker proof went from depth 17 to 19 with the merge,
+because the block is now enabled two cycles later (see Tracker), which keeps
+the same cycles after the enable. The migration proofs are described in
+Proof of no lost write.
 
 Tracker
 ~~~~~~~
@@ -1360,8 +1379,15 @@ The shadow owes a row one dispatch when the queue takes a due event of it,
 reduced by the job in flight when the event's count does not yet reflect
 that job's decrement. A dispatch of the row settles everything taken
 before it, whatever the epoch, because the refresh follows it. Events taken
-in the two cycles before a dispatch may still be reduced by it. The
-assertions are:
+in the two cycles before a dispatch may still be reduced by it. The latest
+of them in the job's epoch, reduced by the job's count, decides whether the
+row stays owed. A due event of another epoch may be dispatched again if it
+was taken in those two cycles, and must be if it was taken in the cycle of
+the dispatch, because it reaches the slot after the removal. For example,
+with t_h at 1 a row is dispatched with count 1 while a late report of count
+2 of the same epoch is on its way. The report is reduced to 1, the row stays
+owed, and it is dispatched again once the job has retired, even if a report
+of the new epoch below t_h follows. The assertions are:
 
 * a dispatch that is not proactive names a row owed a dispatch, in the
   cycle of the dispatch or the two before it, because the dispatch is chosen
@@ -1388,31 +1414,45 @@ leaves the event timing free and keeps it fast enough. The progress proof
 leaves every port free. The queue grew with the merged design, so both
 files raise ``read_slang``'s unroll limit to 65,536.
 
+``rhm_fv_mitq_cover`` runs the same harness in cover mode with ``smtbmc
+yices``. One cover statement asks for a lane that dispatches a due row,
+retires that job and then dispatches a due row again, and the other asks for
+the same with one row both times. Both are reached at step 17, so the queue
+proof runs to depth 18, the least depth at which it sees the second
+dispatch. In the trace of the second cover, t_h is 1 and row 0 is due with
+count 1 at step 3. An event of count 2 is taken at step 9, two cycles before
+the row is dispatched with count 1 at step 11. The event is reduced to 1 and
+stays due, the job retires at step 12, and the row is dispatched again at
+step 17.
+
 Left out: more than one bank (dispatch order between banks and groups), the
 throttle (``act_allow_o``), the due query, slot parity errors, fail-safe
-mode and the quarantine hook. The first dispatch of a trace comes about 7
-cycles after its event is taken, and no trace of 15 cycles reaches a second
-dispatch of the bank. The queue proof therefore covers the first dispatch,
-the reduction of the events around it and the summary that follows, but
-not a second dispatch. The summary check would catch a stale due slot
-before it is dispatched, yet no trace of this depth leaves one. Faults that
-show only after the first job (the reduction switched off, or two jobs
-allowed per bank) pass at this depth, and are left to the unit tests and
-the simulation checkers.
+mode and the quarantine hook. The first dispatch of a trace comes 8 cycles
+after its event is taken, and the next dispatch of the lane, after the first
+job's retirement, at step 17 at the earliest. The queue proof therefore
+covers one job from its dispatch to its retirement and the dispatch after
+it, on either lane, but not a third dispatch of a lane or a second
+retirement. The queue proof checks that nothing is dispatched or shown due
+beyond what is owed. A due row that is lost is the progress proof's to find,
+and that proof ends at step 19, before a loss after the first retirement
+could show.
 
-The proof was not deepened. A second dispatch of the bank needs the first
-job's decrement, its retirement and a new due event after it, several
-cycles past step 15, and the steps of this harness grow too fast to get
-there. With a bank allowed any number of jobs, ``abc bmc3`` reached steps
-12, 13 and 14 after 27, 74 and 208 seconds, so each step took about
-2.5 times as long as the one before it, and no assertion had failed.
+The steps of the queue proof grow quickly. ``abc bmc3`` finished steps 15, 16
+and 17 after 52, 103 and 672 seconds of wall-clock time, at a load average of
+about 60 on the 8 cores. At a similar load, step 13 took 157 seconds
+at the formal size alone (41 slots a bank, 8-bit counts and epochs, 12 job
+ids) and 5 seconds at the queue size, which is why the queue proofs run the
+smaller size.
 
 Faults the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each fault below was applied to a scratch copy of ``rtl/`` (never to the
 product), and its proof was run at the depth of the table above, except the
-tracker, which was run at depth 15 unless the row says 17:
+tracker, which was run at depth 15 unless the row says 17, and the queue
+proof, which was run at depth 15 at the formal size. The last four rows were
+run at depth 18 at the queue size, and each of them also passed the queue
+proof at depth 15 at the formal size:
 
 .. list-table::
    :header-rows: 1
@@ -1445,12 +1485,6 @@ tracker, which was run at depth 15 unless the row says 17:
    * - ``rhm_mitq_dispatch``: a decrement's amount is 0
      - ``rhm_fv_mitq``
      - fails at step 11: a decrement that is not its job's
-   * - ``rhm_mitq``: no reduction against the jobs in flight
-     - ``rhm_fv_mitq``
-     - passes: no trace of 15 cycles has a second dispatch
-   * - ``rhm_mitq_dispatch``: two jobs allowed per bank
-     - ``rhm_fv_mitq``
-     - passes, for the same reason
    * - ``rhm_mitq_dispatch``: only a stale bank can dispatch
      - ``rhm_fv_mitq_progress``
      - fails at step 14: the progress bound
@@ -1468,9 +1502,28 @@ tracker, which was run at depth 15 unless the row says 17:
    * - ``rhm_mitq_dispatch``: no bank is ever free for the table lane
      - ``rhm_fv_mitq_progress``
      - fails at step 14: the progress bound
+   * - ``rhm_mitq_update``: a removal leaves the dispatched slot valid
+     - ``rhm_fv_mitq``
+     - fails at step 16: the summary shows the dispatched row as due 5
+       cycles after its dispatch, and it is not owed
+   * - ``rhm_mitq``: no reduction against the jobs in flight
+     - ``rhm_fv_mitq``
+     - fails at step 16: a row is dispatched proactively with count 1 one
+       cycle after the queue took an event of count 2 of it, with t_h at 2.
+       Unreduced, the event keeps the row due, and the summary shows it
+   * - ``rhm_mitq_dispatch``: two jobs allowed per bank
+     - ``rhm_fv_mitq``
+     - fails at step 17: a second job of the normal lane while the first is
+       in flight
+   * - ``rhm_mitq``: a retirement leaves its job entry valid
+     - ``rhm_fv_mitq``
+     - passes: the entry left valid reduces the row's later events, which
+       loses them rather than dispatching twice. The queue proof does not
+       check loss, and the progress proof ends before a lost event could
+       wait out its bound
 
 The step is the cycle of the first failing assertion in the counterexample.
-The faults that pass mark what the depths leave out. The one-job, wait,
+The faults that pass mark what the depths leave out. The wait,
 quarantine-hook, loss and request-address assertions were not shown to fail
 on a fault, nor were the checks added for the table lane's summary, for one
 dispatch a cycle and for table rows staying off the normal lane. The faults

@@ -1,13 +1,13 @@
 # Mitigation queue: a due row is dispatched once per due event
 [options]
 mode bmc
-depth 15
+depth 18
 
 [engines]
 abc bmc3
 
 [script]
-read_slang --unroll-limit=65536 -DRHM_CFG_FORMAL -DRHM_NO_ASSERT -f dv/formal/rhm_fv_mitq.f --top rhm_fv_mitq
+read_slang --unroll-limit=65536 -DRHM_CFG_FORMAL -DRHM_CFG_FORMAL_QUEUE -DRHM_NO_ASSERT -f dv/formal/rhm_fv_mitq.f --top rhm_fv_mitq
 prep -top rhm_fv_mitq
 memory_map -keepdc
 opt -keepdc -fast

@@ -476,6 +476,49 @@ module rhm_fv_mitq
   count_t recent_count_q[2];
   logic [1:0] recent_due_q;
 
+  // A row after its dispatch. The latest event of the job's epoch decides
+  // whether it stays owed. A due event of another epoch taken in the cycle of
+  // the dispatch reaches the slot after the removal, so it stays owed too.
+  typedef struct packed {
+    logic   owed;
+    logic   allowed;
+    epoch_t epoch;
+  } after_t;
+
+  logic [1:0] recent_hit;
+  after_t after_full;
+
+  function automatic after_t after_dispatch(input logic [1:0] recent_hit, input logic take_hit);
+    logic   same_owed;
+    logic   other_due;
+    logic   take_owed;
+    after_t after;
+    same_owed = 1'b0;
+    other_due = 1'b0;
+    take_owed = 1'b0;
+    for (int age = 1; age >= 0; age--) begin
+      if (recent_hit[age]) begin
+        if (recent_q[age].epoch == new_entry.epoch) begin
+          same_owed = recent_count_q[age] >= new_entry.count &&
+              recent_count_q[age] - new_entry.count >= threshold_of(new_entry.epoch);
+        end else begin
+          other_due = other_due || recent_due_q[age];
+        end
+      end
+    end
+    if (take_hit) begin
+      if (take_evt.epoch == new_entry.epoch) begin
+        same_owed = take_due;
+      end else begin
+        take_owed = take_due;
+      end
+    end
+    after.owed = same_owed || take_owed;
+    after.allowed = after.owed || other_due;
+    after.epoch = (same_owed || !take_owed) ? new_entry.epoch : take_evt.epoch;
+    return after;
+  endfunction
+
   always_comb begin
     for (int row = 0; row < NUM_ROWS; row++) begin
       owed_next[row] = owed_q[row];
@@ -495,27 +538,16 @@ module rhm_fv_mitq
       end
     end
 
+    for (int age = 0; age < 2; age++) begin
+      recent_hit[age] = recent_valid_q[age] && !recent_drop_q[age] &&
+          recent_q[age].row == new_entry.row;
+    end
+    after_full =
+        after_dispatch(recent_hit, take_valid && !take_drop && take_evt.row == new_entry.row);
     if (new_any) begin
-      owed_next[new_entry.row] = 1'b0;
-      allowed_next[new_entry.row] = 1'b0;
-      for (int age = 1; age >= 0; age--) begin
-        if (recent_valid_q[age] && !recent_drop_q[age] && recent_q[age].row == new_entry.row) begin
-          if (recent_q[age].epoch == new_entry.epoch) begin
-            owed_next[new_entry.row] = recent_count_q[age] >= new_entry.count &&
-                recent_count_q[age] - new_entry.count >= threshold_of(new_entry.epoch);
-            allowed_next[new_entry.row] = owed_next[new_entry.row];
-          end else begin
-            owed_next[new_entry.row] = 1'b0;
-            allowed_next[new_entry.row] = recent_due_q[age];
-          end
-          owed_epoch_next[new_entry.row] = recent_q[age].epoch;
-        end
-      end
-      if (take_valid && !take_drop && take_evt.row == new_entry.row) begin
-        owed_next[new_entry.row] = take_due;
-        allowed_next[new_entry.row] = take_due;
-        owed_epoch_next[new_entry.row] = take_evt.epoch;
-      end
+      owed_next[new_entry.row] = after_full.owed;
+      allowed_next[new_entry.row] = after_full.allowed;
+      owed_epoch_next[new_entry.row] = after_full.epoch;
     end
   end
 
@@ -566,6 +598,7 @@ module rhm_fv_mitq
   logic [1:0] watch_recent_q;
   logic watch_take;
   logic watch_job;
+  after_t after_watch;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -591,27 +624,11 @@ module rhm_fv_mitq
         watch_owed_next = 1'b0;
       end
     end
+    after_watch = after_dispatch(watch_recent_q & ~recent_drop_q, watch_take);
     if (watch_job) begin
-      watch_owed_next = 1'b0;
-      watch_allowed_next = 1'b0;
-      for (int age = 1; age >= 0; age--) begin
-        if (watch_recent_q[age] && !recent_drop_q[age]) begin
-          if (recent_q[age].epoch == new_entry.epoch) begin
-            watch_owed_next = recent_count_q[age] >= new_entry.count &&
-                recent_count_q[age] - new_entry.count >= threshold_of(new_entry.epoch);
-            watch_allowed_next = watch_owed_next;
-          end else begin
-            watch_owed_next = 1'b0;
-            watch_allowed_next = recent_due_q[age];
-          end
-          watch_epoch_next = recent_q[age].epoch;
-        end
-      end
-      if (watch_take) begin
-        watch_owed_next = take_due;
-        watch_allowed_next = take_due;
-        watch_epoch_next = take_evt.epoch;
-      end
+      watch_owed_next = after_watch.owed;
+      watch_allowed_next = after_watch.allowed;
+      watch_epoch_next = after_watch.epoch;
     end
   end
 
@@ -806,5 +823,45 @@ module rhm_fv_mitq
 `endif
     end
   end
+
+`ifdef RHM_FV_COVER
+  // Reach checks of the queue proof's depth: a lane dispatches a due row,
+  // the job retires, and the lane dispatches a due row again. The second
+  // cover asks for the same row, which needs a second due event of it.
+  logic [LANES-1:0] first_done_q;
+  logic [LANES-1:0] first_retired_q;
+  row_t first_row_q[LANES];
+  logic [LANES-1:0] again;
+  logic [LANES-1:0] again_same_row;
+
+  always_ff @(posedge clk_i) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n) begin
+        first_done_q[lane]    <= 1'b0;
+        first_retired_q[lane] <= 1'b0;
+        first_row_q[lane]     <= '0;
+      end else begin
+        if (new_job[lane] && !lane_job[lane].proactive && !first_done_q[lane]) begin
+          first_done_q[lane] <= 1'b1;
+          first_row_q[lane]  <= lane_job[lane].row;
+        end
+        if (retire[lane] && first_done_q[lane]) begin
+          first_retired_q[lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      again[lane] = new_job[lane] && !lane_job[lane].proactive && first_retired_q[lane];
+      again_same_row[lane] = again[lane] && lane_job[lane].row == first_row_q[lane];
+    end
+    if (rst_n) begin
+      cover (again != '0);
+      cover (again_same_row != '0);
+    end
+  end
+`endif
 
 endmodule

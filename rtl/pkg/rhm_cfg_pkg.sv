@@ -2,6 +2,7 @@
 //
 // One of four named configurations is chosen at compile time with a define
 // (RHM_CFG_REDUCED, RHM_CFG_FORMAL or RHM_CFG_FORMAL_QUAR, full otherwise).
+// The queue proofs add RHM_CFG_FORMAL_QUEUE to RHM_CFG_FORMAL.
 // The build options default from RHM_NO_QUAR and RHM_NO_PRAC and become
 // rhm_top parameters.
 package rhm_cfg_pkg;
@@ -71,6 +72,16 @@ package rhm_cfg_pkg;
   localparam int unsigned EVT_FIFO_DEPTH = 32;
 `endif
 
+  // Queue proofs only: 4-bit counts, 2-bit epochs, 11 slots a bank and 3 job
+  // ids, which keeps a proof of 18 cycles within minutes. The harness sends no
+  // ACT, so the throttle window and metadata seeds that size the slots are
+  // outside its proof, and a trace of at most 6 events never fills them.
+`ifdef RHM_CFG_FORMAL_QUEUE
+  localparam bit FORMAL_QUEUE = 1'b1;
+`else
+  localparam bit FORMAL_QUEUE = 1'b0;
+`endif
+
   // Build options
 `ifdef RHM_NO_QUAR
   localparam bit HAS_QUAR = 1'b0;
@@ -105,11 +116,11 @@ package rhm_cfg_pkg;
   localparam int unsigned COL_W = $clog2(LINES_PER_ROW);
 
   // Counts
-  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned COUNT_W = FORMAL_QUEUE ? 4 : 8;
   localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int unsigned T_RH_W = 9;
   localparam int unsigned SLACK_W = 8;
-  localparam int unsigned EPOCH_W = 8;
+  localparam int unsigned EPOCH_W = FORMAL_QUEUE ? 2 : 8;
   localparam int unsigned T_RH_MIN = 128;
   localparam int unsigned T_RH_MAX = 510;
   localparam int unsigned T_RH_DEFAULT = 500;
@@ -196,11 +207,11 @@ package rhm_cfg_pkg;
   localparam int unsigned L_ALLOW = 2;
   localparam int unsigned QUEUE_ENTRIES = 5;
   localparam int unsigned JOBS_PER_BANK = 1;
-  localparam int unsigned JOB_SLOTS = 8;
+  localparam int unsigned JOB_SLOTS = FORMAL_QUEUE ? 2 : 8;
   // Jobs of table rows have ids of their own above JOB_SLOTS, one job in
   // flight per bank, so that they never wait for an id held by a job whose
   // refreshes wait on the row-count cache
-  localparam int unsigned TABLE_JOB_SLOTS = 4;
+  localparam int unsigned TABLE_JOB_SLOTS = FORMAL_QUEUE ? 1 : 4;
   localparam int unsigned TABLE_JOBS_PER_BANK = 1;
   localparam int unsigned ALL_JOB_SLOTS = JOB_SLOTS + TABLE_JOB_SLOTS;
   localparam int unsigned JOB_ID_W = clog2_min1(ALL_JOB_SLOTS);
@@ -212,7 +223,7 @@ package rhm_cfg_pkg;
   localparam int unsigned OBS_STAGES = 1;
   localparam int unsigned UNRES_STAGES = 2;
   localparam int unsigned ALLOW_STAGES = 1;
-  localparam int unsigned ACT_SPACING = 2;
+  localparam int unsigned ACT_SPACING = FORMAL_QUEUE ? 6 : 2;
   localparam int unsigned WINDOW_CYCLES = UNRES_STAGES + ALLOW_STAGES + L_ALLOW + OBS_STAGES;
   localparam int unsigned WINDOW_ACTS = (WINDOW_CYCLES + ACT_SPACING - 1) / ACT_SPACING;
 
@@ -229,7 +240,7 @@ package rhm_cfg_pkg;
   // Injections reserve twice their credits, because the scheduler still
   // performs those it accepted before a block reset, outside the credits that
   // rhm_vref counts after it.
-  localparam int unsigned META_CREDITS = 4;
+  localparam int unsigned META_CREDITS = FORMAL_QUEUE ? 0 : 4;
   localparam int unsigned INJ_CREDITS = 4;
   localparam int unsigned INJ_RESERVE = 2 * INJ_CREDITS;
   localparam int unsigned LATENCY_RESERVE = 2 + L_ALLOW + 1;
