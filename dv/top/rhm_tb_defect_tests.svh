@@ -111,7 +111,9 @@ task automatic test_q_warm_fpt_lost();
   knobs.quar_warm = 1'b1;
   reset_block(8);
   program_block(1'b0);
-  if (u_fault.losses[LOSS_PTR] == 0) fail("the warm start read both FPT copies bad but reported no LOSS_PTR");
+  if (u_fault.losses[LOSS_PTR] == 0) begin
+    fail("the warm start read both FPT copies bad but reported no LOSS_PTR");
+  end
 
   // Reads of the lines written before the reset
   ptr_loss_allowed = 1'b1;
@@ -269,9 +271,10 @@ endtask
 // RCT line, so that the increment waits in a miss entry. The refreshes of
 // two jobs in other banks of the rank, whose victims' lines are held too,
 // take the rank's other seven miss entries (act_allow lets a bank have one
-// unresolved demand ACT, and refresh ACTs are not held). The next REF dispatches X proactively at T_H - 1, and its decrement finds no
-// miss entry free, so it waits in front of the cache while the job's
-// refreshes are seen and the job retires. Then X's line alone is answered,
+// unresolved demand ACT, and refresh ACTs are not held). The next REF
+// dispatches X proactively at T_H - 1, and its decrement finds no miss entry
+// free, so it waits in front of the cache while the job's refreshes are seen
+// and the job retires. Then X's line alone is answered,
 // and its fill makes the event (X, T_H) before the decrement is taken. The
 // rule: no dispatch of X may carry a count above the reference model's count
 // of X, which takes each job's amount off when the job retires.
@@ -279,7 +282,6 @@ int unsigned dec_row;
 int unsigned dec_bank;
 longint unsigned dec_dispatch_at[$];
 int unsigned dec_dispatch_count[$];
-int dec_dispatch_model[$];
 
 task automatic watch_dec_dispatches();
   forever begin
@@ -291,7 +293,6 @@ task automatic watch_dec_dispatches();
                                     int'(ba_of_bank(dec_bank)), int'(dec_row));
       dec_dispatch_at.push_back(cycle);
       dec_dispatch_count.push_back(int'(u_dut.log_evt.count));
-      dec_dispatch_model.push_back(estimate);
       $display("%s: cycle %0d: dispatch %s of bank %0d row %0d at count %0d, the model's count %0d",
                TEST, cycle, u_dut.log_evt.kind.name(), dec_bank, dec_row, u_dut.log_evt.count,
                estimate);
@@ -375,7 +376,9 @@ task automatic test_dec_late();
   // bank and three of row 1 of its third, each W two below T_H
   fill_bank = '{rank_of_bank(dec_bank) * BANKS_PER_RANK, rank_of_bank(dec_bank) * BANKS_PER_RANK + 2};
   fill_row = '{5000, 1};
-  foreach (fill_row[k]) hammer_row(fill_bank[k], fill_row[k] - fill_row[k] % GROUP_ROWS + 100, knobs.t_g + 1);
+  foreach (fill_row[k]) begin
+    hammer_row(fill_bank[k], fill_row[k] - fill_row[k] % GROUP_ROWS + 100, knobs.t_g + 1);
+  end
   hammer_row(dec_bank, dec_row ^ 1, knobs.t_g + 1);
   wait_host_empty(50_000);
   foreach (fill_row[k]) hammer_row(fill_bank[k], fill_row[k], t_h - 2 - knobs.t_g);
@@ -414,7 +417,8 @@ task automatic test_dec_late();
   hammer_row(dec_bank, dec_row, 1);
   end_cycle = cycle + 2 * knobs.timing.refi;
   while (dec_dispatch_at.size() == dispatches && cycle < end_cycle) @(posedge clk);
-  if (!u_meta.line_req_at.exists(longint'(x_line)) || u_meta.line_req_at[longint'(x_line)] == read_at) begin
+  if (!u_meta.line_req_at.exists(longint'(x_line)) ||
+      u_meta.line_req_at[longint'(x_line)] == read_at) begin
     fail("scenario not reached: X's RCT line was not read after its rows were evicted");
   end
   if (dec_dispatch_at.size() == dispatches) begin
@@ -430,7 +434,8 @@ task automatic test_dec_late();
           u_device.mitigated_at[key] < dec_dispatch_at[dispatches]) && cycle < end_cycle) begin
     @(posedge clk);
   end
-  if (!u_device.mitigated_at.exists(key) || u_device.mitigated_at[key] < dec_dispatch_at[dispatches]) begin
+  if (!u_device.mitigated_at.exists(key) ||
+      u_device.mitigated_at[key] < dec_dispatch_at[dispatches]) begin
     fail("scenario not reached: X's job did not retire while its line was held");
     u_meta.hold_line.delete();
     return;
@@ -457,13 +462,6 @@ task automatic test_dec_late();
   wait_host_empty(100_000);
 endtask
 
-// Table-row traffic into one bank during a fail-safe chain. Rows of bank 2
-// spread over its four FPT rows move, and hot groups of the bank are set up.
-// After a reset of the block alone and a warm start (no cold-boot exit), the
-// moved rows are walked with an empty pointer cache and the hot groups miss
-// in the row-count cache, so that metadata ACTs open the bank's table rows
-// while its chain runs. Every due row must be mitigated, no row may flip, and
-// the bank's act_allow must come back once the work is done.
 // Peak rows due at once in a bank by the model, and the table rows that
 // metadata ACTs opened in it
 int unsigned seed_bank;
@@ -483,6 +481,13 @@ task automatic watch_seed_bank();
   end
 endtask
 
+// Table-row traffic into one bank during a fail-safe chain. Rows of bank 2
+// spread over its four FPT rows move, and hot groups of the bank are set up.
+// After a reset of the block alone and a warm start (no cold-boot exit), the
+// moved rows are walked with an empty pointer cache and the hot groups miss
+// in the row-count cache, so that metadata ACTs open the bank's table rows
+// while its chain runs. Every due row must be mitigated, no row may flip, and
+// the bank's act_allow must come back once the work is done.
 task automatic test_meta_seed_room();
   int unsigned bank;
   int unsigned rows[$];
