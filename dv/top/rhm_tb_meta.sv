@@ -36,14 +36,14 @@ module rhm_tb_meta
 
   // Pointer lines that answer every read with a fault until they are written
   fault_e bad_line[longint unsigned];
+  longint unsigned bad_line_reads;
+  longint unsigned ptr_entries_written;
 
   // Lines whose responses are held back while they are listed, and the cycle
   // of the last request to each line and of its last response
   bit hold_line[longint unsigned];
   longint unsigned line_req_at[longint unsigned];
   longint unsigned line_rsp_at[longint unsigned];
-  longint unsigned bad_line_reads;
-  longint unsigned ptr_entries_written;
 
   // Steps of the quarantine's moves as the front end sees them: row bursts
   // accepted (copy read, copy write) and pointer entries landed (RPT, FPT)
