@@ -164,6 +164,8 @@ module rhm_quar_start
   line_addr_t cand_fpt_b;
   fpt_entry_t fpt_read_q;
   logic [1:0] match_q;
+  logic unsure_q;
+  logic cand_next;
   entry_t target;
   slot_cnt_t [1:0] occupied_q;
   logic [1:0] lost_q;
@@ -249,11 +251,18 @@ module rhm_quar_start
     endcase
   end
 
-  assign install_valid_o = state_q == ST_INSTALL;
-  rpt_entry_t target_rpt;
+  // Filter bits: in the first scan the row of a failed check, at the slot
+  // that its FPT entry names; in the second the kept rows of the entry, the
+  // first candidate before the second
+  row_addr_t first_home;
+  row_addr_t install_row;
 
-  assign target_rpt = rpt_entry_t'(target);
-  assign install_o  = '{kind: INSTALL_FILTER, row: target_rpt.home, slot: scan_slot};
+  assign first_home = rpt_a.valid ? rpt_a.home : rpt_b.home;
+  assign install_row = match_q[0] ? first_home : rpt_b.home;
+  assign install_valid_o = state_q == ST_INSTALL;
+  assign install_o = round_q ?
+      '{kind: INSTALL_FILTER, row: install_row, slot: scan_slot} :
+      '{kind: INSTALL_FILTER, row: cand_row, slot: fpt_read_q.slot};
 
   // Scan sequencer
   always_comb begin
@@ -294,10 +303,16 @@ module rhm_quar_start
           state_d = ST_FPT_WAIT;
         end
       end
+      // A lost FPT line leaves its row as it is, but the scan goes on to the
+      // other candidate, and in the second scan the row keeps its filter bit
       ST_FPT_WAIT: begin
         if (ptr_done && ptr_lost) begin
-          fault   = 1'b1;
-          state_d = ST_NEXT;
+          fault = 1'b1;
+          if (has_two && !cand_q) begin
+            state_d = ST_FPT_READ;
+          end else begin
+            state_d = round_q ? ST_TARGET : ST_NEXT;
+          end
         end else if (ptr_done && !round_q) begin
           state_d = fpt_now.valid ? ST_CHECK_READ : ST_FPT_WRITE;
         end else if (ptr_done && has_two && !cand_q) begin
@@ -316,7 +331,7 @@ module rhm_quar_start
           state_d = ST_FPT_WRITE;
         end else if (ptr_done) begin
           fault   = 1'b1;
-          state_d = ST_NEXT;
+          state_d = ST_INSTALL;
         end
       end
       ST_FPT_WRITE: begin
@@ -331,10 +346,12 @@ module rhm_quar_start
           state_d = ST_NEXT;
         end
       end
+      // An entry with a row of unknown place, or with two rows whose FPT names
+      // the slot, is left as it is and keeps the filter bits of those rows
       ST_TARGET: begin
-        if (match_q == 2'b11) begin
-          fault   = 1'b1;
-          state_d = ST_NEXT;
+        if (unsure_q || match_q == 2'b11) begin
+          fault   = !unsure_q;
+          state_d = ST_INSTALL;
         end else if (target != ea || target != eb) begin
           state_d = ST_RPT_WRITE;
         end else begin
@@ -352,7 +369,9 @@ module rhm_quar_start
         end
       end
       ST_INSTALL: begin
-        if (install_ready_i) begin
+        if (install_ready_i && !round_q && has_two && !cand_q) begin
+          state_d = ST_FPT_READ;
+        end else if (install_ready_i && !(round_q && match_q == 2'b11)) begin
           state_d = ST_NEXT;
         end
       end
@@ -384,6 +403,7 @@ module rhm_quar_start
       cand_q      <= 1'b0;
       fpt_read_q  <= '0;
       match_q     <= '0;
+      unsure_q    <= 1'b0;
       occupied_q  <= '0;
       lost_q      <= '0;
       lost_line_q <= 1'b0;
@@ -410,6 +430,7 @@ module rhm_quar_start
         entry_q     <= '0;
         cand_q      <= 1'b0;
         match_q     <= '0;
+        unsure_q    <= 1'b0;
         lost_line_q <= ptr_lost;
         if (ptr_lost) begin
           lost_q[scan_col_q>=rpt_col_t'(COLS_PER_HALF)] <= 1'b1;
@@ -417,12 +438,14 @@ module rhm_quar_start
       end
       if (state_q == ST_FPT_WAIT && ptr_done) begin
         fpt_read_q <= fpt_now;
-        if (round_q && !ptr_lost) begin
-          match_q[cand_q] <= fpt_now.valid && fpt_now.slot == scan_slot;
+        if (round_q) begin
+          match_q[cand_q] <= ptr_lost || (fpt_now.valid && fpt_now.slot == scan_slot);
+        end
+        if (round_q && ptr_lost) begin
+          unsure_q <= 1'b1;
         end
       end
-      if ((state_q == ST_FPT_WAIT && ptr_done && round_q && has_two && !cand_q && !ptr_lost) ||
-          (state_q == ST_FPT_WRITE_WAIT && ptr_done && has_two && !cand_q)) begin
+      if (cand_next) begin
         cand_q <= 1'b1;
       end
       if (cold_loss) begin
@@ -434,14 +457,19 @@ module rhm_quar_start
           lost_q[slot_half(fpt_read_q.slot)] <= 1'b1;
         end
       end
-      if (state_q == ST_INSTALL && install_ready_i) begin
+      // A slot is counted once, at its last install
+      if (state_q == ST_INSTALL && install_ready_i && round_q && match_q == 2'b11) begin
+        match_q[0] <= 1'b0;
+      end
+      if (state_q == ST_INSTALL && install_ready_i && round_q && match_q != 2'b11) begin
         occupied_q[slot_half(scan_slot)] <= occupied_q[slot_half(scan_slot)] + 1'b1;
       end
 
       // Next entry, line or round
       if (state_q == ST_NEXT) begin
-        cand_q  <= 1'b0;
-        match_q <= '0;
+        cand_q   <= 1'b0;
+        match_q  <= '0;
+        unsure_q <= 1'b0;
         if (entry_q != entry_idx_t'(PTR_PER_LINE - 1) && !lost_line_q) begin
           entry_q <= entry_q + 1'b1;
         end else begin
@@ -490,14 +518,18 @@ module rhm_quar_start
   line_addr_t [1:0] home_fpt_a_q;
   line_addr_t [1:0] home_fpt_b_q;
 
+  assign cand_next = has_two && !cand_q &&
+      ((state_q == ST_FPT_WAIT && ptr_done && (round_q || ptr_lost)) ||
+       (state_q == ST_FPT_WRITE_WAIT && ptr_done) ||
+       (state_q == ST_INSTALL && install_ready_i && !round_q));
+
   always_comb begin
     cand_load   = 1'b0;
     cand_pick_b = !rpt_a.valid;
     if (state_q == ST_ENTRY) begin
       cand_load = 1'b1;
     end
-    if ((state_q == ST_FPT_WAIT && ptr_done && round_q && has_two && !cand_q && !ptr_lost) ||
-        (state_q == ST_FPT_WRITE_WAIT && ptr_done && has_two && !cand_q)) begin
+    if (cand_next) begin
       cand_load   = 1'b1;
       cand_pick_b = 1'b1;
     end
@@ -533,7 +565,14 @@ module rhm_quar_start
   assign lost_o = lost_q;
 
   logic unused_fields;
-  assign unused_fields = ^{cfg_i, rpt_a, rpt_b, check_a, check_b, target_rpt};
+  assign unused_fields = ^{cfg_i, rpt_a, rpt_b, check_a, check_b};
+
+  // States that work on the candidate row
+  logic cand_used;
+
+  assign cand_used = state_q inside {ST_FPT_READ, ST_FPT_WAIT, ST_CHECK_READ, ST_CHECK_WAIT,
+                                     ST_FPT_WRITE, ST_FPT_WRITE_WAIT} ||
+      (state_q == ST_INSTALL && !round_q);
 
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_HANDSHAKE(install_hs, install_valid_o, install_ready_i, install_o)
@@ -541,9 +580,9 @@ module rhm_quar_start
   `RHM_ASSERT_IMPLY(start_once, start, state_q == ST_IDLE)
   `RHM_ASSERT_IMPLY(entries_current, state_q inside {ST_ENTRY, ST_TARGET, ST_INSTALL},
                     ea == line_entry(scan_a_q, entry_q) && eb == line_entry(scan_b_q, entry_q))
-  `RHM_ASSERT_IMPLY(cand_row_current,
-                    state_q inside {ST_FPT_READ, ST_FPT_WAIT, ST_CHECK_READ, ST_CHECK_WAIT,
-                                    ST_FPT_WRITE, ST_FPT_WRITE_WAIT},
+  `RHM_ASSERT_IMPLY(cand_row_current, cand_used,
                     cand_row_q == ((cand_q || !rpt_a.valid) ? rpt_b.home : rpt_a.home))
+  `RHM_ASSERT_IMPLY(install_kept_row, state_q == ST_INSTALL && round_q, match_q != '0)
+  `RHM_ASSERT_IMPLY(unsure_kept_row, unsure_q, round_q && match_q != '0)
 
 endmodule

@@ -330,6 +330,7 @@ module tb_rhm_quar;
   logic [LINE_BITS-1:0] shadow[longint];
   longint unsigned write_serial;
   int unsigned error_rows[int];
+  int unsigned row_left[int];
   int unsigned host_accepted;
   int unsigned host_left;
   int unsigned host_reads_checked;

@@ -96,6 +96,7 @@ task automatic check_output();
   host_left++;
   key   = row_key(rec.row);
   place = make_row(bank_of(out_req.rank, out_req.bg, out_req.ba), out_req.row);
+  row_left[key] = row_left.exists(key) ? row_left[key] + 1 : 1;
 
   // Order per row
   if (row_out_seq.exists(key) && rec.seq < row_out_seq[key]) begin

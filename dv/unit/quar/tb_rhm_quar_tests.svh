@@ -807,6 +807,109 @@ task automatic test_copy_rate();
   end
 endtask
 
+// A warm start meets a pointer line of a quarantined row X that is bad in
+// both copies and stays bad: X's FPT line, or the RPT line of X's slot S while
+// the old RPT entry of an onward move into S still names X. Every later
+// request to X must reach S or leave with error set, and S's half is lost.
+task automatic test_warm_lost(bit rpt);
+  row_addr_t row;
+  int slot;
+  int unsigned waited;
+  failsafe_boundaries = 0;
+  refs_enable = 1'b0;
+  job_enable = 1'b0;
+  p_pass_job = 0;
+  p_reserved = 0;
+  job_patience = 20000;
+  pick_hot_rows(1);
+  row = hot_rows[0];
+  wait_open(200000);
+  next_epoch();
+  host_enable = 1'b0;
+
+  // Data at home, then newer data in the slot
+  for (int unsigned col = 0; col < 4; col++) begin
+    req_t req;
+    req = request_to(row, col);
+    req.write = 1'b1;
+    host_queue.push_back(req);
+  end
+  wait_quiet(100000);
+  migrate_hot();
+  if (location_of(row) == row) fail($sformatf("row %h was not migrated", row));
+
+  // Onward move whose old RPT clear is held in rhm_meta
+  if (rpt) begin
+    one_job(location_of(row));
+    waited = 0;
+    while (!(mv_active && mv_kind == MOVE_ONWARD && mv_rpt_acked >= 2) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 20000) fail("no onward move wrote its new RPT entry");
+    hold_rows(1'b1, 1'b1, 1'b0, 1'b0);
+    waited = 0;
+    while (!mv_released && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (200) @(negedge clk);
+    if (!mv_active || !mv_released || mv_old_issued == 0 || mv_old_acked != 0) begin
+      fail("the onward move is not waiting on its old RPT clear");
+    end
+  end
+  for (int unsigned col = 0; col < 4; col++) begin
+    req_t req;
+    req = request_to(row, col);
+    req.write = 1'b1;
+    host_queue.push_back(req);
+  end
+  host_enable = 1'b1;
+  p_host = 0;
+  waited = 0;
+  while ((host_queue.size() != 0 || host_outstanding != 0 || fe_xfers.size() != 0) &&
+         waited < 20000) begin
+    p_perform = 100;
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= 20000) fail("the writes to the row did not complete");
+  slot = slot_of_location(location_of(row));
+
+  // Both copies of the line read bad from the reset on
+  for (int unsigned mirror = 0; mirror < 2; mirror++) begin
+    line_addr_t line;
+    line = rpt ? rpt_line(slot_t'(slot), mirror[0], cfg.table_base) :
+        fpt_line(bank_of_row(row), row.row, mirror[0], cfg.table_base);
+    line_bad[line_key(line)] = 1'b1;
+  end
+  if (!rpt) error_rows[row_key(row)] = 0;
+  loss_ptr_seen = 0;
+  ptr_fatal_seen = 0;
+  reset_now = 1'b1;
+  repeat (2) @(negedge clk);
+  while (reset_busy) @(negedge clk);
+  wait_open(200000);
+  if (location_of(row) != slot_location(slot_t'(slot), cfg.quar_base)) begin
+    fail($sformatf("the tables moved row %h from slot %0d", row, slot));
+  end
+  if (loss_ptr_seen == 0 || ptr_fatal_seen == 0) fail("no LOSS_PTR or ERR_PTR_FATAL pulse");
+  if (u_quar.u_halves.half_q[slot/SLOTS_PER_HALF] != rhm_quar_pkg::HALF_LOST) begin
+    fail($sformatf("half %0d of slot %0d is not lost", slot / SLOTS_PER_HALF, slot));
+  end
+
+  // Reads of the row and of others
+  p_host = 40;
+  p_hot = 50;
+  p_write = 0;
+  host_enable = 1'b1;
+  run_cycles(4000);
+  wait_quiet(100000);
+  if (!row_left.exists(row_key(row)) || row_left[row_key(row)] < 10) begin
+    fail($sformatf("scenario not reached: few requests to row %h left", row));
+  end
+endtask
+
 initial begin
   test_name = `TB_STRING(`TB_TEST);
   void'($value$plusargs("test=%s", test_name));
@@ -916,6 +1019,7 @@ initial begin
     "hold_take_back": test_hold_take_back();
     "hold_others_pass": test_hold_others_pass();
     "copy_rate": test_copy_rate();
+    "warm_fpt_lost", "warm_rpt_lost": test_warm_lost(test_name == "warm_rpt_lost");
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 
