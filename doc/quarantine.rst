@@ -527,7 +527,8 @@ Errors
      - the move is abandoned before its pointer writes, as under Copy
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
-       name them, and the halves concerned are lost
+       name them and keep their filter bits, and the halves concerned are
+       lost
    * - cold-start write timed out on all ``COLD_TRIES`` tries
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, and both halves are lost
 
@@ -607,13 +608,22 @@ reports the loss.
    Both copies of FPT[X] are then written with the value read. A row whose
    FPT line is lost, or a failed check (a table fault), reports
    ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows concerned are left as they
-   are and the halves of the slots involved are put in the lost state.
+   are and the halves of the slots involved are put in the lost state. The
+   scan then goes on to the other row of the entry. A row whose check failed
+   also sends ``INSTALL_FILTER`` for X and t, so that its requests walk FPT
+   and reach t, where its FPT entry places it.
 2. Second scan, after every write of the first is acknowledged. For every
    slot s, the target of RPT[s] is the row X named by a copy whose FPT[X]
    now names s, or empty. Two such rows are a table fault as above. Both
    copies of RPT[s] are written with the target when either differs from
    it. A kept entry sends ``INSTALL_FILTER`` for X and s to rhm_remap and
-   counts the slot as occupied.
+   counts the slot as occupied. A row whose FPT line is lost may still be in
+   s, so it is treated as a row whose FPT names s, and the loss is reported.
+   When an entry has such a row, or two rows whose FPT names s, RPT[s] is
+   left as it is, each of these rows sends ``INSTALL_FILTER`` for itself and
+   s, and the slot is counted once. For example, a row X in slot S whose FPT
+   line reads bad in both copies keeps its filter bit, so its requests walk
+   FPT and leave with ``error`` set instead of going to X's home row.
 3. When every write is acknowledged, a half with an occupied slot goes to
    the drain state, a lost half stays lost and an empty one waits for the
    next boundary, and ``open_o`` rises.
