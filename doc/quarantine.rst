@@ -242,6 +242,10 @@ one return of the drain. The copy and pointer accesses go through client
    * - ``open_o``, ``hold_*``, ``install_*``, ``clear_*``, ``repair_*``
      - out, in
      - control of rhm_remap
+   * - ``rpt_lost_o``
+     - out
+     - per half, a register that is set when the warm start finds an RPT
+       line of the half bad in both copies, read by rhm_remap
    * - ``loss_o``, ``err_o``, ``stat_o``
      - out
      - one-cycle pulses, listed under Reports
@@ -516,7 +520,9 @@ Errors
        fail-safe mode. Requests whose translation needs the line leave with
        ``error`` set (rhm_remap). A job that needed it goes to victim
        refresh. A drain or start that meets it puts the half in the lost
-       state, which keeps the slots and their filter bits until a cold start
+       state, which keeps the slots and their filter bits until a cold start.
+       A half whose RPT line the warm start lost also reads positive for
+       every row in rhm_remap
    * - pointer write acknowledged with ``CRSP_TIMEOUT``
      - sent again
    * - copy read line uncorrectable or poisoned
@@ -600,7 +606,12 @@ are marked for draining, and only then does ``req_ready_o`` rise.
 The engine runs this as two scans of every RPT line, both halves, each line
 read in both copies. A copy that reads bad is rewritten from the other one
 first, and a line bad in both copies puts its half in the lost state and
-reports the loss.
+reports the loss. The start cannot tell which rows sit in the slots of such
+a line, so it cannot send their filter bits. It sets the half's bit of
+``rpt_lost_o`` instead, whether the line was lost in the first scan or only
+in the second, and rhm_remap then reads that half's filter as positive for
+every row until the next reset. The requests of such a row walk FPT and
+reach its slot, or leave with ``error`` set when its FPT line is lost too.
 
 1. First scan. For every distinct row X that the two copies of an entry
    name, FPT[X] is read (primary, with the mirror fallback), and if it names
@@ -639,10 +650,15 @@ The warm start reads each RPT line four times and, for each row a slot
 holds, FPT[X] twice. With the tables empty it takes 4 x 2,560 line reads per
 half in the full configuration.
 
-After a warm start, every row's two FPT copies agree, every slot's two RPT
-copies agree, FPT[X] = S exactly when RPT[S] = X, every row in a slot has its
-bit in that half's filter, and the location that the tables name holds the
-row's latest data. The model checks exactly this when the warm start ends.
+After a warm start that lost no line, every row's two FPT copies agree,
+every slot's two RPT copies agree, FPT[X] = S exactly when RPT[S] = X, every
+row in a slot has its bit in that half's filter, and the location that the
+tables name holds the row's latest data. The model checks exactly this when
+the warm start ends. When a line is lost, the entries that the start cannot
+check against it are left as they are, and their rows keep their places.
+Every row in a slot still reads positive in rhm_remap, by its own filter bit
+or because its half has a lost RPT line, so its requests reach the slot
+through FPT or leave with ``error`` set.
 
 Requests that were inside the block at the reset (in the pipeline, parked or
 held) are lost. Transfers already accepted by the front end are performed as

@@ -193,6 +193,16 @@ whole 65,536 bits. With 5,000 rows it is 2 % against 7 %. With a full half of
 drain empties a half every other epoch. Three functions would need six filter
 parts for a small further gain.
 
+A half in which the warm start lost an RPT line (``rpt_lost_i``) can hold
+rows that have no bit in its filter, because the start could not read which
+rows sit in that line's slots. Its filter therefore reads positive for every
+row until the next reset. Every request then takes the cache path, and a
+miss walks FPT, which names the slot or leaves the request with ``error``
+set when FPT is lost too. The flags are set during the start, before
+``open_i`` rises, and are registered, so the filter result of a request
+never changes while requests flow and ``req_valid_o`` still waits only for
+the filter RAMs. Such a half is lost, so it is never drained or cleared.
+
 A parity error on a filter read counts as a set bit, so the request looks up
 the cache. A parity error on the read of an install makes the install write
 the whole word with ones, which only adds false positives until the next
@@ -236,6 +246,11 @@ request. Three writers share the write port, in this priority:
 #. an install from ``rhm_quar`` (``INSTALL_MOVE``: the slot,
    ``INSTALL_RETURN``: negative). An install waits in its register while a
    fill writes.
+
+A walk's negative result is cached like a slot. It stays true until a move
+of the row, whose install rewrites the entry, and the cache is cleared after
+every reset, so a negative entry cached while a half reads positive for
+every row cannot outlive that state.
 
 A fill and an install of one row never race. An install of row X happens only
 during a hold of X, and every walk of X that is in flight when the hold
@@ -505,6 +520,10 @@ Latencies
    * - Held row
      - after the hold ends, in arrival order
 
+While a half has an RPT line lost in the warm start, every request reads
+positive, so it leaves after three cycles on a hit and after a walk on a
+miss. The targets above hold for normal operation.
+
 A row that is in no filter can still read positive. It then takes the cache
 path: three cycles if the cache holds its negative entry, a walk otherwise.
 The keys are internal, so a testbench cannot tell in advance which rows do
@@ -563,6 +582,9 @@ The port list is fixed by the quarantine specification's interface between
    * - ``repair_valid_o``, ``repair_ready_i``, ``repair_o``
      - out, in, out
      - a pointer line read bad whose mirror read good
+   * - ``rpt_lost_i``
+     - in
+     - per half, an RPT line of the half was lost in the warm start
    * - ``loss_o``, ``err_o``, ``stat_o``
      - out
      - event pulses

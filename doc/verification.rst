@@ -1595,7 +1595,8 @@ admission test from the REF units, and checks each step against them.
      - every request leaves once with its tag, in arrival order per row, at
        the model's location (the model moves a row at the release), with
        nothing of a held row leaving after ``hold_empty_o``; reserved rows
-       leave untranslated with ``error``
+       leave untranslated with ``error``, and other rows leave with ``error``
+       only when the test has made their FPT line bad in both copies
    * - Steps of a move
      - copy read after ``hold_empty_o``, copy write of a line after its read,
        RPT[S] after the copy write is acknowledged, FPT after both RPT
@@ -1661,11 +1662,22 @@ admission test from the REF units, and checks each step against them.
    * - ``quar_copy_rate``
      - each copy, with the metadata port always ready, ends within 512
        cycles, one front-end latency and 16 cycles of fixed stages
+   * - ``quar_warm_fpt_lost``, ``quar_warm_rpt_lost``
+     - a warm start that finds a migrated row's FPT line bad in both copies,
+       or the RPT line of its slot while the old RPT entry of a cut onward
+       move still names the row: the half is lost, and the row's requests
+       reach its slot or leave with ``error``
+   * - ``quar_warm_slot_lost``, ``quar_warm_slot_lost_late``
+     - a warm start that cannot read the RPT line of a migrated row's slot,
+       from the reset or only in its second scan, while no other RPT entry
+       names the row: the half's filter reads positive, and the row's
+       requests walk FPT and reach the slot
 
-The testbench does not inject RAM parity errors (``ram_inject_i`` is 0),
-bad copy lines or pointer lines bad in the warm start, and it never sends a
-response with an unknown tag, because ``rhm_meta``'s own testbench covers
-that and a tag picked here could still be in flight inside it.
+The testbench does not inject RAM parity errors (``ram_inject_i`` is 0) or
+bad copy lines. Pointer lines bad in the warm start appear only in the four
+``quar_warm_*`` tests above, one line bad in both copies in each. It never
+sends a response with an unknown tag, because ``rhm_meta``'s own testbench
+covers that and a tag picked here could still be in flight inside it.
 
 Proof of no lost write
 ----------------------

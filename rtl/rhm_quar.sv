@@ -68,6 +68,9 @@ module rhm_quar
     output logic        repair_ready_o,
     input  ptr_repair_t repair_i,
 
+    // Halves with an RPT line that the warm start lost
+    output logic [1:0] rpt_lost_o,
+
     // Reports
     output loss_vec_t loss_o,
     output err_vec_t  err_o,
@@ -135,6 +138,7 @@ module rhm_quar
       .open_o         (open_q),
       .occupied_o     (start_occupied),
       .lost_o         (start_lost),
+      .rpt_lost_o     (rpt_lost_o),
       .loss_o         (start_loss),
       .repair_o       (start_repair),
       .install_valid_o(start_install_valid),

@@ -22,6 +22,7 @@ module rhm_quar_start
     output logic            open_o,
     output slot_cnt_t [1:0] occupied_o,
     output logic      [1:0] lost_o,
+    output logic      [1:0] rpt_lost_o,
     output logic            loss_o,
     output logic            repair_o,
 
@@ -169,6 +170,7 @@ module rhm_quar_start
   entry_t target;
   slot_cnt_t [1:0] occupied_q;
   logic [1:0] lost_q;
+  logic [1:0] rpt_lost_q;
   logic lost_line_q;
   logic fault;
   logic scan_lost;
@@ -406,6 +408,7 @@ module rhm_quar_start
       unsure_q    <= 1'b0;
       occupied_q  <= '0;
       lost_q      <= '0;
+      rpt_lost_q  <= '0;
       lost_line_q <= 1'b0;
       done_o      <= 1'b0;
       loss_o      <= 1'b0;
@@ -420,6 +423,7 @@ module rhm_quar_start
         scan_bank_q <= '0;
         occupied_q  <= '0;
         lost_q      <= '0;
+        rpt_lost_q  <= '0;
       end
       if (state_q == ST_DONE) begin
         cold_q <= 1'b0;
@@ -433,7 +437,8 @@ module rhm_quar_start
         unsure_q    <= 1'b0;
         lost_line_q <= ptr_lost;
         if (ptr_lost) begin
-          lost_q[scan_col_q>=rpt_col_t'(COLS_PER_HALF)] <= 1'b1;
+          lost_q[scan_col_q>=rpt_col_t'(COLS_PER_HALF)]     <= 1'b1;
+          rpt_lost_q[scan_col_q>=rpt_col_t'(COLS_PER_HALF)] <= 1'b1;
         end
       end
       if (state_q == ST_FPT_WAIT && ptr_done) begin
@@ -563,6 +568,7 @@ module rhm_quar_start
 
   assign occupied_o = occupied_q;
   assign lost_o = lost_q;
+  assign rpt_lost_o = rpt_lost_q;
 
   logic unused_fields;
   assign unused_fields = ^{cfg_i, rpt_a, rpt_b, check_a, check_b};
@@ -584,5 +590,6 @@ module rhm_quar_start
                     cand_row_q == ((cand_q || !rpt_a.valid) ? rpt_b.home : rpt_a.home))
   `RHM_ASSERT_IMPLY(install_kept_row, state_q == ST_INSTALL && round_q, match_q != '0)
   `RHM_ASSERT_IMPLY(unsure_kept_row, unsure_q, round_q && match_q != '0)
+  `RHM_ASSERT(rpt_lost_half_lost, (rpt_lost_q & ~lost_q) == '0)
 
 endmodule

@@ -49,7 +49,10 @@ module rhm_remap
     output ptr_repair_t repair_o,
     output loss_vec_t   loss_o,
     output err_vec_t    err_o,
-    output stat_vec_t   stat_o
+    output stat_vec_t   stat_o,
+
+    // Halves with an RPT line that the warm start lost
+    input logic [1:0] rpt_lost_i
 );
 
   localparam int unsigned ROWID_W = $bits(row_addr_t);
@@ -106,6 +109,20 @@ module rhm_remap
       table_base_q <= cfg_i.table_base;
       quar_end_q   <= bound_t'(quar_base_q) + bound_t'(SLOT_ROWS);
       table_end_q  <= bound_t'(table_base_q) + bound_t'(TABLE_ROWS);
+    end
+  end
+
+  // A half with an RPT line that the warm start could not read can hold rows
+  // without their filter bits, so its filter reads positive for every row
+  // until the next reset. The flags are set before open_i rises and come from
+  // a register, so they add nothing behind the filter RAMs.
+  logic [1:0] rpt_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_lost_q <= '0;
+    end else begin
+      rpt_lost_q <= rpt_lost_i;
     end
   end
 
@@ -396,7 +413,7 @@ module rhm_remap
   // A request waiting in S1 keeps its filter result, because an install may
   // read the filter words meanwhile. Otherwise the install would wait for a
   // front end that can itself wait for the install's move.
-  assign s1_bloom = s1_fresh_q ? bloom_positive : s1_bloom_q;
+  assign s1_bloom = s1_fresh_q ? (bloom_positive | rpt_lost_q) : s1_bloom_q;
   assign s1_positive = |s1_bloom;
   assign s1_pc_word = s1_pc_forward_q ? s1_pc_word_q : pc_read_word;
   assign s1_tag = pc_tag(s1_row);
@@ -442,7 +459,7 @@ module rhm_remap
 
   assign out_early = skid_valid_q || s3_valid_q || (s1_valid_q && s1_reserved_q) ||
       (s1_valid_q && !s1_fresh_q && s1_bloom_q == '0 && !s1_held && !s1_parked);
-  assign out_if_negative = s1_valid_q && s1_fresh_q && !s1_held && !s1_parked;
+  assign out_if_negative = s1_valid_q && s1_fresh_q && !s1_held && !s1_parked && (rpt_lost_q == '0);
   assign req_valid_o = out_early || (out_if_negative && bloom_positive == '0);
   assign req_o = skid_valid_q ? skid_req_q : (s3_valid_q ? s3_req_q : s1_out);
   assign out_home = skid_valid_q ? skid_home_q : (s3_valid_q ? s3_home_q : s1_row);
@@ -675,6 +692,8 @@ module rhm_remap
   `RHM_ASSERT_IMPLY(FrontNotOffered, s3_to_park, skid_valid_q && !s2_to_park)
   `RHM_ASSERT_IMPLY(HoldRowStable, hold_valid_i && hold_q, hold_row_i == hold_row_q)
   `RHM_ASSERT_IMPLY(NoAcceptClosed, accept, open_q)
+  `RHM_ASSERT_IMPLY(RptLostBeforeOpen, open_q, rpt_lost_i == rpt_lost_q)
+  `RHM_ASSERT(RptLostNotCleared, (rpt_lost_q & clearing) == '0)
   `RHM_ASSERT_IMPLY(S2HeldEarly, hold_q && s2_valid_q, s2_hold_eq_q == (s2_row == hold_row_q))
   `RHM_ASSERT_IMPLY(S3HeldEarly, hold_q && s3_valid_q, s3_hold_eq_q == (s3_home_q == hold_row_q))
   `RHM_ASSERT_IMPLY(S1HeldEarly, s1_valid_q,

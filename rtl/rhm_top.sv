@@ -417,6 +417,7 @@ module rhm_top
     logic repair_valid;
     logic repair_ready;
     ptr_repair_t repair;
+    logic [1:0] rpt_lost;
     loss_vec_t loss_remap;
     loss_vec_t loss_engine;
     err_vec_t err_remap;
@@ -458,7 +459,8 @@ module rhm_top
       .repair_o        (repair),
       .loss_o          (loss_remap),
       .err_o           (err_remap),
-      .stat_o          (stat_remap)
+      .stat_o          (stat_remap),
+      .rpt_lost_i      (rpt_lost)
     );
 
     rhm_quar u_quar (
@@ -506,6 +508,7 @@ module rhm_top
       .repair_valid_i   (repair_valid),
       .repair_ready_o   (repair_ready),
       .repair_i         (repair),
+      .rpt_lost_o       (rpt_lost),
       .loss_o           (loss_engine),
       .err_o            (err_engine),
       .stat_o           (stat_engine)

@@ -171,6 +171,7 @@ module rhm_fv_migration
   logic repair_valid;
   logic repair_ready;
   ptr_repair_t repair;
+  logic [1:0] rpt_lost;
   logic out_valid;
   req_out_t out_req;
   logic copy_req_valid;
@@ -246,6 +247,7 @@ module rhm_fv_migration
       .repair_valid_i   (repair_valid),
       .repair_ready_o   (repair_ready),
       .repair_i         (repair),
+      .rpt_lost_o       (rpt_lost),
       .loss_o           (quar_loss),
       .err_o            (quar_err),
       .stat_o           (quar_stat)
@@ -285,7 +287,8 @@ module rhm_fv_migration
       .repair_o        (repair),
       .loss_o          (remap_loss),
       .err_o           (remap_err),
-      .stat_o          (remap_stat)
+      .stat_o          (remap_stat),
+      .rpt_lost_i      (rpt_lost)
   );
 
   // Metadata port: the copy client of rhm_quar and the walk client of rhm_remap

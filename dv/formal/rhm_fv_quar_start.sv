@@ -15,6 +15,7 @@ module rhm_quar_start
     output logic            open_o,
     output slot_cnt_t [1:0] occupied_o,
     output logic      [1:0] lost_o,
+    output logic      [1:0] rpt_lost_o,
     output logic            loss_o,
     output logic            repair_o,
 
@@ -51,6 +52,7 @@ module rhm_quar_start
   assign open_o          = open_q;
   assign occupied_o      = '0;
   assign lost_o          = '0;
+  assign rpt_lost_o      = '0;
   assign loss_o          = 1'b0;
   assign repair_o        = 1'b0;
   assign install_valid_o = 1'b0;

@@ -139,6 +139,7 @@ module tb_rhm_quar;
   logic repair_valid;
   logic repair_ready;
   ptr_repair_t repair;
+  logic [1:0] rpt_lost;
   loss_vec_t remap_loss;
   err_vec_t remap_err;
   stat_vec_t remap_stat;
@@ -228,7 +229,8 @@ module tb_rhm_quar;
       .repair_o        (repair),
       .loss_o          (remap_loss),
       .err_o           (remap_err),
-      .stat_o          (remap_stat)
+      .stat_o          (remap_stat),
+      .rpt_lost_i      (rpt_lost)
   );
 
   rhm_quar u_quar (
@@ -276,6 +278,7 @@ module tb_rhm_quar;
       .repair_valid_i   (repair_valid),
       .repair_ready_o   (repair_ready),
       .repair_i         (repair),
+      .rpt_lost_o       (rpt_lost),
       .loss_o           (quar_loss),
       .err_o            (quar_err),
       .stat_o           (quar_stat)

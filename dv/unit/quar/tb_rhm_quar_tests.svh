@@ -808,13 +808,34 @@ task automatic test_copy_rate();
 endtask
 
 // A warm start meets a pointer line of a quarantined row X that is bad in
-// both copies and stays bad: X's FPT line, or the RPT line of X's slot S while
-// the old RPT entry of an onward move into S still names X. Every later
-// request to X must reach S or leave with error set, and S's half is lost.
-task automatic test_warm_lost(bit rpt);
+// both copies and stays bad: X's FPT line, the RPT line of X's slot S while
+// the old RPT entry of an onward move into S still names X, or the RPT line
+// of S alone, bad from the reset or only from the second scan on. In the
+// last two no RPT entry that the start can read names X. Every later request
+// to X must reach S or leave with error set, S's half is lost, and its bit of
+// rpt_lost_o is set exactly when the lost line is an RPT line.
+typedef enum int {
+  WARM_FPT,
+  WARM_RPT_ONWARD,
+  WARM_RPT,
+  WARM_RPT_LATE
+} warm_lost_e;
+
+task automatic mark_warm_lost(bit rpt, row_addr_t row, int slot);
+  for (int unsigned mirror = 0; mirror < 2; mirror++) begin
+    line_addr_t line;
+    line = rpt ? rpt_line(slot_t'(slot), mirror[0], cfg.table_base) :
+        fpt_line(bank_of_row(row), row.row, mirror[0], cfg.table_base);
+    line_bad[line_key(line)] = 1'b1;
+  end
+endtask
+
+task automatic test_warm_lost(warm_lost_e mode);
   row_addr_t row;
   int slot;
   int unsigned waited;
+  bit rpt;
+  rpt = mode != WARM_FPT;
   failsafe_boundaries = 0;
   refs_enable = 1'b0;
   job_enable = 1'b0;
@@ -839,7 +860,7 @@ task automatic test_warm_lost(bit rpt);
   if (location_of(row) == row) fail($sformatf("row %h was not migrated", row));
 
   // Onward move whose old RPT clear is held in rhm_meta
-  if (rpt) begin
+  if (mode == WARM_RPT_ONWARD) begin
     one_job(location_of(row));
     waited = 0;
     while (!(mv_active && mv_kind == MOVE_ONWARD && mv_rpt_acked >= 2) && waited < 20000) begin
@@ -876,22 +897,30 @@ task automatic test_warm_lost(bit rpt);
   if (waited >= 20000) fail("the writes to the row did not complete");
   slot = slot_of_location(location_of(row));
 
-  // Both copies of the line read bad from the reset on
-  for (int unsigned mirror = 0; mirror < 2; mirror++) begin
-    line_addr_t line;
-    line = rpt ? rpt_line(slot_t'(slot), mirror[0], cfg.table_base) :
-        fpt_line(bank_of_row(row), row.row, mirror[0], cfg.table_base);
-    line_bad[line_key(line)] = 1'b1;
-  end
+  // Both copies of the line read bad from the reset on, or from the start's
+  // second scan on
+  if (mode != WARM_RPT_LATE) mark_warm_lost(rpt, row, slot);
   if (!rpt) error_rows[row_key(row)] = 0;
   loss_ptr_seen = 0;
   ptr_fatal_seen = 0;
   reset_now = 1'b1;
   repeat (2) @(negedge clk);
   while (reset_busy) @(negedge clk);
+  if (mode == WARM_RPT_LATE) begin
+    waited = 0;
+    while (!u_quar.u_start.round_q && !open && waited < 200000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!u_quar.u_start.round_q) fail("the warm start did not reach its second scan");
+    mark_warm_lost(rpt, row, slot);
+  end
   wait_open(200000);
   if (location_of(row) != slot_location(slot_t'(slot), cfg.quar_base)) begin
     fail($sformatf("the tables moved row %h from slot %0d", row, slot));
+  end
+  if (rpt_lost[slot/SLOTS_PER_HALF] != rpt) begin
+    fail($sformatf("rpt_lost_o is %b for a row in slot %0d", rpt_lost, slot));
   end
   if (loss_ptr_seen == 0 || ptr_fatal_seen == 0) fail("no LOSS_PTR or ERR_PTR_FATAL pulse");
   if (u_quar.u_halves.half_q[slot/SLOTS_PER_HALF] != rhm_quar_pkg::HALF_LOST) begin
@@ -1019,7 +1048,10 @@ initial begin
     "hold_take_back": test_hold_take_back();
     "hold_others_pass": test_hold_others_pass();
     "copy_rate": test_copy_rate();
-    "warm_fpt_lost", "warm_rpt_lost": test_warm_lost(test_name == "warm_rpt_lost");
+    "warm_fpt_lost": test_warm_lost(WARM_FPT);
+    "warm_rpt_lost": test_warm_lost(WARM_RPT_ONWARD);
+    "warm_slot_lost": test_warm_lost(WARM_RPT);
+    "warm_slot_lost_late": test_warm_lost(WARM_RPT_LATE);
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 
