@@ -270,6 +270,10 @@ one return of the drain. The copy and pointer accesses go through client
    * - ``open_o``, ``hold_*``, ``install_*``, ``clear_*``, ``repair_*``
      - out, in
      - control of rhm_remap
+   * - ``rpt_lost_o``
+     - out
+     - per half, a register that is set when the warm start finds an RPT
+       line of the half bad in both copies, read by rhm_remap
    * - ``loss_o``, ``err_o``, ``stat_o``
      - out
      - one-cycle pulses, listed under Reports
@@ -544,7 +548,9 @@ Errors
        fail-safe mode. Requests whose translation needs the line leave with
        ``error`` set (rhm_remap). A job that needed it goes to victim
        refresh. A drain or start that meets it puts the half in the lost
-       state, which keeps the slots and their filter bits until a cold start
+       state, which keeps the slots and their filter bits until a cold start.
+       A half whose RPT line the warm start lost also reads positive for
+       every row in rhm_remap
    * - pointer write acknowledged with ``CRSP_TIMEOUT``
      - sent again
    * - copy read line uncorrectable or poisoned
@@ -555,7 +561,8 @@ Errors
      - the move is abandoned before its pointer writes, as under Copy
    * - table fault in a warm start
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows are left as the tables
-       name them, and the halves concerned are lost
+       name them and keep their filter bits, and the halves concerned are
+       lost
    * - cold-start write timed out on all ``COLD_TRIES`` tries
      - ``LOSS_PTR`` and ``ERR_PTR_FATAL``, and both halves are lost
 
@@ -627,7 +634,12 @@ are marked for draining, and only then does ``req_ready_o`` rise.
 The engine runs this as two scans of every RPT line, both halves, each line
 read in both copies. A copy that reads bad is rewritten from the other one
 first, and a line bad in both copies puts its half in the lost state and
-reports the loss.
+reports the loss. The start cannot tell which rows sit in the slots of such
+a line, so it cannot send their filter bits. It sets the half's bit of
+``rpt_lost_o`` instead, whether the line was lost in the first scan or only
+in the second, and rhm_remap then reads that half's filter as positive for
+every row until the next reset. The requests of such a row walk FPT and
+reach its slot, or leave with ``error`` set when its FPT line is lost too.
 
 1. First scan. For every distinct row X that the two copies of an entry
    name, FPT[X] is read (primary, with the mirror fallback), and if it names
@@ -635,13 +647,22 @@ reports the loss.
    Both copies of FPT[X] are then written with the value read. A row whose
    FPT line is lost, or a failed check (a table fault), reports
    ``LOSS_PTR`` and ``ERR_PTR_FATAL``, the rows concerned are left as they
-   are and the halves of the slots involved are put in the lost state.
+   are and the halves of the slots involved are put in the lost state. The
+   scan then goes on to the other row of the entry. A row whose check failed
+   also sends ``INSTALL_FILTER`` for X and t, so that its requests walk FPT
+   and reach t, where its FPT entry places it.
 2. Second scan, after every write of the first is acknowledged. For every
    slot s, the target of RPT[s] is the row X named by a copy whose FPT[X]
    now names s, or empty. Two such rows are a table fault as above. Both
    copies of RPT[s] are written with the target when either differs from
    it. A kept entry sends ``INSTALL_FILTER`` for X and s to rhm_remap and
-   counts the slot as occupied.
+   counts the slot as occupied. A row whose FPT line is lost may still be in
+   s, so it is treated as a row whose FPT names s, and the loss is reported.
+   When an entry has such a row, or two rows whose FPT names s, RPT[s] is
+   left as it is, each of these rows sends ``INSTALL_FILTER`` for itself and
+   s, and the slot is counted once. For example, a row X in slot S whose FPT
+   line reads bad in both copies keeps its filter bit, so its requests walk
+   FPT and leave with ``error`` set instead of going to X's home row.
 3. When every write is acknowledged, a half with an occupied slot goes to
    the drain state, a lost half stays lost and an empty one waits for the
    next boundary, and ``open_o`` rises.
@@ -657,10 +678,15 @@ The warm start reads each RPT line four times and, for each row a slot
 holds, FPT[X] twice. With the tables empty it takes 4 x 2,560 line reads per
 half in the full configuration.
 
-After a warm start, every row's two FPT copies agree, every slot's two RPT
-copies agree, FPT[X] = S exactly when RPT[S] = X, every row in a slot has its
-bit in that half's filter, and the location that the tables name holds the
-row's latest data. The model checks exactly this when the warm start ends.
+After a warm start that lost no line, every row's two FPT copies agree,
+every slot's two RPT copies agree, FPT[X] = S exactly when RPT[S] = X, every
+row in a slot has its bit in that half's filter, and the location that the
+tables name holds the row's latest data. The model checks exactly this when
+the warm start ends. When a line is lost, the entries that the start cannot
+check against it are left as they are, and their rows keep their places.
+Every row in a slot still reads positive in rhm_remap, by its own filter bit
+or because its half has a lost RPT line, so its requests reach the slot
+through FPT or leave with ``error`` set.
 
 Requests that were inside the block at the reset (in the pipeline, parked or
 held) are lost. Transfers already accepted by the front end are performed as
