@@ -65,9 +65,18 @@ other. The rules, applied in order, are:
 
 A dropped row comes back with its next count event, as in QPRAC (HPCA 2025),
 Section 4. Ties for the lowest slot go to the lower slot index. A due event
-for a bank in which every slot is due stalls the event input, even when it
-would only update its own slot. This is asserted never to happen
-(``overflow_never_full``), and the sizing below shows why.
+for a bank in which every slot is due cannot be placed, even when it would
+only update its own slot. This is asserted never to happen
+(``overflow_never_full``), and the sizing below shows why. Should it happen,
+the event is set aside in a register of its own, the park, with its count
+reduced against the removal of that cycle. The update stage then goes on
+applying removals, so dispatch goes on in every bank and no bank's summary
+stays stale, and the intake waits while the park is taken, which keeps the
+events in order. A dispatch of the parked row reduces the parked count, as
+the job table would. The parked event goes back to the update stage, after
+any pending removal and ahead of the first register, once its bank has a slot
+that is not due. A removal is applied within three cycles of its dispatch,
+which is asserted (``removal_applied``).
 
 The banks see an epoch boundary (the cycle in which ``epoch_i.boundary`` is
 high) one cycle late, together with the new epoch number. In that cycle every
@@ -195,7 +204,7 @@ Throttle
   slot keeps the bank pending until the cycle after it leaves, so ``since``
   can only be higher than the exact count,
 * ``floor``: the same start value for due events of the bank still in the two
-  event registers,
+  event registers or the park,
 * ``U``: ``unres_gct_i[b] + unres_rcc_i[b]`` of the previous cycle, which is
   registered, plus 1 when an ACT of the bank was seen in the previous cycle.
   The tracker's count only rises by the ACTs seen, so this is at least the
@@ -343,11 +352,11 @@ by a refresh ACT of a job in its bank, which extends that job's chain. With
 one job of each lane in flight per bank at most two chains grow at a time. In fail-safe mode
 every unseen row is at ``t_h - 1``, so each refresh makes its victim due, and a
 mitigated row counts exactly from then on, so it is never due again in the
-chain: each row is mitigated at most once per loss and a chain ends. Because
-victims are refreshed inner first and the queue serves equal counts oldest
-first, each dispatch in a chain, on either lane, adds at most one new due row
-on its outer side, and a chain holds at most ``2 * blast + 1`` due rows with
-its job in flight.
+chain: each row is mitigated at most once per seen-state drop and a chain
+ends. Because victims are refreshed inner first and the queue serves equal
+counts oldest first, each dispatch in a chain, on either lane, adds at most
+one new due row on its outer side, and a chain holds at most
+``2 * blast + 1`` due rows with its job in flight.
 
 The seed condition bounds the demand seeds that can still start a chain:
 while act_allow is high, ``seeds <= 1``, and at most 3 more ACTs (step 3
@@ -374,10 +383,21 @@ holds at most 16 due rows plus the one being refreshed. The ``mitq_chain_r2``
 test runs exactly this case with 81 rows at ``t_h - 1`` around each seed. It
 sees 324 mitigations, one per row, and at most 17 due rows at once.
 
+The argument needs the seen state to stay put while a chain runs. A drop in
+the middle of a chain puts the rows it has mitigated back at ``t_h - 1``, and
+every due row and job in flight then starts a chain of its own. The tracker
+therefore drops its seen state only when fail-safe mode is entered and for a
+row-count cache loss. A later loss of another kind, and a late tracker scrub
+in fail-safe mode, only extend the mode (see the tracker specification,
+Fail-safe state). Repeated tracker losses, for example a late scrub at every
+boundary of a short epoch, thus add no chain. A late cache scrub is the one
+loss that starts the chains over, at its boundary, and the sizing does not
+cover a run of them (see Limitations).
+
 Dispatch never waits for room in the queue, so the chain always drains: every
 job retires once its refresh ACTs are seen, and injections run on their own
 credits. Note that more than ``META_SEEDS`` live metadata seeds in one bank
-would fill it, stall the event input and fail ``overflow_never_full``.
+would fill it, park its due event and fail ``overflow_never_full``.
 
 Latency budgets
 ---------------
@@ -498,9 +518,9 @@ Due query
 ``due_query_valid_i`` was 0). It is 1 when the queried bank has a due
 table-row slot whose stored row bits equal the low ``TABLE_IDX_W`` bits of the
 queried row, when the row has a job of either lane in the job table, or when
-the row has a due event in one of the two event registers. The metadata port
-asks only about table rows, and ``table_base`` is aligned to ``TABLE_ROWS``,
-so the low bits name the table row. A neighbor's slot never answers. A due
+the row has a due event in one of the two event registers or the park. The
+metadata port asks only about table rows, and ``table_base`` is aligned to
+``TABLE_ROWS``, so the low bits name the table row. A neighbor's slot never answers. A due
 table row therefore holds the metadata requests to itself until its job
 retires, and no others.
 
@@ -652,6 +672,15 @@ Limitations
   table row between its ACT ``a0`` and the cycle in which the due query
   covers it, and the overflow keeps room for ``META_SEEDS`` live chains of
   metadata seeds per bank, which nothing enforces.
+* A late cache scrub in fail-safe mode drops the seen state at its boundary,
+  and the chains then start over from every due row and job in flight. A run
+  of such losses, or more live metadata seeds than ``META_SEEDS``, can fill a
+  bank. Its due event then waits in the park, and the intake with it, until a
+  dispatch from that bank frees a slot. That dispatch needs the bank's job in
+  flight to retire, and an injection of that job whose credit is held by an
+  ACT whose event waits behind the park cannot be issued, so the bank can
+  stay full. The park keeps removals and dispatch going in the other banks,
+  not the intake.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
@@ -702,6 +731,11 @@ cycle, and that each retirement is covered by seen refresh ACTs.
        ``2 * blast + 1`` ACTs after ``t_h`` and never more than ``slack - 1``
    * - ``mitq_reset``
      - reset in mid-traffic, a due event offered as reset ends
+   * - ``mitq_park``
+     - more due rows in one bank than it has slots while its job is held: the
+       event that finds the bank full waits in the park (with
+       ``overflow_never_full`` switched off), a row of the other rank follows,
+       and everything drains with one dispatch per row
    * - ``vref_*``
      - random permutations and identity, both blast radii, bank edges, eight
        jobs sharing victims, exhausted credits, reset in mid-traffic

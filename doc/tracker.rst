@@ -71,6 +71,12 @@ a loss does not count). ``cold_boot_exit_i`` in cycle c clears it from c+1
 only if no loss has been seen since reset, so it ends the reset fail-safe and
 never one caused by a loss.
 
+``failsafe_entry`` tells the tracker to drop its seen state (see "Fail-safe
+mode and the seen state" below). It pulses in the second cycle after reset,
+in cycle l+1 for a loss in cycle l while ``failsafe`` is low in cycle l, and
+in cycle l+1 for ``LOSS_RCC`` in cycle l at any level. A loss of another kind
+while ``failsafe`` is already high only extends the mode.
+
 Fail-safe mode is the answer to a loss whose rows we cannot name. A loss that
 names its rows stays local to them (see "Errors in the arrays" below for the
 tracker, and the row-count cache's document for the cache). The global mode
@@ -119,7 +125,11 @@ every row is mitigated or the next boundary comes. At the boundary the groups
 already seen count from zero, so a refresh of a victim in such a group no
 longer makes it due and the chain stops there. Only a victim in a group not
 yet seen takes the careful case and carries the chain on. Fail-safe mode
-ends at the second boundary, and no chain grows past it.
+ends at the second boundary, and no chain grows past it. A later loss while
+the mode is on extends it, but it keeps the seen state (except a late cache
+scrub, below), so a chain never runs again through rows it has already
+mitigated. The queue's overflow is sized on exactly this (see the mitigation
+specification, Overflow size).
 
 ``top_ecc_chain`` (``make test``, second simulator, seed 1) measures this in
 the reduced configuration, after a reset without a cold-boot exit, with the
@@ -414,7 +424,15 @@ least 88, and 41,088 entries take about 470 REFs. If a boundary comes while a
 pass is still running (an epoch shortened by configuration, for example in
 tests), entries of that rank may alias. The rank then drops its seen state
 in the boundary cycle itself, before any such entry is counted, and
-``LOSS_GCT`` pulses in the next cycle. In the reduced size,
+``LOSS_GCT`` pulses in the next cycle. In fail-safe mode the rank keeps its
+seen state and only reports the loss. Every seen entry was then counted after
+the last drop, and an entry that aliases holds the count and hot flag of an
+earlier epoch, which can only raise the estimate above the row's true count
+in the new epoch, because that count starts at zero at the boundary.
+Dropping the state there would put every row that a fail-safe chain has
+already mitigated back in the careful case, and with a late pass at every
+boundary the chains would grow from every due row and job in flight at each
+of them. In the reduced size,
 ``refs_per_epoch x trefi`` must exceed 3,136 cycles, and ``refs_per_epoch``
 must be at least 9. The second rule covers postponed REFs, which the
 scheduler may issue tRFC apart after a burst of demand, so that an epoch
@@ -429,9 +447,9 @@ Fail-safe mode and the seen state
 seen bit of its entry with a read-modify-write of the seen word. The valid
 flops of all seen words are cleared at once in every cycle in which
 ``failsafe_entry`` is high (rhm_epoch pulses it on each entry to fail-safe,
-and again on every loss reported while fail-safe is already on), and in the
-cycle after we report an overflow. A late scrub pass clears them for its own
-rank only, as described above. An invalid word reads as all zero, and the next ACT
+and again for a row-count cache loss reported while fail-safe is already on),
+and in the cycle after we report an overflow. A late scrub pass outside
+fail-safe mode clears them for its own rank only, as described above. An invalid word reads as all zero, and the next ACT
 to it writes it with only its own bit set. The operation counted in the
 clearing cycle already sees the cleared state, and its own bit stands.
 
@@ -448,22 +466,42 @@ unseen entries still read as zero. The few entries counted in those cycles
 become unseen again when the rising fail-safe level clears the seen state,
 so their next ACT takes the careful case.
 
-A loss reported by any unit while fail-safe is already on pulses
-``failsafe_entry`` again and clears the seen state once more, so an entry seen
-between the two losses takes the careful case at its next ACT.
+A loss reported while fail-safe is already on keeps the seen state, because
+an entry seen since the last drop holds a count that the new loss leaves
+intact:
 
-This holds for a row whose job is already in flight. Take a table row that
-became due after the first loss and whose job is dispatched at count 241
-(T_H 240), just after a second loss. The job's decrement is ordered before
-the row's next ACT and finds the entry not seen, so it is dropped. That ACT
-takes the careful case and writes 240, whatever the entry held, and the row
-is due again. Once the first job has retired, the row gets a second job, and
-its decrement brings the count to 0. Every refresh of the first job comes
-after the second loss, so that job alone would cover the ACTs the loss hid,
-but the tracker does not know which rows have a job in flight. We accept the
-extra job, which costs one mitigation per row and loss, the same as a row
-with no job in flight. ``top_cov_ptr_loss`` builds this case with two
-pointer-line losses.
+.. list-table::
+   :header-rows: 1
+
+   * - Later loss
+     - Why the seen entries still hold their counts
+   * - ``LOSS_GCT``
+     - a late scrub in fail-safe mode leaves only entries whose count can be
+       too high (see "Epoch bit and scrub"), and an overflow drops the seen
+       state by itself
+   * - ``LOSS_MITQ``
+     - the lost slots held rows whose counts stay in the tracker, so a lost
+       due row is still at or above t_h and its next ACT makes it due again
+   * - ``LOSS_PTR``
+     - the tracker counts rows by address, whatever the pointer tables say
+   * - ``LOSS_RCC``
+     - not so: cached counts of any row may alias the new epoch, and a group
+       already seen would reach t_g and leave such a row at its aliased count.
+       The seen state is dropped again, so every group takes the careful case
+       at its first ACT
+
+An entry seen between a first loss and a later cache loss therefore takes
+the careful case at its next ACT. This holds for a row whose job is already
+in flight. Take a table row that became due after the first loss and whose
+job is dispatched at count 241 (T_H 240), just after the cache loss. The
+job's decrement is ordered before the row's next ACT and finds the entry not
+seen, so it is dropped. That ACT takes the careful case and writes 240,
+whatever the entry held, and the row is due again. Once the first job has
+retired, the row gets a second job, and its decrement brings the count to 0.
+We accept the extra job, which costs one mitigation per row and cache loss,
+the same as a row with no job in flight. After a second pointer-line loss,
+as in ``top_cov_ptr_loss``, the entry stays seen and the decrement of the
+first job applies.
 
 Reset
 ~~~~~

@@ -5,7 +5,9 @@
 // the last boundary. Each rank also has a postponement monitor against tREFI
 // and self-refresh and power-down levels. The fail-safe level is set by reset
 // and by every loss report, and clears at the second boundary after the last
-// of them, or at cold boot when no loss has been seen since reset.
+// of them, or at cold boot when no loss has been seen since reset. The
+// tracker drops its seen state when the level rises, and again only for a
+// row-count cache loss while it is already high.
 `include "rhm_assert.svh"
 
 module rhm_epoch
@@ -222,20 +224,32 @@ module rhm_epoch
     end
   end
 
+  // Seen-state drop. Rows counted since the last drop hold counts that a
+  // later loss in fail-safe mode leaves intact, and dropping them again would
+  // start the victim-refresh chains over through rows already mitigated. A
+  // late cache scrub is the exception, because cached counts of any row may
+  // then alias the new epoch.
+  logic seen_drop;
+
+  assign seen_drop = (any_loss && !failsafe_q) || loss_i[LOSS_RCC];
+
   // Reports
   logic postpone_err_q;
   logic failsafe_err_q;
+  logic failsafe_stat_q;
   logic failsafe_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       postpone_err_q   <= 1'b0;
       failsafe_err_q   <= 1'b0;
+      failsafe_stat_q  <= 1'b0;
       failsafe_entry_q <= 1'b0;
     end else begin
       postpone_err_q   <= |postpone_err;
       failsafe_err_q   <= any_loss;
-      failsafe_entry_q <= any_loss || !started_q;
+      failsafe_stat_q  <= any_loss || !started_q;
+      failsafe_entry_q <= seen_drop || !started_q;
     end
   end
 
@@ -244,7 +258,7 @@ module rhm_epoch
     err_o[ERR_REF_POSTPONE] = postpone_err_q;
     err_o[ERR_FAILSAFE] = failsafe_err_q;
     stat_o = '0;
-    stat_o[STAT_FAILSAFE] = failsafe_entry_q;
+    stat_o[STAT_FAILSAFE] = failsafe_stat_q;
     stat_o[STAT_EPOCH] = boundary_q;
   end
 
@@ -270,6 +284,9 @@ module rhm_epoch
   `RHM_ASSERT(EpochStepsAtBoundary, $changed(epoch_q) |-> boundary_q)
   `RHM_ASSERT_IMPLY(BoundaryAfterRef, boundary_q, $past(|ref_hit, EPOCH_LATENCY))
   `RHM_ASSERT(LossEntersFailsafe, any_loss |=> failsafe_q)
+  `RHM_ASSERT_IMPLY(EntryDropsSeen, failsafe_q && !$past(failsafe_q), failsafe_entry_q)
+  `RHM_ASSERT_IMPLY(DropOnlyOnEntryOrCacheLoss, failsafe_entry_q && started_q && $past(started_q),
+                    !$past(failsafe_q) || $past(loss_i[LOSS_RCC]))
   `RHM_ASSERT_IMPLY(ColdBootOnlyAfterReset, $fell(failsafe_q) && !$past(boundary_q),
                     $past(reset_only_q))
 

@@ -169,8 +169,8 @@ module rhm_gct
     end
   end
 
-  // Seen state is dropped at every fail-safe entry, a loss while already in
-  // fail-safe included, and on our own losses
+  // Seen state is dropped at every fail-safe entry, at a cache loss while
+  // already in fail-safe, and after our own overflow
   logic own_loss_q;
   logic own_flush_q;
   logic seen_flush;

@@ -334,10 +334,14 @@ module rhm_gct_rank
 
   // A pass that did not finish may leave entries whose epoch bit aliases the
   // new epoch, so the seen state of this rank is dropped in the boundary
-  // cycle itself, before any of them is counted.
+  // cycle itself, before any of them is counted. In fail-safe mode it is
+  // kept. A seen entry was then counted after the fail-safe entry, and an
+  // aliased one holds a count of an earlier epoch, never below the row's
+  // count in the new one. Dropping it would restart the victim-refresh chains
+  // through rows they have already mitigated.
   logic seen_flush;
 
-  assign seen_flush = seen_flush_i || count_late;
+  assign seen_flush = seen_flush_i || (count_late && !epoch_i.failsafe);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -240,6 +240,11 @@ module rhm_mitq
   // the first register, or the removal of the slot dispatched two cycles
   // earlier when no event of that bank has removed it. The RAM word of the
   // next operation's bank is read one cycle ahead.
+  //
+  // A due event that finds its bank full is set aside in the park, so that
+  // removals, and with them dispatch, go on in every bank. The intake waits
+  // while the park is taken, which keeps the events in order, and the parked
+  // event goes back once a dispatch from its bank has freed a slot.
   logic op_valid_q;
   logic op_event_q;
   stage_evt_t op_q;
@@ -253,6 +258,14 @@ module rhm_mitq
   logic op_commit;
   logic op_hold;
   logic insert_removal;
+  logic park_valid_q;
+  stage_evt_t park_q;
+  logic park_load;
+  logic park_enter;
+  logic park_room_q;
+  logic [NUM_BANKS-1:0] bank_full;
+  count_t stall_count;
+  logic stall_drop;
   logic read_any;
   bank_t read_bank;
   slot_entry_t [CAPACITY-1:0] bank_slot;
@@ -261,9 +274,11 @@ module rhm_mitq
 
   assign op_remove = remove_valid && remove_q.bank == op_q.bank;
   assign op_commit = op_valid_q && !op_stall && !op_lost;
-  assign op_hold = op_valid_q && (op_stall || op_lost);
+  assign op_hold = op_valid_q && op_lost;
+  assign park_load = op_valid_q && op_stall && !op_lost;
   assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
-  assign stage1_free = !op_hold && !insert_removal;
+  assign park_enter = park_valid_q && park_room_q && !op_hold && !insert_removal;
+  assign stage1_free = !op_hold && !insert_removal && !park_valid_q && !park_load;
   assign stage0_free = !stage0_valid_q || stage1_free;
 
   always_comb begin
@@ -275,7 +290,10 @@ module rhm_mitq
     end else if (insert_removal) begin
       read_any  = 1'b1;
       read_bank = remove_q.bank;
-    end else if (stage0_valid_q && !reduced_drop) begin
+    end else if (park_enter) begin
+      read_any  = 1'b1;
+      read_bank = park_q.bank;
+    end else if (stage1_free && stage0_valid_q && !reduced_drop) begin
       read_any = 1'b1;
     end
   end
@@ -300,7 +318,7 @@ module rhm_mitq
       if (!op_hold) begin
         op_valid_q <= read_any;
         op_event_q <= !insert_removal;
-        op_q       <= reduced;
+        op_q       <= park_enter ? park_q : reduced;
         if (insert_removal) begin
           op_q.bank <= remove_q.bank;
         end
@@ -318,7 +336,7 @@ module rhm_mitq
   logic query_due;
   bank_t query_bank;
   logic slots_lost;
-  logic bank_full;
+  logic bank_full_now;
 
   rhm_mitq_slots u_slots (
       .clk_i,
@@ -340,7 +358,8 @@ module rhm_mitq
       .query_bank_i  (query_bank),
       .query_offset_i(due_query_i.row[TABLE_IDX_W-1:0]),
       .query_due_o   (query_due),
-      .full_o        (bank_full),
+      .full_o        (bank_full_now),
+      .bank_full_o   (bank_full),
       .lost_o        (slots_lost),
       .op_lost_o     (op_lost)
   );
@@ -359,7 +378,9 @@ module rhm_mitq
       .evt_threshold_i(op_q.threshold),
       .evt_floor_i    (op_q.floor),
       .evt_stall_o    (op_stall),
-      .full_i         (bank_full),
+      .evt_count_o    (stall_count),
+      .evt_drop_o     (stall_drop),
+      .full_i         (bank_full_now),
       .remove_valid_i (op_valid_q && op_remove),
       .remove_i       (remove_q),
       .boundary_i     (boundary_q),
@@ -422,9 +443,23 @@ module rhm_mitq
   assign obs_bank  = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
   assign stage1_at = op_event_q ? op_hot_q : '0;
 
+  // Start values of the due events in the first register and the park
+  acc_t [NUM_BANKS-1:0] waiting_floor;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) || stage1_at[bank];
+      acc_t first_floor;
+      acc_t parked_floor;
+      first_floor = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0;
+      parked_floor = (park_valid_q && park_q.bank == bank_t'(bank)) ? park_q.floor : '0;
+      waiting_floor[bank] = (parked_floor > first_floor) ? parked_floor : first_floor;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) || stage1_at[bank] ||
+          (park_valid_q && park_q.bank == bank_t'(bank));
       for (int src = 0; src < NUM_CNT_SRC; src++) begin
         pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
       end
@@ -448,7 +483,7 @@ module rhm_mitq
         .unres_rcc_i   (unres_rcc_i[bank]),
         .evt_valid_i   (stage1_at[bank]),
         .evt_floor_i   (op_q.floor),
-        .stage0_floor_i((stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0),
+        .stage0_floor_i(waiting_floor[bank]),
         .stage1_floor_i(stage1_at[bank] ? op_q.floor : '0),
         .pipe_busy_i   (pipe_busy[bank]),
         .due_slot_i    (slot_due[bank] != '0),
@@ -539,6 +574,47 @@ module rhm_mitq
       .start_table_o  (start_table),
       .start_bank_o   (start_bank)
   );
+  // Park. The stalled event goes in with its reduction against the removal
+  // of its own cycle. A dispatch of the parked row while it waits reduces it
+  // in the dispatch's first cycle of removal, as the job table would have.
+  // Room in the parked bank is registered, which keeps the full check off the
+  // read address. It cannot go stale, because while the park is taken only
+  // removals, boundaries and a parity loss change the bank's flags.
+  logic park_valid_d;
+  stage_evt_t park_d;
+  logic park_dispatched;
+
+  assign park_dispatched = start && park_valid_q && remove_q.bank == park_q.bank &&
+      remove_q.row == park_q.row && remove_q.epoch == park_q.epoch;
+
+  always_comb begin
+    park_valid_d = park_valid_q && !park_enter;
+    park_d = park_q;
+    if (park_load) begin
+      park_valid_d = !stall_drop;
+      park_d = op_q;
+      park_d.count = stall_count;
+    end else if (park_dispatched) begin
+      if (park_q.count >= remove_q.count) begin
+        park_d.count = park_q.count - remove_q.count;
+      end else begin
+        park_valid_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+      park_q       <= '0;
+      park_room_q  <= 1'b0;
+    end else begin
+      park_valid_q <= park_valid_d;
+      park_q       <= park_d;
+      park_room_q  <= !bank_full[park_d.bank];
+    end
+  end
+
   // Jobs in flight and retirement. Retirements are registered on arrival and
   // applied one cycle later, which keeps a job pending for that cycle. A
   // dispatch counts against its bank from the next cycle, in which no other
@@ -645,6 +721,8 @@ module rhm_mitq
         stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
     due_hit_d = due_hit_d || (stage1_at != '0 && op_q.floor != '0 &&
         op_q.bank == query_bank && op_q.row == due_query_i.row);
+    due_hit_d = due_hit_d || (park_valid_q && park_q.bank == query_bank &&
+        park_q.row == due_query_i.row);
     due_hit_d = due_hit_d && due_query_valid_i;
   end
 
@@ -721,6 +799,19 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_at != '0,
                     op_q.epoch != epoch_i.epoch)
   `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_at != '0, op_q.epoch != epoch_q)
+  `RHM_ASSERT_IMPLY(park_no_new_epoch, epoch_i.boundary && park_valid_q,
+                    park_q.epoch != epoch_i.epoch)
+
+  // Only due events are parked, one at a time, and a parked event leaves in
+  // no cycle that brings a new removal, whose reduction it would miss
+  `RHM_ASSERT_IMPLY(park_holds_due, park_valid_q, park_q.floor != '0)
+  `RHM_ASSERT_IMPLY(park_one, park_load, !park_valid_q)
+  `RHM_ASSERT_IMPLY(park_leaves_without_start, park_enter, !start)
+
+  // A removal is applied within three cycles, whatever an event waits for, so
+  // that no stalled bank stops dispatch in the others
+  `RHM_ASSERT(removal_applied, !(remove_valid && $past(remove_valid) && $past(remove_valid, 2)
+              && $past(remove_valid, 3)))
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check
     `RHM_ASSERT_HANDSHAKE(cnt_hs, cnt_valid_i[src], cnt_ready_o[src], cnt_i[src])

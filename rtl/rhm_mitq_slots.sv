@@ -47,8 +47,9 @@ module rhm_mitq_slots
     input  logic [TABLE_IDX_W-1:0]             query_offset_i,
     output logic                               query_due_o,
 
-    // Every slot of the update's bank is due
-    output logic full_o,
+    // Every slot of the update's bank is due, and of every bank
+    output logic                 full_o,
+    output logic [NUM_BANKS-1:0] bank_full_o,
 
     // Slots of a bank lost to a parity error, and an update of that bank in
     // the cycle after, which must be held
@@ -382,6 +383,7 @@ module rhm_mitq_slots
   end
 
   assign full_o = (full_hot_q & bank_full) != '0;
+  assign bank_full_o = bank_full;
 
   // Due slots, and the due query: a due table slot of the queried bank with
   // the queried row's offset

@@ -30,6 +30,10 @@ module rhm_mitq_update
     input  acc_t   evt_floor_i,
     output logic   evt_stall_o,
 
+    // Event after its reduction against the removal, for a stalled event
+    output count_t evt_count_o,
+    output logic   evt_drop_o,
+
     // Every slot of the bank is due
     input logic full_i,
 
@@ -77,6 +81,9 @@ module rhm_mitq_update
     end
     due = count >= evt_threshold_i && count != '0;
   end
+
+  assign evt_count_o = count;
+  assign evt_drop_o  = stale_drop;
 
   // Match, free and lowest slots, each one-hot
   logic [CAPACITY-1:0] match;
@@ -174,7 +181,8 @@ module rhm_mitq_update
 
   // A due event stalls while every slot of the bank is pinned. This is judged
   // on the slots before the removal and the event before its reduction, which
-  // only stalls more often. The sizing makes it never happen.
+  // only stalls more often. The sizing makes it never happen, and a stalled
+  // event is set aside by the caller so that removals go on.
   assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && full_i;
 
   // Event placement: which kind of slot is written, then the one-hot slot

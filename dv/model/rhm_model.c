@@ -877,6 +877,13 @@ void rhm_model_failsafe(int cause) {
     memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
     m.banks_done = 0;
   }
+  /* A loss while fail-safe is on only extends it, except a cache loss, which
+   * drops the seen state again */
+  if (m.failsafe && cause != RHM_MODEL_LOSS_RCC) {
+    m.failsafe_left = 2;
+    m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
+    return;
+  }
   enter_failsafe();
 }
 

@@ -54,6 +54,7 @@ module tb_rhm_epoch;
   bit m_fs_reset_only;
   int unsigned m_fs_boundaries;
   bit m_fs_stat;
+  bit m_seen_drop;
   bit m_fs_err;
   bit m_first_cycle;
 
@@ -65,6 +66,8 @@ module tb_rhm_epoch;
   int unsigned postpone_errs;
   int unsigned sr_refs;
   int unsigned failsafe_exits;
+  int unsigned kept_losses;
+  int unsigned dropped_again;
   int unsigned cold_exits;
   int unsigned cold_ignored;
   int unsigned resets;
@@ -87,6 +90,7 @@ module tb_rhm_epoch;
     m_fs_reset_only = 1'b1;
     m_fs_boundaries = 0;
     m_fs_stat = 1'b0;
+    m_seen_drop = 1'b0;
     m_fs_err = 1'b0;
     m_first_cycle = 1'b1;
   endfunction
@@ -147,6 +151,10 @@ module tb_rhm_epoch;
 
     // Fail-safe
     m_fs_stat = (loss != '0) || m_first_cycle;
+    // The seen state is dropped on entry, and again only for a cache loss
+    m_seen_drop = ((loss != '0) && !m_fs) || loss[LOSS_RCC] || m_first_cycle;
+    if ((loss != '0) && m_fs && !loss[LOSS_RCC]) kept_losses++;
+    if (loss[LOSS_RCC] && m_fs) dropped_again++;
     m_fs_err  = (loss != '0);
     if (loss != '0) begin
       m_fs = 1'b1;
@@ -209,6 +217,7 @@ module tb_rhm_epoch;
       check("ERR_REF_POSTPONE", err[ERR_REF_POSTPONE], m_postpone_err);
       check("ERR_FAILSAFE", err[ERR_FAILSAFE], m_fs_err);
       check("STAT_FAILSAFE", stat[STAT_FAILSAFE], m_fs_stat);
+      check("failsafe_entry", epoch_info.failsafe_entry, m_seen_drop);
       check("STAT_EPOCH", stat[STAT_EPOCH], m_boundary);
       check("other err bits", err & ~((1 << ERR_REF_POSTPONE) | (1 << ERR_FAILSAFE)), 0);
       check("other stat bits", stat & ~((1 << STAT_FAILSAFE) | (1 << STAT_EPOCH)), 0);
@@ -386,6 +395,19 @@ module tb_rhm_epoch;
           run_cycles(3000, 50, 300, 2000);
         end
         run_cycles(30000, 50, 200, 1000);
+        // Losses of every kind while fail-safe is on
+        for (int kind = 0; kind < NUM_LOSS; kind++) begin
+          loss <= loss_vec_t'(1);
+          @(posedge clk);
+          #1;
+          loss <= '0;
+          run_cycles($urandom_range(20, 2), 50, 0, 0);
+          loss <= loss_vec_t'(1 << kind);
+          @(posedge clk);
+          #1;
+          loss <= '0;
+          run_cycles($urandom_range(200, 20), 50, 0, 0);
+        end
         // Cold boot after a loss leaves fail-safe on
         for (int round = 0; round < 4; round++) begin
           do_reset(2);
@@ -425,16 +447,17 @@ module tb_rhm_epoch;
     drive_idle();
     repeat (5) @(posedge clk);
     $display(
-        "%s seed %0d: %0d cycles, %0d boundaries, %0d postponement errors, %0d REFs in self-refresh, %0d fail-safe exits at boundaries, %0d cold-boot exits, %0d resets",
+        "%s seed %0d: %0d cycles, %0d boundaries, %0d postponement errors, %0d REFs in self-refresh, %0d fail-safe exits at boundaries, %0d cold-boot exits, %0d resets, %0d losses in fail-safe that keep the seen state, %0d cache losses in it",
         test_name, seed, cycles, boundaries, postpone_errs, sr_refs, failsafe_exits, cold_exits,
-        resets);
+        resets, kept_losses, dropped_again);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     case (test_name)
       "ref_mix": if (boundaries < 100) $fatal(1, "FAIL: too few boundaries");
       "self_refresh": if (sr_refs < 100 || boundaries < 20) $fatal(1, "FAIL: weak coverage");
       "postpone": if (postpone_errs < 20) $fatal(1, "FAIL: too few postponement errors");
       "failsafe":
-      if (failsafe_exits < 3 || cold_exits < 1 || cold_ignored < 4) begin
+      if (failsafe_exits < 3 || cold_exits < 1 || cold_ignored < 4 || kept_losses < 3 ||
+          dropped_again < 1) begin
         $fatal(1, "FAIL: weak coverage");
       end
       "reset": if (resets < 40) $fatal(1, "FAIL: too few resets");

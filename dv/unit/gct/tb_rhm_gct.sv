@@ -167,6 +167,7 @@ module tb_rhm_gct;
   int unsigned n_flips;
   int unsigned n_fs_entries;
   int unsigned n_own_losses;
+  int unsigned n_late_kept;
   int unsigned n_injections;
   int unsigned n_local_careful;
   int unsigned n_careful_ended;
@@ -804,11 +805,12 @@ module tb_rhm_gct;
     @(negedge clk);
     epoch_info.epoch = epoch_info.epoch + 1'b1;
     epoch_info.boundary = 1'b1;
-    // Both ranks drop their seen state in the boundary cycle and report the
-    // unfinished pass in the cycle after it
+    // Both ranks report the unfinished pass in the cycle after the boundary,
+    // and outside fail-safe mode drop their seen state in the boundary cycle
     if (scrub_late) begin
       loss_due.push_back(cycles + 2);
-      loss_flush.push_back(cycles + 1);
+      if (!epoch_info.failsafe) loss_flush.push_back(cycles + 1);
+      else n_late_kept++;
     end
     last_change = cycles;
     n_flips++;
@@ -823,7 +825,7 @@ module tb_rhm_gct;
     thr.t_g = count_t'((t_g < t_h) ? t_g : t_h - 1);
   endfunction
 
-  // rhm_epoch pulses failsafe_entry on every entry, and on every loss while
+  // rhm_epoch pulses failsafe_entry on every entry, and on a cache loss while
   // fail-safe is already on
   task automatic set_failsafe(bit level);
     wait_dec_idle();
@@ -1213,6 +1215,15 @@ module tb_rhm_gct;
           if (round % 2 == 1) begin
             set_failsafe(1'b1);
             run(2000);
+            // A late pass in fail-safe mode keeps the seen state. The mode is
+            // entered again right after the boundary before it, so that every
+            // seen entry was written in the epoch that the late pass ends and
+            // none of them aliases the new one.
+            epoch_flip();
+            set_failsafe(1'b1);
+            run($urandom_range(600, 20));
+            epoch_flip(1'b1);
+            run(2000);
             set_failsafe(1'b0);
           end
         end
@@ -1275,7 +1286,7 @@ module tb_rhm_gct;
       end
       "ecc": if (got_corrected < 60) $fatal(1, "FAIL: weak coverage");
       "credits": if (n_hold_cycles < 100) $fatal(1, "FAIL: the hold was never exercised");
-      "scrub_late": if (n_own_losses < 8) $fatal(1, "FAIL: weak coverage");
+      "scrub_late": if (n_own_losses < 8 || n_late_kept < 4) $fatal(1, "FAIL: weak coverage");
       "throughput":
       if (n_acts_both < 30000 || n_hold_cycles != 0) begin
         $fatal(1, "FAIL: the pipeline did not keep up with one ACT per cycle");

@@ -1150,6 +1150,45 @@ module tb_rhm_mitq;
     end
   endtask
 
+  // More due rows in bank 0 than it has slots, while its job is held in
+  // flight. The event that finds the bank full waits in the park, a row of
+  // another rank follows it, and once the job retires everything drains with
+  // one dispatch per row.
+  task automatic case_park();
+    int rows = int'(rhm_mitq_pkg::CAPACITY) + 2;
+    int seen[int];
+    bit parked = 0;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 100;
+    $assertoff(0, dut.u_update.overflow_never_full);
+    done_hold = 1;
+    for (int row = 0; row < rows; row++) send_count(0, 100 + 10 * row, t_h + 1 + row % 3);
+    while (src_busy() && cycle < 4000) begin
+      settle(1);
+      parked |= dut.park_valid_q;
+    end
+    send_count(5, 60, t_h + 2);
+    repeat (200) begin
+      settle(1);
+      parked |= dut.park_valid_q;
+    end
+    if (!parked) fail("no event was parked");
+    done_hold = 0;
+    drain(20000);
+    foreach (dispatch_list[i]) begin
+      int key = int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row);
+      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+    end
+    for (int row = 0; row < rows; row++) begin
+      if (!seen.exists(100 + 10 * row) || seen[100+10*row] != 1) begin
+        fail($sformatf("row %0d of the full bank not dispatched exactly once", 100 + 10 * row));
+      end
+    end
+    if (!seen.exists(5 * 10000 + 60)) fail("the row of the other rank was not dispatched");
+    $asserton(0, dut.u_update.overflow_never_full);
+  endtask
+
   // Hammering with aggressors in every bank; every row is checked against the slack bound
   task automatic case_bound(int cycles);
     tracker_auto = 1;
@@ -1363,6 +1402,7 @@ module tb_rhm_mitq;
       end
       "bound_edge": case_bound_edge();
       "parity": case_parity();
+      "park": case_park();
       "quar": case_quar();
       "reset": case_reset();
       default: fail({"unknown test ", test_name});
