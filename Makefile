@@ -63,7 +63,7 @@ coverage-run:
 	@echo "coverage finished with status $$(cat $(BUILD)/coverage.status)"
 
 check-tools:
-	@for tool in verilator verilator_coverage slang sby yosys $(TEAM_TOOLS); do \
+	@for tool in verilator verilator_coverage slang sby yosys eqy $(TEAM_TOOLS); do \
 	  command -v $$tool >/dev/null || { echo "error: $$tool not found on PATH"; exit 1; }; \
 	done
 

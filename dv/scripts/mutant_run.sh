@@ -2,9 +2,12 @@
 # Apply each row of dv/mutants/mutants.tsv to a copy of rtl/ and run its test.
 #
 # A row is killed only when its test fails by its own checks or watchdog. A
-# build error, a crash or a wall-clock time-out is never a kill. Rows whose line
-# is gone or that do not build are reported and left out of the count, and
-# every other row that is not killed must be waived in dv/mutants/waivers.tsv.
+# build error, a crash or a wall-clock time-out is never a kill. A row that its
+# test does not kill is proved equivalent when dv/mutants/ID.eqy, run by eqy on
+# the unchanged tree (gold/) against the planted copy (gate/), passes. Rows
+# whose line is gone or that do not build are reported and left out of the
+# count, and every other row that is neither killed nor proved must be waived
+# in dv/mutants/waivers.tsv.
 set -uo pipefail
 
 repo=$(cd "$(dirname "$0")/../.." && pwd)
@@ -71,9 +74,30 @@ if [[ ${1:-} == --one ]]; then
     *) outcome error ;;
   esac
 
+  # Equivalence proof of a survivor. Anything short of eqy's PASS leaves the
+  # row not killed.
+  if [[ $(cat "$dir/outcome") == survived && -f $repo/dv/mutants/$id.eqy ]]; then
+    mkdir -p "$dir/proof"
+    ln -s "$repo" "$dir/proof/gold"
+    ln -s "$dir" "$dir/proof/gate"
+    if ! command -v eqy >/dev/null; then
+      echo "error: eqy not found on PATH" >"$dir/proof.log"
+    else
+      (cd "$dir/proof" && timeout "${PROOF_TIMEOUT:-1800}" eqy -f "$repo/dv/mutants/$id.eqy" \
+        -d run) >"$dir/proof.log" 2>&1
+      status=$?
+      if ((status == 0)) && [[ -f $dir/proof/run/PASS ]]; then
+        outcome proved
+        rm -rf "$dir/proof/run"
+      else
+        echo "eqy exit status $status" >>"$dir/proof.log"
+      fi
+    fi
+  fi
+
   # Keep the logs, and the planted copy only where the row was not killed
   rm -rf "$dir/build/models"
-  [[ $(cat "$dir/outcome") == killed ]] && rm -rf "$dir/rtl"
+  [[ $(cat "$dir/outcome") =~ ^(killed|proved)$ ]] && rm -rf "$dir/rtl"
   exit 0
 fi
 
@@ -122,11 +146,15 @@ if ((!summary)); then
     xargs -0 -P "${JOBS:-4}" -I '{}' "$0" --one '{}'
 fi
 
-killed=0 survived=0 excluded=0
+killed=0 proved=0 survived=0 excluded=0
 while IFS=$'\t' read -r id unit file line _; do
   outcome=$(cat "$work/$id/outcome" 2>/dev/null || echo error)
   case $outcome in
     killed) killed=$((killed + 1)) ;;
+    proved)
+      proved=$((proved + 1))
+      echo "proved $id ($file:$line): equivalent, see $work/$id/proof.log"
+      ;;
     gone | no-build)
       excluded=$((excluded + 1))
       echo "excluded $id ($file:$line): $outcome, the row leaves the table"
@@ -143,5 +171,6 @@ while IFS=$'\t' read -r id unit file line _; do
   esac
 done <<<"$rows"
 
-echo "mutants: $(wc -l <<<"$rows") rows, $killed killed, $survived not killed, $excluded excluded"
+echo "mutants: $(wc -l <<<"$rows") rows, $killed killed, $proved proved equivalent," \
+  "$survived not killed, $excluded excluded"
 ((survived == 0))
