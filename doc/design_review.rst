@@ -324,3 +324,31 @@ written.
      - The due query compares the queried row with the table-row slots of
        its bank.
      - ``top_dr08_rcc``
+
+Decrements and metadata grants
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 40 9 30 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - A decrement reaches the tracker after its job has retired, and a count
+       event of the row made before the decrement is taken after the
+       retirement. The queue no longer reduces it, dispatches the row again
+       on the stale count, and the second decrement removes real ACTs. A
+       metadata response slower than the refresh job is enough.
+     - critical
+     - Decrements carry their job's id, and the tracker acknowledges each one
+       in its count stream, in the event that first includes it. The queue
+       keeps a retired job of the current epoch in its table, reducing the
+       row's events, until the acknowledgement leaves the first event
+       register. A job of an earlier epoch leaves at retirement, because the
+       tracker drops its decrement.
+     - ``mitq_dec_late``, ``mitq_bound``, ``mitq_bound_slow``, ``gct_table``,
+       ``rcc_dec_race``, ``rhm_fv_mitq``

@@ -149,9 +149,11 @@ A dispatch, in one clock edge:
 * pulses ``log_valid_o`` in the next cycle (``LOG_MIT_PRO`` or
   ``LOG_MIT_VREF``) and ``STAT_MIT_PRO`` or ``STAT_MIT_VREF``.
 
-A job leaves the table in the cycle after ``vref_done_valid_i`` names its id,
+A job is retired in the cycle after ``vref_done_valid_i`` names its id,
 because retirements are registered on arrival. The bank counts as busy for
-that cycle too. The quarantine hook gets a due job of the other lane, instead
+that cycle too. The id stays taken after that until the tracker has
+acknowledged the job's decrement (see below), or until the job's epoch is no
+longer the current one. The quarantine hook gets a due job of the other lane, instead
 of ``rhm_vref``, only when ``quar_job_ready_i`` and ``quar_job_take_i`` are
 both 1, the row is not a table row and fail-safe is off. The quarantine
 retires such a job through ``rhm_vref`` with the victim refresh of its move.
@@ -165,19 +167,47 @@ The tracker subtracts the dispatched count when the decrement arrives, so a
 count event that the tracker produced before that, but that reaches the queue
 after the dispatch, is stale: it would bring the row back as due and a second
 decrement would then remove real ACTs. We therefore reduce every event by the
-count of a job in flight of the same bank, row and epoch: an event count
-``c >= j`` becomes ``c - j``, which is what the tracker holds once it has
-applied the decrement, and an event ``c < j`` is dropped. The comparison is
-made against the job table when the event leaves the first register, and the
-update stage repeats it against the pending removal, which covers an event
-that left the first register in the cycle of the dispatch.
+count of a job of the same bank, row and epoch that is in flight or whose
+decrement the tracker has not acknowledged yet: an event count ``c >= j``
+becomes ``c - j``, which is what the tracker holds once it has applied the
+decrement, and an event ``c < j`` is dropped. The comparison is made against
+the job table when the event leaves the first register, and the update stage
+repeats it against the pending removal, which covers an event that left the
+first register in the cycle of the dispatch.
 
-The rule is exact if no event produced after the decrement reaches ``j``. For a
-due job that needs ``t_h`` further ACTs of the row while its job is in flight,
-which the throttle forbids, and for a proactive job it needs ``j >= slack``
-further ACTs, hence the lower limit on proactive dispatch. The rule does not
-cover an event that arrives after the job has retired but before the tracker
-has applied the decrement (see Limitations).
+The tracker acknowledges each decrement in its count stream, by job id
+(``cnt_i.ack``, one bit per id), in the event that first reports a count with
+the decrement applied. That is the decrement's own event, or the event of the
+merged fill when the decrement waited in a miss entry of the cache. The
+exact counters also acknowledge a decrement that changes nothing, with an
+event that carries only the acknowledgement (``ack_only``), which the queue
+takes without passing it to the update stage. Events of one row come from
+one source in the order the tracker made them, so every event ahead of the
+acknowledgement is stale and every event behind it is not. The
+acknowledgement takes effect in the first cycle of its event in the first
+register, and that event is not reduced by the job it acknowledges once the
+job has retired. An event held there longer keeps no acknowledgement, so it
+cannot reach a later job that takes the same id.
+
+A decrement of an earlier epoch is dropped by the tracker and is not always
+acknowledged, so a retired job of an earlier epoch leaves the table at once,
+as its decrement has nothing left to remove. Its acknowledgement may still
+arrive after the id is taken again, and because it names its epoch it then
+matches only a job of that earlier epoch, which has already stopped
+reducing.
+
+For example, row X is dispatched at count 40 while the cache waits for a
+metadata response that X's decrement is queued behind, and the job retires.
+Two more ACTs of X hit in the cache meanwhile and report 41 and 42. Both are
+reduced to 1 and 2, because the decrement is not acknowledged, and the event
+that acknowledges it reports 2 again. Without the acknowledgement 42 would be
+due again, and the second decrement would take 42 off a count that holds 2.
+
+The rule is exact if no event produced after the decrement reaches ``j`` while
+the job is in flight. For a due job that needs ``t_h`` further ACTs of the
+row, which the throttle forbids, and for a proactive job it needs
+``j >= slack`` further ACTs, hence the lower limit on proactive dispatch. At
+most one job of a row and epoch reduces an event (``reduce_one_job``).
 
 Throttle
 --------
@@ -516,7 +546,10 @@ Ports
      - count events, one per cycle taken, round robin; no ready in reset or in
        the first cycle after it
    * - ``dec_rcc_*``, ``dec_gct_*``
-     - decrements, one per dispatch, in dispatch order per channel
+     - decrements with the job's id, one per dispatch, in dispatch order per
+       channel
+   * - ``cnt_i.ack``, ``cnt_i.ack_only``
+     - acknowledgements of decrements by job id, in the count stream
    * - ``vref_job_*``, ``table_job_*``, ``quar_job_*``
      - jobs of the other lane, of the table lane and of the quarantine hook;
        a job may leave before or after its decrement
@@ -643,11 +676,6 @@ against the test's limit of 4,000.
 Limitations
 -----------
 
-* The reduction rule stops at retirement. If the tracker applies a decrement
-  only after the job has retired and a count event of that row produced before
-  the decrement arrives in between, the row is dispatched again with the stale
-  count and the second decrement removes up to ``j`` real ACTs. This needs a
-  decrement that is slower than the whole refresh job.
 * Metadata ACTs are not gated. The slack derivation assumes none reaches a
   table row between its ACT ``a0`` and the cycle in which the due query
   covers it, and the overflow keeps room for ``META_SEEDS`` live chains of
@@ -666,13 +694,18 @@ Verification
 The testbenches (``dv/unit/mitq`` and ``dv/unit/vref``) run in the reduced
 configuration from random initial state, with assertions on. ``tb_rhm_mitq``
 plays the tracker (exact counts per row and epoch, in-order resolution with
-random latency and long misses, decrements applied later), the victim
+random latency and long misses, decrements applied later and acknowledged
+in the count stream), the victim
 refresh engine (identity adjacency) and a scheduler that issues demand ACTs
 on the act_allow value of three cycles earlier, the latest that ``L_ALLOW``
 allows, at two cycles between ACTs of a rank. Its oracle counts, for every
 row, the ACTs after ``a0`` (as defined above, with a job counted from the
 cycle it appears at the job port) until a job of that row retires that was
-accepted no earlier than ``a0`` was seen, and fails above ``slack - 1``. ``tb_rhm_vref`` checks every
+accepted no earlier than ``a0`` was seen, and fails above ``slack - 1``. In
+the ``mitq_bound``, ``mitq_bound_slow`` and ``mitq_dec_late`` runs it also
+fails when the jobs of a row in an epoch take more than the ACTs counted for
+the row in that epoch, from its starting count, which is the underestimate a
+stale event would cause. ``tb_rhm_vref`` checks every
 injection against the next victim expected for its job, the credit rule each
 cycle, and that each retirement is covered by seen refresh ACTs.
 
@@ -702,6 +735,11 @@ cycle, and that each retirement is covered by seen refresh ACTs.
        ``2 * blast + 1`` ACTs after ``t_h`` and never more than ``slack - 1``
    * - ``mitq_reset``
      - reset in mid-traffic, a due event offered as reset ends
+   * - ``mitq_dec_late``
+     - every decrement reaches the tracker 1,500 cycles after its handshake,
+       long after its job retires, and later ACTs of the row are counted
+       first; the jobs of a row in an epoch never take more than the ACTs
+       the tracker counted for it
    * - ``vref_*``
      - random permutations and identity, both blast radii, bank edges, eight
        jobs sharing victims, exhausted credits, reset in mid-traffic

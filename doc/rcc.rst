@@ -330,7 +330,16 @@ reports the count after a longer prefix of the row's operations than the event
 before, and when the cache is idle the last event reports them all. Events of
 different rows may come in another order than their operations, because a hit
 can pass a miss. A merged fill sends one event for all its operations. A
-decrement sends an event even when the count does not change. Each event
+decrement sends an event even when the count does not change.
+
+A decrement of the current epoch carries its job's id, and the event that
+applies it sets that id's bit in ``ack``: the decrement's own event on a hit
+or a miss served at once, or the fill's event when the decrement was merged
+into a miss entry, which ORs the ids of every decrement merged into it. A
+decrement of the previous epoch is dropped without an acknowledgement, and so
+is one merged into a miss entry that is dropped at a boundary. The queue
+needs none for them (mitigation document, Reduction against jobs in
+flight). Each event
 leaves ``cnt_valid_o`` at the earliest 3 cycles after its operation was
 accepted.
 
@@ -577,7 +586,10 @@ model does when the write's answer comes one cycle later.
 The model predates the late reports of the previous epoch (Epoch boundary,
 and Operations): it still drops an operation of the previous epoch, which
 its checks allow because they follow one epoch. The unit testbench checks
-the late reports instead (``rcc_epoch``, ``rcc_smoke``).
+the late reports instead (``rcc_epoch``, ``rcc_smoke``). The model has no job
+ids either. The unit testbench gives each decrement a free id and checks that
+an event acknowledges it only for its own bank, row and epoch, once, and
+that no decrement of the current epoch is left unacknowledged at the end.
 
 The model leaves out: more than one set or way and the victim choice, way word
 errors, a second rank and the shared request register, ``RCC_INIT`` with t_h -

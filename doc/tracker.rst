@@ -382,10 +382,15 @@ saturating at ``COUNT_MAX``, and queues a count event with that count, the
 global bank, the row, the full epoch number, ``exact`` set, and ``table_row``
 set for a table row. ACTs to exact rows never reach the RCC.
 
-A decrement (``dec_i``) names an exact row. It is applied when the entry is
-trusted and ``dec.epoch`` equals the epoch of the counting cycle. The count
-becomes max(n - amount, 0), and if that changes it, a count event is queued.
-Otherwise the decrement is dropped without an event. A decrement is accepted
+A decrement (``dec_i``) names an exact row and the id of its job. It is
+applied when the entry is trusted and ``dec.epoch`` equals the epoch of the
+counting cycle. The count becomes max(n - amount, 0), and if that changes it,
+a count event with the new count is queued. Otherwise the decrement changes
+nothing, and an event with ``ack_only`` set, count 0 and ``dec.epoch`` is
+queued instead. Either event sets the bit of the job's id in ``ack``, so the
+queue learns in the order of the row's events when the decrement has taken
+effect (see the mitigation document, Reduction against jobs in flight).
+Events of ACTs have ``ack`` clear. A decrement is accepted
 into a one-entry buffer (``dec_ready_o`` is low while it is full) and enters
 the pipeline in a later free cycle. A decrement is ordered after every ACT
 seen up to the cycle of its handshake. It is only issued while the table

@@ -1346,7 +1346,12 @@ Rows 4 to 7 are table rows and rows 2 and 3 table neighbors, so all three
 slot classes can be sent. Events are sent each after a counted ACT or as a
 plain report of the count, and late reports of the epoch just ended before
 the row's first event of the new epoch. Each event is held until taken. A
-decrement lowers the count when it is taken. A job of either lane retires
+decrement lowers the count when it is taken. A decrement of the current
+epoch is acknowledged on the next event of its source that is not a late
+report, or on an event that carries only acknowledgements, and a boundary
+drops the acknowledgements still owed. Events that only acknowledge are not
+counted against the trace's events, and in the progress proof an owed one is
+sent as soon as its source's register is free. A job of either lane retires
 through ``vref_done`` at any time after its decrement has been taken, once
 no event made before that decrement is still on its way to the queue, one
 job a cycle. The environment keeps the rule under which the queue's

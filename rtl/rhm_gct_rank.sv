@@ -122,6 +122,7 @@ module rhm_gct_rank
     row_t row;
     count_t amount;
     epoch_t dec_epoch;
+    job_id_t dec_id;
     logic failsafe;
   } op_t;
 
@@ -279,6 +280,7 @@ module rhm_gct_rank
       issue_op.index = entry_index(dec_exact, issue_op.bank, dec_i.row);
       issue_op.amount = dec_i.amount;
       issue_op.dec_epoch = dec_i.epoch;
+      issue_op.dec_id = dec_i.id;
     end else begin
       issue_op.op = OP_SCRUB;
       issue_op.index = scrub_ptr_q;
@@ -647,18 +649,23 @@ module rhm_gct_rank
       end
 
       OP_DEC: begin
-        // Only a counted entry of the same epoch loses the amount
+        // Only a counted entry of the same epoch loses the amount. Every
+        // decrement is acknowledged in the table queue, with the new count
+        // when it changes one and alone otherwise.
         dec_apply = update_op_q.exact && trusted && (update_op_q.dec_epoch == count_epoch);
         dec_count = (count > update_op_q.amount) ? count - update_op_q.amount : '0;
         result.wdata = entry;
+        result.table_push = 1'b1;
+        result.table_entry.evt.epoch = update_op_q.dec_epoch;
+        result.table_entry.evt.ack = job_mask_t'(1) << update_op_q.dec_id;
         if (dec_apply && (dec_count != count)) begin
           result.we = 1'b1;
           result.wdata.epoch_bit = cur_bit;
           result.wdata.count = dec_count;
-          result.table_push = 1'b1;
           result.table_entry.evt.count = dec_count;
-        end else if (entry_corrected) begin
-          result.we = 1'b1;
+        end else begin
+          result.we = entry_corrected;
+          result.table_entry.evt.ack_only = 1'b1;
         end
       end
 
@@ -901,6 +908,8 @@ module rhm_gct_rank
   `RHM_ASSERT(HeldRccInRange, 32'(held_rcc) <= EVT_FIFO_DEPTH)
   `RHM_ASSERT(HeldTableInRange, 32'(held_table) <= EVT_FIFO_DEPTH)
   `RHM_ASSERT_IMPLY(DecOnlyExactRows, dec_valid_i && dec_ready_o, dec_exact.exact)
+  `RHM_ASSERT_IMPLY(DecAcknowledged, write_valid_q && write_q.op == OP_DEC,
+                    write_q.table_push && $onehot(write_q.table_entry.evt.ack))
   `RHM_ASSERT_HANDSHAKE(RccHandshake, rcc_valid_o, rcc_ready_i, rcc_op_o)
   `RHM_ASSERT_HANDSHAKE(CntHandshake, cnt_valid_o, cnt_ready_i, cnt_o)
   `RHM_ASSERT_KNOWN(RccValidKnown, rcc_valid_o)

@@ -1,7 +1,8 @@
 // Mitigation queue, dispatch and ACT throttle
 //
 // Count events enter one per cycle, are reduced when they were counted before
-// a decrement still in flight, and update their bank's slots in one shared
+// a decrement that the tracker has not yet acknowledged in the same stream,
+// and update their bank's slots in one shared
 // pipeline (rhm_mitq_slots, rhm_mitq_update), which also recomputes that
 // bank's registered summary (rhm_mitq_summary). A registered two-level
 // round-robin tree over the summaries dispatches due table rows first, on a
@@ -85,6 +86,7 @@ module rhm_mitq
 
   typedef struct packed {
     logic   valid;
+    logic   open;
     logic   proactive;
     bank_t  bank;
     row_t   row;
@@ -151,6 +153,8 @@ module rhm_mitq
   src_t src_pointer_q;
   logic stage0_valid_q;
   stage_evt_t stage0_q;
+  job_mask_t stage0_ack_q;
+  logic stage0_ack_only_q;
   logic stage0_free;
   logic stage1_free;
   stage_evt_t intake;
@@ -209,11 +213,15 @@ module rhm_mitq
     end
   end
 
-  // Reduction against jobs in flight. Every job's difference is formed beside
-  // its compare, and at most one job matches, so the result is an OR.
+  // Reduction against jobs in flight, and against retired jobs of the current
+  // epoch whose decrement the tracker has not acknowledged. An event that
+  // acknowledges a retired job's decrement already counts without it. Every
+  // job's difference is formed beside its compare, and at most one job
+  // matches, so the result is an OR. An acknowledgement alone goes no further.
   job_entry_t [ALL_JOB_SLOTS-1:0] job_q;
   stage_evt_t reduced;
   logic reduced_drop;
+  logic [ALL_JOB_SLOTS-1:0] job_reduces;
   logic [ALL_JOB_SLOTS-1:0] job_hit;
   logic [ALL_JOB_SLOTS-1:0][COUNT_W:0] job_left;
 
@@ -221,9 +229,11 @@ module rhm_mitq
     reduced = stage0_q;
     reduced.floor = stage0_floor;
     reduced.count = '0;
-    reduced_drop = 1'b0;
+    reduced_drop = stage0_ack_only_q;
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      job_hit[slot] = job_q[slot].valid && job_q[slot].bank == stage0_q.bank &&
+      job_reduces[slot] = job_q[slot].valid ||
+          (job_q[slot].open && job_q[slot].epoch == epoch_q && !stage0_ack_q[slot]);
+      job_hit[slot] = job_reduces[slot] && job_q[slot].bank == stage0_q.bank &&
           job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch;
       job_left[slot] = {1'b0, stage0_q.count} - {1'b0, job_q[slot].count};
       if (job_hit[slot]) begin
@@ -285,6 +295,8 @@ module rhm_mitq
       src_pointer_q  <= '0;
       stage0_valid_q <= 1'b0;
       stage0_q       <= '0;
+      stage0_ack_q   <= '0;
+      stage0_ack_only_q <= 1'b0;
       op_valid_q     <= 1'b0;
       op_event_q     <= 1'b0;
       op_q           <= '0;
@@ -296,7 +308,11 @@ module rhm_mitq
       if (stage0_free) begin
         stage0_valid_q <= |grant;
         stage0_q       <= intake;
+        stage0_ack_only_q <= picked.ack_only;
       end
+      // An acknowledgement acts in its event's first cycle here, and a held
+      // event keeps none, so that it cannot reach a job that takes the id next
+      stage0_ack_q <= (|grant) ? picked.ack : '0;
       if (!op_hold) begin
         op_valid_q <= read_any;
         op_event_q <= !insert_removal;
@@ -474,12 +490,24 @@ module rhm_mitq
   logic table_id_free_any;
   job_id_t table_id_free;
 
+  // An id is free once its job has retired and its decrement is acknowledged
+  // or of an earlier epoch. The tracker drops a decrement of an earlier epoch,
+  // so there is nothing left to reduce, and an acknowledgement that comes
+  // after the id is taken again names an epoch that is no longer current.
+  logic [ALL_JOB_SLOTS-1:0] job_free;
+
+  always_comb begin
+    for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
+      job_free[slot] = !job_q[slot].valid && !(job_q[slot].open && job_q[slot].epoch == epoch_q);
+    end
+  end
+
   // Lowest free id of each lane
   always_comb begin
     id_free_any = 1'b0;
     id_free = '0;
     for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
-      if (!job_q[slot].valid) begin
+      if (job_free[slot]) begin
         id_free_any = 1'b1;
         id_free = job_id_t'(slot);
       end
@@ -487,7 +515,7 @@ module rhm_mitq
     table_id_free_any = 1'b0;
     table_id_free = '0;
     for (int slot = ALL_JOB_SLOTS - 1; slot >= JOB_SLOTS; slot--) begin
-      if (!job_q[slot].valid) begin
+      if (job_free[slot]) begin
         table_id_free_any = 1'b1;
         table_id_free = job_id_t'(slot);
       end
@@ -600,12 +628,20 @@ module rhm_mitq
       job_d[done_id_q].valid = 1'b0;
     end
 
+    // Acknowledgements, as their event enters the first register
+    for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
+      if (stage0_valid_q && stage0_ack_q[slot] && job_q[slot].epoch == stage0_q.epoch) begin
+        job_d[slot].open = 1'b0;
+      end
+    end
+
     // Every free entry takes the pick, and only the valid bit of the lowest
     // free one of the lane waits for the dispatch
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      if (!job_q[slot].valid) begin
+      if (job_free[slot]) begin
         job_d[slot] = '{
             valid: dispatch && job.id == job_id_t'(slot),
+            open: dispatch && job.id == job_id_t'(slot),
             proactive: job.proactive,
             bank: job.bank,
             row: job.row,
@@ -705,7 +741,10 @@ module rhm_mitq
   `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
   `RHM_ASSERT_KNOWN(cnt_ready_known, cnt_ready_o)
   `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, done_known)
-  `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, !job_q[job.id].valid)
+  `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, job_free[job.id])
+  `RHM_ASSERT_IMPLY(reduce_one_job, stage0_valid_q, $onehot0(job_hit))
+  `RHM_ASSERT_IMPLY(ack_only_no_count, stage0_valid_q && stage0_ack_only_q,
+                    stage0_q.count == '0)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
   `RHM_ASSERT_IMPLY(op_hot_idle, !op_valid_q, op_hot_q == '0)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)

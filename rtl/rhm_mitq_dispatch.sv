@@ -350,10 +350,22 @@ module rhm_mitq_dispatch
         table_q <= job;
       end
       if (!dec_gct_valid_q) begin
-        dec_gct_q <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
+        dec_gct_q <= '{
+            id: job.id,
+            bank: job.bank,
+            row: job.row,
+            amount: job.count,
+            epoch: job.epoch
+        };
       end
       if (!dec_rcc_valid_q) begin
-        dec_rcc_q <= '{bank: job.bank, row: job.row, amount: job.count, epoch: job.epoch};
+        dec_rcc_q <= '{
+            id: job.id,
+            bank: job.bank,
+            row: job.row,
+            amount: job.count,
+            epoch: job.epoch
+        };
       end
       if (!remove_valid_q) begin
         remove_q <= '{

@@ -167,6 +167,7 @@ module rhm_rcc_issue
     dec_cand.value = dec_i.amount;
     dec_cand.epoch = dec_i.epoch;
     dec_cand.ebit = dec_i.epoch[0];
+    dec_cand.ack = job_mask_t'(1) << dec_i.id;
 
     late_cand = '0;
     late_cand.kind = PK_LATE;

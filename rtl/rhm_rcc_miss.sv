@@ -34,6 +34,7 @@ module rhm_rcc_miss
     output count_t    fill_incs_o,
     output count_t    fill_dec_o,
     output count_t    fill_base_o,
+    output job_mask_t fill_ack_o,
 
     // Updates from S2
     input  logic                       alloc_valid_i,
@@ -43,12 +44,14 @@ module rhm_rcc_miss
     input  logic                       alloc_ebit_i,
     input  count_t                     alloc_incs_i,
     input  count_t                     alloc_dec_i,
+    input  job_mask_t                  alloc_ack_i,
     input  miss_idx_t                  alloc_owner_i,
     input  slot_vec_t                  alloc_wait_i,
     input  logic                       merge_valid_i,
     input  miss_idx_t                  merge_idx_i,
     input  logic                       merge_inc_i,
     input  count_t                     merge_amount_i,
+    input  job_mask_t                  merge_ack_i,
     input  logic                       done_valid_i,
     input  miss_idx_t                  done_idx_i,
     output logic      [MISS_CNT_W-1:0] free_count_o,
@@ -114,6 +117,8 @@ module rhm_rcc_miss
   count_t incs_d[RANK_MISS];
   count_t dec_q[RANK_MISS];
   count_t dec_d[RANK_MISS];
+  job_mask_t ack_q[RANK_MISS];
+  job_mask_t ack_d[RANK_MISS];
   count_t base_q[RANK_MISS];
   count_t base_d[RANK_MISS];
   logic [RANK_MISS-1:0] lost_base_q;
@@ -258,6 +263,7 @@ module rhm_rcc_miss
   // so decrements merged into that entry are ignored rather than taken off it
   assign fill_dec_o  = lost_base_q[fill_read_idx_i] ? '0 : dec_q[fill_read_idx_i];
   assign fill_base_o = base_q[fill_read_idx_i];
+  assign fill_ack_o  = ack_q[fill_read_idx_i];
 
   // Free entries
   always_comb begin
@@ -459,6 +465,7 @@ module rhm_rcc_miss
       owner_d[i] = owner_q[i];
       incs_d[i] = incs_q[i];
       dec_d[i] = dec_q[i];
+      ack_d[i] = ack_q[i];
       base_d[i] = base_q[i];
       lost_base_d[i] = lost_base_q[i];
       wait_d[i] = wait_q[i] & ~slot_free_i;
@@ -507,6 +514,7 @@ module rhm_rcc_miss
       end else begin
         dec_d[merge_idx_i] = (32'(dec_q[merge_idx_i]) + 32'(merge_amount_i) > COUNT_MAX) ?
             count_t'(COUNT_MAX) : dec_q[merge_idx_i] + merge_amount_i;
+        ack_d[merge_idx_i] = ack_q[merge_idx_i] | merge_ack_i;
       end
     end
     if (done_valid_i) begin
@@ -519,6 +527,7 @@ module rhm_rcc_miss
       ebit_d[alloc_idx] = alloc_ebit_i;
       incs_d[alloc_idx] = alloc_incs_i;
       dec_d[alloc_idx] = alloc_dec_i;
+      ack_d[alloc_idx] = alloc_ack_i;
       lost_base_d[alloc_idx] = 1'b0;
       wait_d[alloc_idx] = alloc_wait_i & slot_busy_i & ~slot_free_i;
       repair_d[alloc_idx] = 1'b0;
@@ -582,6 +591,7 @@ module rhm_rcc_miss
       owner_q[i] <= owner_d[i];
       incs_q[i] <= incs_d[i];
       dec_q[i] <= dec_d[i];
+      ack_q[i] <= ack_d[i];
       base_q[i] <= base_d[i];
       lost_base_q[i] <= lost_base_d[i];
       wait_q[i] <= wait_d[i];

@@ -105,6 +105,7 @@ package rhm_rcc_pkg;
     logic ebit;
     miss_idx_t midx;
     logic last_part;
+    job_mask_t ack;
   } rcc_pipe_op_t;
 
   // Count event with the number of ACTs it resolves

@@ -158,6 +158,7 @@ module rhm_rcc_rank
   rcc_line_t s2_victim_line_q;
   byte_idx_t s2_victim_byte_q;
   count_t s2_victim_count_q;
+  job_mask_t s2_ack_q;
   miss_idx_t s2_midx_q;
   slot_vec_t s2_wait_q;
   // A decrement's epoch compared in S1. A boundary between S1 and S2 also
@@ -185,6 +186,7 @@ module rhm_rcc_rank
   count_t miss_fill_incs;
   count_t miss_fill_dec;
   count_t miss_fill_base;
+  job_mask_t miss_fill_ack;
   logic miss_alloc;
   logic miss_merge;
   logic miss_done;
@@ -599,6 +601,7 @@ module rhm_rcc_rank
     s2_base_q <= s1_base;
     s2_lost_q <= s1_lost;
     s2_incs_q <= miss_fill_incs;
+    s2_ack_q <= (s1_q.kind == PK_FILL) ? miss_fill_ack : s1_q.ack;
     s2_victim_wb_q <= s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty &&
         (s1_act != ACT_HIT);
     s2_victim_line_q <= line_of(s1_victim.tag[TAG_W-1-:RBANK_W], s1_victim_row);
@@ -638,6 +641,7 @@ module rhm_rcc_rank
       .fill_incs_o      (miss_fill_incs),
       .fill_dec_o       (miss_fill_dec),
       .fill_base_o      (miss_fill_base),
+      .fill_ack_o       (miss_fill_ack),
       .alloc_valid_i    (miss_alloc),
       .alloc_act_i      (s2_act_q),
       .alloc_bank_i     (s2_q.bank),
@@ -645,12 +649,14 @@ module rhm_rcc_rank
       .alloc_ebit_i     (s2_q.ebit),
       .alloc_incs_i     ((s2_q.kind == PK_INC) ? count_t'(1) : count_t'(0)),
       .alloc_dec_i      ((s2_q.kind == PK_DEC) ? s2_q.value : count_t'(0)),
+      .alloc_ack_i      (s2_q.ack),
       .alloc_owner_i    (s2_midx_q),
       .alloc_wait_i     (s2_wait_q),
       .merge_valid_i    (miss_merge),
       .merge_idx_i      (s2_midx_q),
       .merge_inc_i      (s2_q.kind == PK_INC),
       .merge_amount_i   (s2_q.value),
+      .merge_ack_i      (s2_q.ack),
       .done_valid_i     (miss_done),
       .done_idx_i       (s2_q.midx),
       .free_count_o     (miss_free_count),
@@ -739,6 +745,8 @@ module rhm_rcc_rank
     evt_in.evt.epoch = s2_late_event ? epoch_prev : epoch_i.epoch;
     evt_in.evt.table_row = 1'b0;
     evt_in.evt.exact = 1'b0;
+    evt_in.evt.ack = s2_apply ? s2_ack_q : '0;
+    evt_in.evt.ack_only = 1'b0;
     evt_in.acts = s2_event_acts;
   end
 
@@ -777,6 +785,8 @@ module rhm_rcc_rank
   `RHM_ASSERT_HANDSHAKE(OpHandshake, op_valid_i, op_ready_o, op_i)
   `RHM_ASSERT_HANDSHAKE(DecHandshake, dec_valid_i, dec_ready_o, dec_i)
   `RHM_ASSERT_IMPLY(NoReadySweeping, sweep_q, !op_ready_o && !dec_ready_o)
+  `RHM_ASSERT_IMPLY(DecAckOne, s2_apply && s2_q.kind == PK_DEC, $onehot(s2_ack_q))
+  `RHM_ASSERT_IMPLY(AckOtherLane, evt_in.evt.ack != '0, (evt_in.evt.ack >> JOB_SLOTS) == '0)
   `RHM_ASSERT_IMPLY(FillNotCached, s1_valid_q && s1_q.kind == PK_FILL && s1_q.ebit == ebit_now,
                     s1_hit == '0)
   `RHM_ASSERT_IMPLY(SameLineApart,

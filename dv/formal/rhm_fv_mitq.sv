@@ -3,8 +3,10 @@
 // The environment plays the tracker of one bank. It keeps the count of every
 // row, sends a count event after each counted ACT or as a plain report, with
 // late reports of the epoch just ended, applies each decrement to its count
-// and retires each job some time after its decrement. Jobs of table rows come
-// on their own lane, with a job of each lane in flight at most. A shadow of
+// and retires each job some time after its decrement. It acknowledges each
+// decrement of the current epoch on the first event of its source made after
+// it, or on an event that carries only acknowledgements. Jobs of table rows
+// come on their own lane, with a job of each lane in flight at most. A shadow of
 // the due rows follows the events that the queue takes, reduced by the job in
 // flight for their row when their count does not yet reflect its decrement.
 
@@ -54,7 +56,8 @@ module rhm_fv_mitq
   typedef enum logic [1:0] {
     GEN_ACT,
     GEN_REPORT,
-    GEN_LATE
+    GEN_LATE,
+    GEN_ACK
   } gen_kind_e;
 
   typedef logic [3:0] ghost_t;
@@ -295,6 +298,32 @@ module rhm_fv_mitq
   assign offers_current = (!offer_valid_q[0] || offer_q[0].epoch == epoch_q) &&
       (!offer_valid_q[1] || offer_q[1].epoch == epoch_q);
 
+  // Acknowledgements owed per source, from the cycle after the decrement. A
+  // boundary drops them, because the queue frees a retired job of an earlier
+  // epoch without one.
+  job_mask_t ack_owed_q[2];
+  logic [1:0] ack_rides;
+
+  always_comb begin
+    for (int src = 0; src < 2; src++) begin
+      ack_rides[src] = offer_new[src] && gen_kind_i[src] != GEN_LATE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int src = 0; src < 2; src++) begin
+      if (!rst_n || (boundary_req_i && boundary_ok)) begin
+        ack_owed_q[src] <= '0;
+      end else begin
+        ack_owed_q[src] <= (ack_rides[src] ? '0 : ack_owed_q[src]) |
+            ((src == 0 && dec_gct_take && dec_gct.epoch == epoch_q) ?
+             job_mask_t'(1) << dec_gct.id : '0) |
+            ((src == 1 && dec_rcc_take && dec_rcc.epoch == epoch_q) ?
+             job_mask_t'(1) << dec_rcc.id : '0);
+      end
+    end
+  end
+
   always_comb begin
     for (int src = 0; src < 2; src++) begin
       cnt_valid[src] = offer_valid_q[src];
@@ -314,6 +343,12 @@ module rhm_fv_mitq
       offer_next[src].epoch = (gen_kind_i[src] == GEN_LATE) ? epoch_q - epoch_t'(1) : epoch_q;
       offer_next[src].table_row = is_table(gen_row[src]);
       offer_next[src].exact = src == 0;
+      offer_next[src].ack = ack_rides[src] ? ack_owed_q[src] : '0;
+      if (gen_kind_i[src] == GEN_ACK) begin
+        offer_next[src].count = '0;
+        offer_next[src].epoch = epoch_q;
+        offer_next[src].ack_only = 1'b1;
+      end
     end
   end
 
@@ -324,8 +359,9 @@ module rhm_fv_mitq
   // below that job's count and the threshold (the throttle's bound)
   always_comb begin
     for (int src = 0; src < 2; src++) begin
-      if (offer_new[src]) begin
-        assume (gen_kind_i[src] != 2'd3);
+      if (offer_new[src] && gen_kind_i[src] == GEN_ACK) begin
+        assume (ack_owed_q[src] != '0);
+      end else if (offer_new[src]) begin
         if (gen_kind_i[src] != GEN_REPORT) begin
           assume (gen_count[src] != '0);
         end
@@ -350,19 +386,30 @@ module rhm_fv_mitq
   // long event patterns
   logic [3:0] events_q;
   logic [3:0] boundaries_q;
+  logic [1:0] counted_new;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       events_q     <= '0;
       boundaries_q <= '0;
     end else begin
-      events_q     <= events_q + 4'(offer_new[0]) + 4'(offer_new[1]);
+      events_q     <= events_q + 4'(counted_new[0]) + 4'(counted_new[1]);
       boundaries_q <= boundaries_q + 4'(boundary_q);
     end
   end
 
+  // An acknowledgement alone is not counted, and in the progress proof it
+  // comes as soon as its source's register is free
   always_comb begin
-    assume (events_q + 4'(offer_new[0]) + 4'(offer_new[1]) <= 4'(MAX_EVENTS));
+    for (int src = 0; src < 2; src++) begin
+      counted_new[src] = offer_new[src] && gen_kind_i[src] != GEN_ACK;
+`ifdef RHM_FV_PROGRESS
+      if (rst_n && ack_owed_q[src] != '0 && (!offer_valid_q[src] || offer_take[src])) begin
+        assume (gen_i[src]);
+      end
+`endif
+    end
+    assume (events_q + 4'(counted_new[0]) + 4'(counted_new[1]) <= 4'(MAX_EVENTS));
     if (boundary_req_i) begin
       assume (boundaries_q < 4'(MAX_BOUNDARIES));
     end
@@ -402,7 +449,7 @@ module rhm_fv_mitq
           offer_pre_dec_q[src] <= 1'b0;
           if (gen_kind_i[src] == GEN_LATE) begin
             count_prev_q[gen_row[src]] <= gen_count[src];
-          end else begin
+          end else if (gen_kind_i[src] != GEN_ACK) begin
             count_q[gen_row[src]] <= gen_count[src];
             current_seen_q[gen_row[src]] <= 1'b1;
           end
@@ -438,7 +485,7 @@ module rhm_fv_mitq
     take_lane  = NORMAL;
     take_stale = 1'b0;
     for (int src = 0; src < 2; src++) begin
-      if (offer_take[src]) begin
+      if (offer_take[src] && !offer_q[src].ack_only) begin
         take_valid = 1'b1;
         take_evt = offer_q[src];
         take_lane = is_table(offer_q[src].row) ? TABLE : NORMAL;

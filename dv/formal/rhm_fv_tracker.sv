@@ -550,7 +550,8 @@ module rhm_fv_tracker
           reported_prev_q <= rcc_cnt.count;
         end
       end
-      if (gct_cnt_valid && gct_cnt_ready_i && gct_cnt.row == watch_row_q) begin
+      // An acknowledgement alone reports no count
+      if (gct_cnt_valid && gct_cnt_ready_i && gct_cnt.row == watch_row_q && !gct_cnt.ack_only) begin
         if (gct_cnt.epoch == epoch_q) begin
           estimate_q <= gct_cnt.count;
         end else if (gct_cnt.count > reported_prev_q) begin
@@ -567,7 +568,7 @@ module rhm_fv_tracker
           reported_prev_q <= rcc_cnt.count;
         end
         if (gct_cnt_valid && gct_cnt_ready_i && gct_cnt.row == watch_row_q &&
-            gct_cnt.count > estimate_q) begin
+            !gct_cnt.ack_only && gct_cnt.count > estimate_q) begin
           reported_prev_q <= gct_cnt.count;
         end
       end

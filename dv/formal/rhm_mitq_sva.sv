@@ -224,6 +224,7 @@ module rhm_mitq_sva
 
   function automatic dec_t dec_of(input mit_job_t job);
     dec_t dec;
+    dec.id = job.id;
     dec.bank = job.bank;
     dec.row = job.row;
     dec.amount = job.count;

@@ -262,7 +262,7 @@ module rhm_tracker_sva
             end
           end
         end
-        if (gct_cnt_valid_i[rank] && gct_cnt_ready_i[rank]) begin
+        if (gct_cnt_valid_i[rank] && gct_cnt_ready_i[rank] && !gct_cnt_i[rank].ack_only) begin
           index_t row;
           row = row_index(gct_cnt_i[rank].bank, gct_cnt_i[rank].row);
           if (gct_cnt_i[rank].epoch == epoch_i.epoch) begin

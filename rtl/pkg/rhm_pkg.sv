@@ -16,6 +16,7 @@ package rhm_pkg;
   typedef logic [JOB_ID_W-1:0] job_id_t;
   typedef logic [UNRES_W-1:0] unres_t;
   typedef logic [EVT_CNT_W-1:0] evt_cnt_t;
+  typedef logic [ALL_JOB_SLOTS-1:0] job_mask_t;
 
   // Global bank index is {rank, bank group, bank}
   typedef struct packed {
@@ -190,7 +191,9 @@ package rhm_pkg;
   } rcc_op_t;
 
   // Count event to the mitigation queue. Table rows and their neighbors are
-  // counted exactly by the tracker; table_row marks the table rows alone.
+  // counted exactly by the tracker; table_row marks the table rows alone. An
+  // event acknowledges, by job id, the decrements of its epoch that its count
+  // includes, and ack_only marks an acknowledgement that reports no count.
   typedef struct packed {
     bank_t bank;
     row_t row;
@@ -198,10 +201,13 @@ package rhm_pkg;
     epoch_t epoch;
     logic table_row;
     logic exact;
+    job_mask_t ack;
+    logic ack_only;
   } cnt_evt_t;
 
   // Decrement from dispatch back to the tracker
   typedef struct packed {
+    job_id_t id;
     bank_t bank;
     row_t row;
     count_t amount;

@@ -99,6 +99,8 @@ module tb_rhm_gct;
     int unsigned epoch;
     bit is_act;
     src_e src;
+    job_mask_t ack;
+    bit ack_only;
   } cnt_exp_t;
 
   typedef struct {
@@ -316,6 +318,8 @@ module tb_rhm_gct;
       event_exp.epoch = epoch;
       event_exp.is_act = 1'b1;
       event_exp.src = act.src;
+      event_exp.ack = '0;
+      event_exp.ack_only = 1'b0;
       m_cnt[row_key(act.rank, act.bank, act.row)].push_back(event_exp);
       n_table++;
     end else if (careful) begin
@@ -371,6 +375,8 @@ module tb_rhm_gct;
     if (m_word_single.exists(word)) m_word_single.delete(word);
   endfunction
 
+  // Every decrement is acknowledged by one event: the new count when it
+  // changes the entry, otherwise an acknowledgement alone
   function automatic void model_dec(dec_t request);
     string key;
     int unsigned rank;
@@ -378,30 +384,31 @@ module tb_rhm_gct;
     int unsigned count;
     int unsigned next;
     bank_addr_t addr;
+    cnt_exp_t event_exp;
     addr = bank_addr_t'(request.bank);
     rank = (NUM_RANKS == 1) ? 0 : addr.rank;
     bank = request.bank % BANKS_PER_RANK;
     key  = entry_key(rank, bank, request.row);
     n_dec++;
-    if (!m_seen.exists(key)) return;
-    if (m_bad.exists(key)) begin
-      exp_parity++;
-      return;
+    event_exp.count = 0;
+    event_exp.epoch = request.epoch;
+    event_exp.is_act = 1'b0;
+    event_exp.src = SRC_DEMAND;
+    event_exp.ack = job_mask_t'(1) << request.id;
+    event_exp.ack_only = 1'b1;
+    if (m_seen.exists(key) && m_bad.exists(key)) exp_parity++;
+    if (m_seen.exists(key) && !m_bad.exists(key) && m_entry.exists(key) &&
+        m_entry[key].epoch == int'(epoch_info.epoch) && request.epoch == epoch_info.epoch) begin
+      count = m_entry[key].count;
+      next  = (count > request.amount) ? count - request.amount : 0;
+      if (next != count) begin
+        m_entry[key].count = next;
+        event_exp.count = next;
+        event_exp.ack_only = 1'b0;
+        n_dec_events++;
+      end
     end
-    if (!m_entry.exists(key) || m_entry[key].epoch != int'(epoch_info.epoch)) return;
-    if (request.epoch != epoch_info.epoch) return;
-    count = m_entry[key].count;
-    next  = (count > request.amount) ? count - request.amount : 0;
-    if (next != count) begin
-      cnt_exp_t event_exp;
-      m_entry[key].count = next;
-      event_exp.count = next;
-      event_exp.epoch = epoch_info.epoch;
-      event_exp.is_act = 1'b0;
-      event_exp.src = SRC_DEMAND;
-      m_cnt[row_key(rank, bank, request.row)].push_back(event_exp);
-      n_dec_events++;
-    end
+    m_cnt[row_key(rank, bank, request.row)].push_back(event_exp);
   endfunction
 
   task automatic check(string what, longint got, longint expected);
@@ -588,6 +595,7 @@ module tb_rhm_gct;
         void'($sscanf(key, "%d:%d:%d", rank_sel, bank_sel, row_sel));
         request.bank = bank_t'(global_bank(rank_sel, bank_sel));
         request.row = row_t'(row_sel);
+        request.id = job_id_t'($urandom_range(ALL_JOB_SLOTS - 1));
         request.amount = count_t'($urandom_range(1) != 0 ? recent_table_evt[pick].count :
                                   $urandom_range(recent_table_evt[pick].count));
         request.epoch = ($urandom_range(9) == 0) ? epoch_info.epoch - 1'b1 : epoch_info.epoch;
@@ -660,6 +668,8 @@ module tb_rhm_gct;
             expected = m_cnt[key].pop_front();
             check($sformatf("count of %s", key), cnt[r].count, expected.count);
             check("count epoch", cnt[r].epoch, expected.epoch);
+            check("count ack", cnt[r].ack, expected.ack);
+            check("count ack_only", cnt[r].ack_only, expected.ack_only);
             if (expected.is_act) begin
               m_unres[cnt[r].bank]--;
               if (expected.src == SRC_META) m_meta[r]--;
@@ -668,8 +678,10 @@ module tb_rhm_gct;
                 m_inj_exact[r]--;
               end
             end
-            recent_table_key.push_back(key);
-            recent_table_evt.push_back(expected);
+            if (!expected.ack_only) begin
+              recent_table_key.push_back(key);
+              recent_table_evt.push_back(expected);
+            end
             if (recent_table_key.size() > 16) begin
               void'(recent_table_key.pop_front());
               void'(recent_table_evt.pop_front());

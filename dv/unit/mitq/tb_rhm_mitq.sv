@@ -136,6 +136,7 @@ module tb_rhm_mitq;
   // ---------------------------------------------------------------------
   typedef struct {
     bit is_dec;
+    int id;
     int key;
     int amount;
     int unsigned epoch;
@@ -157,6 +158,9 @@ module tb_rhm_mitq;
   int unres[NUM_BANKS];
   int lat_min, lat_max, long_miss_pct;
   bit tracker_auto;
+  // A decrement reaches the tracker this many cycles after its handshake, and
+  // later ACTs of its row may pass it, as at a cache that serves them first
+  int dec_late;
 
   function automatic int count_of(int key);
     if (count.exists(key) && count_epoch[key] == epoch_now) return count[key];
@@ -168,7 +172,8 @@ module tb_rhm_mitq;
     return row >= int'(TABLE_BASE_DEFAULT);
   endfunction
 
-  function automatic void push_event(int key, int value, int act_key);
+  function automatic void push_event(int key, int value, int act_key, job_mask_t ack = '0,
+                                     bit ack_only = 0);
     queued_evt_t item;
     int bank = key / ROWS_PER_BANK;
     bank_addr_t addr = bank_addr_t'(bank);
@@ -178,10 +183,18 @@ module tb_rhm_mitq;
         count: count_t'(value),
         epoch: epoch_t'(epoch_now),
         table_row: is_table(key),
-        exact: is_table(key)
+        exact: is_table(key),
+        ack: ack,
+        ack_only: ack_only
     };
     item.act_key = act_key;
     src_q[2*addr.rank+(is_table(key)?CNT_SRC_TABLE : CNT_SRC_RCC)].push_back(item);
+  endfunction
+
+  // A decrement applied with the count it leaves, or acknowledged alone when
+  // the count stays
+  function automatic void push_ack(int key, int value, int id, bit alone);
+    push_event(key, alone ? 0 : value, -1, job_mask_t'(1) << id, alone);
   endfunction
 
   function automatic longint unsigned next_ready(int key);
@@ -206,6 +219,27 @@ module tb_rhm_mitq;
   int dispatched_amount[longint];
   bit job_port_held;
   bit table_port_held;
+
+  // No underestimate: the jobs of a row in an epoch never take more than the
+  // ACTs the tracker counted for it in that epoch, from its starting count
+  int counted[longint];
+  int taken[longint];
+  bit check_taken;
+
+  function automatic void take_amount(mit_job_t job);
+    longint index = amount_key(key_of(int'(job.bank), int'(job.row)), int'(job.epoch));
+    taken[index] = (taken.exists(index) ? taken[index] : 0) + int'(job.count);
+    if (check_taken && taken[index] > (counted.exists(index) ? counted[index] : 0)) begin
+      fail($sformatf(
+           "bank %0d row %0d: jobs of epoch %0d take %0d ACTs, %0d counted",
+           job.bank,
+           job.row,
+           job.epoch,
+           taken[index],
+           counted.exists(index) ? counted[index] : 0
+           ));
+    end
+  endfunction
 
   function automatic longint amount_key(int key, int unsigned epoch);
     return longint'(key) * 256 + longint'(epoch % 256);
@@ -255,8 +289,11 @@ module tb_rhm_mitq;
           after = prior > op.amount ? prior - op.amount : 0;
           count[op.key] = after;
           count_epoch[op.key] = epoch_now;
-          if (after != prior) push_event(op.key, after, -1);
+          push_ack(op.key, after, op.id, after == prior);
         end else begin
+          longint index = amount_key(op.key, epoch_now);
+          if (!counted.exists(index)) counted[index] = prior;
+          counted[index]++;
           after = prior < int'(COUNT_MAX) ? prior + 1 : prior;
           count[op.key] = after;
           count_epoch[op.key] = epoch_now;
@@ -338,6 +375,7 @@ module tb_rhm_mitq;
     jobs[job.id].proactive = job.proactive;
     jobs[job.id].count = job.count;
     jobs[job.id].accepted_at = cycle;
+    take_amount(job);
     for (int i = 0; i < 2 * radius; i++) begin
       int victim = row + offsets[i];
       if (victim >= 0 && victim < int'(ROWS_PER_BANK)) begin
@@ -377,6 +415,7 @@ module tb_rhm_mitq;
     jobs[job.id].proactive = 0;
     jobs[job.id].count = job.count;
     jobs[job.id].accepted_at = cycle;
+    take_amount(job);
     quar_done_q.push_back(job.id);
     dec_expect_rcc.push_back(job);
     dispatched++;
@@ -593,8 +632,8 @@ module tb_rhm_mitq;
 
   function automatic void compare_dec(dec_t dec, mit_job_t job, string channel);
     op_t op;
-    if (dec.bank != job.bank || dec.row != job.row || dec.amount != job.count ||
-        dec.epoch != job.epoch) begin
+    if (dec.id != job.id || dec.bank != job.bank || dec.row != job.row ||
+        dec.amount != job.count || dec.epoch != job.epoch) begin
       fail($sformatf(
            "%s decrement row %0d amount %0d, job row %0d count %0d",
            channel,
@@ -605,10 +644,11 @@ module tb_rhm_mitq;
            ));
     end
     op.is_dec = 1;
+    op.id = int'(dec.id);
     op.key = key_of(int'(dec.bank), int'(dec.row));
     op.amount = dec.amount;
     op.epoch = dec.epoch;
-    op.ready_at = next_ready(op.key);
+    op.ready_at = (dec_late > 0) ? cycle + longint'(dec_late) : next_ready(op.key);
     ops.push_back(op);
   endfunction
 
@@ -1209,6 +1249,8 @@ module tb_rhm_mitq;
     tracking.delete();
     tracking_since.delete();
     dispatched_amount.delete();
+    counted.delete();
+    taken.delete();
     job_port_held = 0;
     table_port_held = 0;
     pending_acts.delete();
@@ -1290,6 +1332,8 @@ module tb_rhm_mitq;
     focus_banks = 2;
     demand_pct = 0;
     tracker_auto = 0;
+    dec_late = 0;
+    check_taken = 0;
     drive_queries = 0;
     worst_after = 0;
     max_due_rows = 0;
@@ -1345,6 +1389,7 @@ module tb_rhm_mitq;
       "chain": case_chain();
       "bound": begin
         hold_pct = 5;
+        check_taken = 1;
         case_bound(60000);
       end
       "bound_slow": begin
@@ -1355,7 +1400,16 @@ module tb_rhm_mitq;
         inj_pct = 20;
         focus_pct = 80;
         long_miss_pct = 10;
+        check_taken = 1;
         case_bound(60000);
+      end
+      "dec_late": begin
+        // Each decrement reaches the tracker long after its job has retired,
+        // while the row's later ACTs are counted ahead of it
+        dec_late = 1500;
+        focus_pct = 80;
+        check_taken = 1;
+        case_bound(30000);
       end
       "bound_misses": begin
         long_miss_pct = 20;

@@ -566,6 +566,33 @@ module tb_rhm_rcc;
     end
   endfunction
 
+  // Decrements by id from their generation until an event acknowledges them.
+  // An id is taken again only once its decrement is acknowledged or of an
+  // earlier epoch, whose decrement the cache drops, as the queue does.
+  dec_t ack_open[int];
+
+  function automatic int free_dec_id();
+    for (int id = 0; id < int'(JOB_SLOTS); id++) begin
+      if (!ack_open.exists(id) || int'(ack_open[id].epoch) != cur_epoch) return id;
+    end
+    return -1;
+  endfunction
+
+  function automatic void check_acks(cnt_evt_t value);
+    if (value.ack_only) fail("acknowledgement alone from the RCC");
+    for (int id = 0; id < int'(ALL_JOB_SLOTS); id++) begin
+      if (value.ack[id]) begin
+        if (!ack_open.exists(id) || ack_open[id].bank != value.bank ||
+            ack_open[id].row != value.row || ack_open[id].epoch != value.epoch) begin
+          fail($sformatf("event of row %0d epoch %0d acknowledges decrement %0d, not open for it",
+                         value.row, value.epoch, id));
+        end else begin
+          ack_open.delete(id);
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_event(int rank, cnt_evt_t value);
     longint key;
     tb_row row;
@@ -573,6 +600,7 @@ module tb_rhm_rcc;
     bank_addr_t bank;
     bank = bank_addr_t'(value.bank);
     events_accepted++;
+    check_acks(value);
     if (int'(bank.rank) != rank) begin
       fail($sformatf("count event of rank %0d on the stream of rank %0d", bank.rank, rank));
       return;
@@ -659,6 +687,7 @@ module tb_rhm_rcc;
     end
     dec_queue.delete();
     dec_flight.delete();
+    ack_open.delete();
   endfunction
 
   // Stand-in GCT: INIT on the first ACT of a cold group, then INC
@@ -711,7 +740,7 @@ module tb_rhm_rcc;
     longint keys  [$];
     longint key;
     dec_t   value;
-    if (!gen_on || dec_queue.size() >= 2) return;
+    if (!gen_on || dec_queue.size() >= 2 || free_dec_id() < 0) return;
     if (prev_valid && prev_dispatch.size() > 0 && chance(dec_old_pct)) begin
       foreach (prev_dispatch[k]) keys.push_back(k);
       key = keys[$urandom_range(keys.size()-1)];
@@ -730,6 +759,8 @@ module tb_rhm_rcc;
     end
     value.bank = bank_t'(key_bank(key));
     value.row  = row_t'(key_row(key));
+    value.id   = job_id_t'(free_dec_id());
+    ack_open[int'(value.id)] = value;
     dec_queue.push_back(value);
   endfunction
 
@@ -1320,6 +1351,11 @@ module tb_rhm_rcc;
     string  text;
     gen_on = 1'b0;
     drain();
+    foreach (ack_open[id]) begin
+      if (int'(ack_open[id].epoch) == cur_epoch) begin
+        fail($sformatf("decrement %0d of row %0d never acknowledged", id, ack_open[id].row));
+      end
+    end
     foreach (rows[k]) begin
       text = settled_check(rows[k]);
       if (text != "")
@@ -1866,6 +1902,8 @@ module tb_rhm_rcc;
     value.row = row_t'(key_row(key));
     value.amount = count_t'(amount);
     value.epoch = epoch_t'(cur_epoch);
+    value.id = job_id_t'(free_dec_id());
+    ack_open[int'(value.id)] = value;
     dec_queue.push_back(value);
     while (dec_queue.size() > 0) @(negedge clk);
   endtask
