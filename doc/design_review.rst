@@ -352,3 +352,14 @@ Decrements and metadata grants
        tracker drops its decrement.
      - ``mitq_dec_late``, ``mitq_bound``, ``mitq_bound_slow``, ``gct_table``,
        ``rcc_dec_race``, ``rhm_fv_mitq``
+   * - DR-18
+     - A metadata request granted to a table row before the row becomes due
+       reaches the device after it, and its ACT is not in the slack bound.
+       Up to ``META_CREDITS`` row-opening requests of a rank can be
+       outstanding to one table row.
+     - major
+     - Open. The slack bound cannot carry these ACTs without raising
+       ``SLACK_MIN`` above the default slack, and the rule of one
+       row-opening request per table row is not in this design. The
+       mitigation document lists the limitation.
+     - none

@@ -676,10 +676,15 @@ against the test's limit of 4,000.
 Limitations
 -----------
 
-* Metadata ACTs are not gated. The slack derivation assumes none reaches a
-  table row between its ACT ``a0`` and the cycle in which the due query
-  covers it, and the overflow keeps room for ``META_SEEDS`` live chains of
-  metadata seeds per bank, which nothing enforces.
+* Metadata ACTs are not gated. A row-opening request to table row X that
+  was granted before the due query covers X can still reach the device
+  after ``a0``, and the slack derivation does not count it. Up to
+  ``META_CREDITS`` (4) such requests of a rank can be outstanding, for
+  example the cache's write-backs to four lines of one RCT row, so X can
+  take up to 4 ACTs past the slack. Counting them in the slack bound would
+  raise ``SLACK_MIN`` to at least 11 in every build, above the default slack.
+  The overflow keeps room for ``META_SEEDS`` live chains of metadata seeds
+  per bank, which nothing enforces either.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
