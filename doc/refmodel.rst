@@ -71,8 +71,24 @@ refresh ACT. The model classifies the report:
 The model then mirrors the design's decrement. With the count that the design
 dispatched (from the hot-row log), it subtracts that count when the row was
 due in the current epoch, or when it was not due and the count is not above
-the estimate. A row due in an earlier epoch gets no decrement, because the
-design drops a decrement from an earlier epoch. With an unknown count (-1),
+the estimate. A row is due in the current epoch when it became due there, or
+when it was due from an earlier epoch and an ACT of this epoch left it at or
+above T_H. That ACT's due event replaces the row's slot in the design with a
+count of this epoch (mitigation specification, "Queue"), and the tracker
+applies the decrement of a job at that count. A row due only in an earlier
+epoch gets no decrement, because the design drops a decrement from an earlier
+epoch.
+
+The design can dispatch the old slot before the due event of the new epoch
+reaches its queue. The tracker then drops the job's decrement, and the row is
+dispatched again in the same epoch at a count above the model's estimate. A
+report of a row that is not due, in the epoch of the row's last report and
+with a count above the estimate, therefore first gives back the decrement
+taken at that report. For example, with T_H 242, a table row due in one
+epoch and not yet mitigated reads 243 after the careful ACT of a loss in the
+next epoch and one more ACT. A job reported at 243 leaves 0. A job reported
+at 242, a count of the old epoch, leaves 1, and the row's next job, at 243,
+gives the 242 back and leaves 0. With an unknown count (-1),
 the model subtracts its whole estimate. This never produces a false missing
 or late report, but it lets the model find the row's next due a few ACTs
 after the design does.
@@ -292,7 +308,7 @@ Half-Double at blast radius 2 through a swizzle, the exact rows (table rows
 and their neighbours under three swizzles at blast radii 1 and 2, and rows
 just outside that count in their group), a fail-safe chain over a whole bank
 with table rows, a table row dispatched before a second loss and again after
-it, the pointer tables (write order, onward move,
+it, a due table row made due again by a loss in the next epoch, the pointer tables (write order, onward move,
 return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.
 

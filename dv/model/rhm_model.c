@@ -66,6 +66,8 @@ typedef struct {
   uint16_t renew_count;
   uint16_t renew_acts;
   uint32_t renew_epoch;
+  /* Due rows only: last epoch in which an ACT left the row at or above T_H */
+  uint32_t reached;
 } entry_t;
 
 typedef struct {
@@ -143,6 +145,7 @@ typedef struct {
   map_t reverse;
   map_t slot_epoch;
   map_t careful;
+  map_t doubtful;
 
   uint32_t *flips;
   uint32_t flip_head;
@@ -368,11 +371,13 @@ static void failsafe_clear_seen(void) {
   for (group = 0; group < m.total_groups; group++) m.group_flags[group] &= (uint8_t)~GROUP_SEEN;
   for (id = 0; id < m.total_rows; id++) m.row[id].flags &= (uint8_t)~ROW_SEEN;
   map_clear(&m.careful);
+  map_clear(&m.doubtful);
 }
 
 static void cancel_due(void) {
   m.counter[RHM_MODEL_CNT_CANCELLED] += m.due.used;
   map_clear(&m.due);
+  map_clear(&m.doubtful);
 }
 
 static int boundary(void) {
@@ -556,6 +561,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
     } else if (due->renewed && due->renew_acts < 0xffffu) {
       due->renew_acts++;
     }
+    if (estimate >= m.active.t_h) due->reached = m.epoch;
     due->acts_after++;
     if (due->acts_after >= due->slack && !due->late && !due->soft) {
       due->late = 1;
@@ -565,6 +571,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
   } else if (estimate >= m.active.t_h) {
     due = map_insert(&m.due, id);
     due->epoch = m.epoch;
+    due->reached = m.epoch;
     due->count = (uint16_t)estimate;
     due->slack = (uint16_t)(m.active.slack > 0 ? m.active.slack : 1);
     due->soft = (m.row[id].flags & ROW_LOST) != 0;
@@ -688,6 +695,7 @@ void rhm_model_free(void) {
   free(m.reverse.slots);
   free(m.slot_epoch.slots);
   free(m.careful.slots);
+  free(m.doubtful.slots);
   free(m.flips);
   memset(&m, 0, sizeof(m));
 }
@@ -752,9 +760,10 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   map_init(&m.reverse, 1024);
   map_init(&m.slot_epoch, 1024);
   map_init(&m.careful, 1024);
+  map_init(&m.doubtful, 1024);
   if (!m.row || !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
       !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots ||
-      !m.reverse.slots || !m.slot_epoch.slots) {
+      !m.reverse.slots || !m.slot_epoch.slots || !m.careful.slots || !m.doubtful.slots) {
     printf("rhm_model: out of memory\n");
     rhm_model_free();
     return -1;
@@ -991,6 +1000,7 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   uint32_t id;
   int bank = row_id(rank, bg, ba, row, &id);
   entry_t *due;
+  entry_t *doubt;
   int estimate;
   int decrement = 0;
   int outcome;
@@ -1002,6 +1012,19 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   }
   estimate = estimate_of(id);
   due = map_find(&m.due, id);
+  doubt = map_find(&m.doubtful, id);
+
+  /* A decrement taken below on a due event of this epoch that had not yet
+   * reached the design's queue was dropped by the design, which then
+   * dispatches the row again in this epoch at a count above ours. Give the
+   * decrement back first. */
+  if (doubt) {
+    if (!due && doubt->epoch == m.epoch && count > estimate && row_valid(id)) {
+      estimate += doubt->count;
+      m.row[id].estimate = (uint16_t)estimate;
+    }
+    map_remove(&m.doubtful, doubt);
+  }
 
   /* Classify, and mirror the design's decrement where its epoch is known. Without
    * the dispatched count we take off the whole estimate: that can only make the
@@ -1025,7 +1048,17 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   } else if (due) {
     outcome = RHM_MODEL_MIT_MATCHED;
     m.counter[RHM_MODEL_CNT_MATCHED]++;
-    if (due->epoch == m.epoch) decrement = count >= 0 ? count : estimate;
+    /* A row due from an earlier epoch that reached T_H again in this one
+     * replaced its slot in the design with a count of this epoch, whose
+     * decrement the design applies */
+    if (due->epoch == m.epoch) {
+      decrement = count >= 0 ? count : estimate;
+    } else if (due->reached == m.epoch && count > 0) {
+      decrement = count;
+      doubt = map_insert(&m.doubtful, id);
+      doubt->epoch = m.epoch;
+      doubt->count = (uint16_t)(count < estimate ? count : estimate);
+    }
     map_remove(&m.due, due);
   } else {
     if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u ||

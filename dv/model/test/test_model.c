@@ -922,6 +922,45 @@ static void test_failsafe_redue(void) {
   }
 }
 
+/* A table row due in one epoch and not yet mitigated, made due again in the
+ * next by the careful ACT after a loss. The design's slot then holds the
+ * count of the new epoch, and the decrement of a job dispatched at that
+ * count goes to it. In the second pass the design dispatched the old slot
+ * before the new count reached its queue, so that decrement was dropped,
+ * and the row's next job in the epoch carries the full count. */
+static void test_redue_next_epoch(void) {
+  int events = 0;
+  int i;
+  int raced;
+  for (raced = 0; raced <= 1; raced++) {
+    small_bank(1, 200, 1);
+    rhm_model_set_table(1016, 8);
+    for (i = 0; i < 242; i++) events |= ACT(1020);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
+    for (i = 0; i < 8; i++) REFAB();
+    CHECK_EQ(rhm_model_epoch(), 1);
+    rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+    ACT(1020);
+    CHECK_EQ(EST(1020), 242);
+    ACT(1020);
+    rhm_model_dispatched(0, 0, 0, 1020);
+    CHECK_EQ(victim_refresh(1020, 1, raced ? 242 : 243, &events), RHM_MODEL_MIT_MATCHED);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 0);
+    CHECK_EQ(EST(1020), raced ? 1 : 0);
+    if (raced) {
+      rhm_model_dispatched(0, 0, 0, 1020);
+      CHECK_EQ(victim_refresh(1020, 1, 243, &events), RHM_MODEL_MIT_PROACTIVE);
+      CHECK_EQ(EST(1020), 0);
+    }
+    ACT(1020);
+    CHECK_EQ(EST(1020), 1);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 0);
+    CHECK_EQ(COUNTER(MATCHED), 1);
+    CHECK_EQ(COUNTER(UNEXPECTED) + COUNTER(LATE), 0);
+    rhm_model_free();
+  }
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -935,6 +974,7 @@ int rhm_model_unit_test(void) {
   test_local_careful();
   test_exact_rows();
   test_failsafe_redue();
+  test_redue_next_epoch();
   test_remap();
   test_pointer_tables();
   test_full_geometry();
