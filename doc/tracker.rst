@@ -148,7 +148,7 @@ limit.
 In all, 5,688 rows were mitigated with 22,844 injected ACTs (4.02 per row),
 and the chains of bank 1 took 210.4 cycles per row from reset. Every bank was
 seeded by the cold start, so no bank was idle. After the chains, demand at
-0.127 ACTs per cycle saw act_allow low on no cycle.
+0.123 ACTs per cycle saw act_allow low on no cycle.
 
 Bank 1 chains twice. Its cold start seeds a chain from the table rows, as in
 every bank, and that chain holds act_allow low on the bank until the first

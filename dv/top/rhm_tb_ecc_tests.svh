@@ -680,10 +680,9 @@ task automatic test_ecc_chain();
                    idle_low, watched));
   end
 
-  // The cold-boot register after fail-safe has ended, then demand to the
-  // banks other than the chain's
-  u_apb.write(REG_COLD_BOOT, REG_COLD_BOOT_KEY);
-  rhm_model_end_failsafe();
+  // Demand to the banks other than the chain's, with fail-safe mode over.
+  // COLD_BOOT stays unwritten, because rows have been activated since reset.
+  wait_failsafe_end();
   measure_begin();
   fork
     begin

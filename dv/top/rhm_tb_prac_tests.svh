@@ -548,7 +548,10 @@ task automatic test_prac_reset();
       end
       reset_block(urange(1, 30));
     join
-    program_block(1'b1);
+
+    // A reset of the block alone is no power-up, so COLD_BOOT stays unwritten
+    // and the block is in fail-safe mode from here on
+    program_block(1'b0);
     u_device.alert_drive = ALERT_DEVICE;
     wait_cycles(urange(2_000, 4_000));
   end
@@ -824,9 +827,11 @@ endtask
 
 // Resets of the block alone while a hammered bank's rolling count is near
 // the stop level. The device keeps counting across the reset, so every ACT
-// after it, of any source, must still keep the bank below RAAMMT.
+// after it, of any source, must still keep the bank below RAAMMT. Each reset
+// starts fail-safe mode, whose chains hold demand until the second boundary,
+// so the epochs are short and the next round waits for the mode to end.
 task automatic test_prac_reset_raa();
-  knobs.refs_per_epoch = 64;
+  knobs.refs_per_epoch = 16;
   knobs.traffic_percent = 20;
   watchdog_limit = 900_000;
   prac.enables = PRAC_RAA_EN;
@@ -846,7 +851,8 @@ task automatic test_prac_reset_raa();
     end
     $display("%s: reset with bank %0d at RAA %0d", TEST, bank, u_device.raa[bank]);
     reset_block(urange(1, 20));
-    program_block(1'b1);
+    program_block(1'b0);
+    wait_failsafe_end();
     wait_host_empty(200_000);
     wait_cycles(urange(2_000, 4_000));
   end
