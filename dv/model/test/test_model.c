@@ -893,11 +893,12 @@ static void test_exact_rows(void) {
   }
 }
 
-/* Two losses in fail-safe mode and one table row. The job of the first
- * loss's due is dispatched before the second loss, so its decrement goes to
- * the old count, and the careful ACT after the second loss makes the row due
- * again: one mitigation per loss. A job dispatched after that careful ACT
- * carries its count and covers both. */
+/* Two losses in fail-safe mode and one table row, the second a cache loss,
+ * the one kind that drops the seen state again while fail-safe is on. The job
+ * of the first loss's due is dispatched before the second loss, so its
+ * decrement goes to the old count, and the careful ACT after the second loss
+ * makes the row due again: one mitigation per loss. A job dispatched after
+ * that careful ACT carries its count and covers both. */
 static void test_failsafe_redue(void) {
   int events = 0;
   int late_dispatch;
@@ -909,7 +910,7 @@ static void test_failsafe_redue(void) {
     CHECK_EQ(EST(1020), 242);
     ACT(1020);
     if (!late_dispatch) rhm_model_dispatched(0, 0, 0, 1020);
-    rhm_model_failsafe(RHM_MODEL_LOSS_PTR);
+    rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
     ACT(1020);
     CHECK_EQ(EST(1020), 242);
     CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
