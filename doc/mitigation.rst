@@ -135,9 +135,14 @@ proactive one, round robin from the group after the last dispatch. The pick
 is dispatched when a job id of its lane is free (the lowest free one of
 ``0 .. JOB_SLOTS - 1``, or of the ``TABLE_JOB_SLOTS`` (4) ids above them for
 the table lane), the job register of its lane is free, the decrement register
-of its class is empty and no removal is pending. The
-decrement's ready is not passed through, because the tracker forms it late in
-its cycle. This costs nothing while the tracker takes a decrement at once,
+of its class is empty and no removal is pending. The table lane takes part in
+both levels only while one of its ids and its job register were free in the
+previous cycle (``table_lane_yields``). Without that rule a table pick waiting
+for an id would hold the tree. A fail-safe chain through the table region
+keeps all four table ids busy for as long as the chain runs, so every due row
+of the other lane, the table's neighbors among them, would wait for the whole
+chain. The decrement's ready is not passed through, because the tracker forms
+it late in its cycle. This costs nothing while the tracker takes a decrement at once,
 because the pending removal already keeps the next dispatch two cycles away.
 
 A dispatch, in one clock edge:
@@ -331,6 +336,12 @@ second ``RAAMMT`` crossing of the bank after the RFM's credit of ``RAAIMT``.
    * - PRAC without quarantine, and neither (``rtl/rhm_noquar.f``,
        ``rtl/rhm_base.f``)
      - 0
+
+Item 4 also assumes that X does not wait long for its dispatch. A neighbor
+that is a table row takes metadata ACTs all the time, and in fail-safe mode a drop
+of the seen state puts it back at ``t_h - 1``, so during a long wait it can be
+mitigated again and refresh X a second time. A row of the other lane
+therefore does not wait behind table jobs that wait for an id (see Dispatch).
 
 The total is ``L - 2 + 3 + 2 * blast + migration``, which equals
 ``slack - 1``. ``L`` must be at least 1, or demand is held all the time, and
@@ -775,6 +786,10 @@ cycle, and that each retirement is covered by seen refresh ACTs.
        event that finds the bank full waits in the park (with
        ``overflow_never_full`` switched off), a row of the other rank follows,
        and everything drains with one dispatch per row
+   * - ``mitq_table_hold``
+     - every table id held by a job in flight while more banks have due table
+       rows; a due row of the other lane is still dispatched within 100
+       cycles, and each table row once after the jobs retire
    * - ``mitq_dec_late``
      - every decrement reaches the tracker 1,500 cycles after its handshake,
        long after its job retires, and later ACTs of the row are counted

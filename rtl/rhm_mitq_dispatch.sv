@@ -87,6 +87,7 @@ module rhm_mitq_dispatch
   logic [NUM_BANKS-1:0] start_bank_q;
   logic [NUM_BANKS-1:0] pro_request_q;
   logic [NUM_BANKS-1:0][2:0] pro_age_q;
+  logic table_open_q;
 
   // Eligibility: a due table row, a due summary, or the top slot after a REF
   logic [NUM_BANKS-1:0] eligible_table;
@@ -131,7 +132,7 @@ module rhm_mitq_dispatch
     assign table_banks = eligible_table[group*GROUP_BANKS+:GROUP_BANKS];
     assign due_banks = eligible_due[group*GROUP_BANKS+:GROUP_BANKS];
     assign pro_banks = eligible_pro[group*GROUP_BANKS+:GROUP_BANKS];
-    assign lane = table_banks != '0;
+    assign lane = table_banks != '0 && table_open_q;
     assign candidates = lane ? table_banks : ((due_banks != '0) ? due_banks : pro_banks);
 
     always_comb begin
@@ -187,7 +188,7 @@ module rhm_mitq_dispatch
     assign member = bank_index_t'(group * GROUP_BANKS) + bank_index_t'(group_member_q[group]);
     assign group_bank[group] = bank_t'(member);
     assign group_live[group] = group_valid_q[group] &&
-        (group_lane_q[group] ? table_free[member] : bank_free[member]) &&
+        (group_lane_q[group] ? (table_free[member] && table_open_q) : bank_free[member]) &&
         (group_q[group].due || pro_request_q[member]);
     assign group_table[group] = group_live[group] && group_lane_q[group];
     assign group_due[group] = group_live[group] && group_q[group].due;
@@ -266,7 +267,7 @@ module rhm_mitq_dispatch
           (group_lane_q[group] ? (table_job_free && table_id_free_any_i) :
            ((group_to_quar[group] ? quar_free : vref_free) && id_free_any_i));
     end
-    to_quar = (pick_hot & group_to_quar) != '0;
+    to_quar  = (pick_hot & group_to_quar) != '0;
 
     // One removal is pending at a time
     dispatch = (pick_hot & group_ready) != '0 && !remove_valid_q;
@@ -288,24 +289,24 @@ module rhm_mitq_dispatch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      global_mask_q   <= '1;
-      group_mask_q    <= '1;
-      vref_valid_q    <= 1'b0;
-      vref_q          <= '0;
-      quar_valid_q    <= 1'b0;
-      quar_q          <= '0;
-      table_valid_q   <= 1'b0;
-      table_q         <= '0;
-      dec_rcc_valid_q <= 1'b0;
-      dec_rcc_q       <= '0;
-      dec_gct_valid_q <= 1'b0;
-      dec_gct_q       <= '0;
-      remove_valid_q  <= 1'b0;
-      remove_issued_q <= 1'b0;
-      remove_q        <= '0;
-      dispatch_q      <= 1'b0;
+      global_mask_q    <= '1;
+      group_mask_q     <= '1;
+      vref_valid_q     <= 1'b0;
+      vref_q           <= '0;
+      quar_valid_q     <= 1'b0;
+      quar_q           <= '0;
+      table_valid_q    <= 1'b0;
+      table_q          <= '0;
+      dec_rcc_valid_q  <= 1'b0;
+      dec_rcc_q        <= '0;
+      dec_gct_valid_q  <= 1'b0;
+      dec_gct_q        <= '0;
+      remove_valid_q   <= 1'b0;
+      remove_issued_q  <= 1'b0;
+      remove_q         <= '0;
+      dispatch_q       <= 1'b0;
       dispatch_table_q <= 1'b0;
-      start_bank_q    <= '0;
+      start_bank_q     <= '0;
     end else begin
       if (vref_job_ready_i) begin
         vref_valid_q <= 1'b0;
@@ -414,6 +415,20 @@ module rhm_mitq_dispatch
   assign dec_gct_valid_o = dec_gct_valid_q;
   assign dec_gct_o = dec_gct_q;
 
+  // The table lane is offered to the tree only while it has a free id and a
+  // free job register. A fail-safe chain through the table region keeps every
+  // table id busy for thousands of cycles, and a tree that kept picking the
+  // waiting table lane would hold the other lane, and with it the table's
+  // neighbors, for the whole chain. The flag is registered to keep the id
+  // search off the tree.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_open_q <= 1'b0;
+    end else begin
+      table_open_q <= table_id_free_any_i && table_job_free;
+    end
+  end
+
   // Proactive requests: set by a REF, cleared by a dispatch or when the top
   // slot is below the limit once the summary reflects the state after the REF
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -468,6 +483,7 @@ module rhm_mitq_dispatch
   `RHM_ASSERT_IMPLY(dispatch_table_lane, dispatch && pick_is_table, job.table_row && !job.proactive)
   `RHM_ASSERT_IMPLY(dispatch_due_first, dispatch && job.proactive, !pick_is_due && !pick_is_table)
   `RHM_ASSERT_IMPLY(dispatch_one_removal, dispatch, !remove_valid_q)
+  `RHM_ASSERT_IMPLY(table_lane_yields, pick_is_table, table_open_q)
   `RHM_ASSERT_IMPLY(start_bank_decoded, dispatch_q, $onehot(start_bank_q))
 
 endmodule

@@ -4,7 +4,8 @@
 // REF), round_robin, epoch (pending mitigations across a boundary), chain (the
 // fail-safe refresh chain of four seeds), bound and bound_slow (hammering
 // with the act_allow bound measured per row), quar (jobs through the
-// quarantine hook), parity (a slot word read with bad parity), reset.
+// quarantine hook), parity (a slot word read with bad parity), table_hold
+// (other rows while every table id is held), reset.
 // TB_SLACK and TB_BLAST2 set the thresholds, and +seed=N picks the random
 // stream.
 `define TB_STRING(text) `"text`"
@@ -519,6 +520,8 @@ module tb_rhm_mitq;
   bit accepted[NUM_CNT_SRC];
   int unres_new[NUM_BANKS];
   bit done_hold;
+  // Table jobs stay in flight, so that every table id can be taken
+  bit table_done_hold;
   int max_due_rows;
   bit drive_queries;
   int query_checked;
@@ -724,8 +727,15 @@ module tb_rhm_mitq;
 
     vref_done_valid <= 1'b0;
     if (done_q.size() > 0 && !done_hold && $urandom_range(1, 0) == 0) begin
-      vref_done_valid <= 1'b1;
-      vref_done_id <= job_id_t'(done_q.pop_front());
+      int index = -1;
+      foreach (done_q[i]) begin
+        if (index < 0 && !(table_done_hold && done_q[i] >= int'(JOB_SLOTS))) index = i;
+      end
+      if (index >= 0) begin
+        vref_done_valid <= 1'b1;
+        vref_done_id <= job_id_t'(done_q[index]);
+        done_q.delete(index);
+      end
     end
 
     fifo_hold <= '0;
@@ -1229,6 +1239,55 @@ module tb_rhm_mitq;
     $asserton(0, dut.u_update.overflow_never_full);
   endtask
 
+  // Due table rows in more banks than there are table ids, with every table
+  // job held in flight. A due row of the other lane must still be dispatched
+  // at once, because the table lane has no id to offer.
+  task automatic case_table_hold();
+    int table_banks = int'(TABLE_JOB_SLOTS) + 2;
+    int other_bank = NUM_BANKS - 1;
+    int other_row = 500;
+    int limit = 100;
+    int waited = 0;
+    bit found = 0;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 100;
+    table_done_hold = 1;
+    for (int bank = 0; bank < table_banks; bank++) begin
+      send_count(bank, int'(TABLE_BASE_DEFAULT) + 3, t_h + 1);
+    end
+    settle(300);
+    if (dut.table_id_free_any) fail("a table id is still free with every table job held");
+    send_count(other_bank, other_row, t_h + 1);
+    while (!found && waited < 400) begin
+      settle(1);
+      waited++;
+      foreach (dispatch_list[i]) begin
+        if (int'(dispatch_list[i].bank) == other_bank &&
+            int'(dispatch_list[i].row) == other_row) begin
+          found = 1;
+        end
+      end
+    end
+    if (!found || waited > limit) begin
+      fail($sformatf("bank %0d row %0d dispatched %0s, while table jobs waited for an id",
+                     other_bank, other_row,
+                     found ? $sformatf("after %0d cycles", waited) : "not at all"));
+    end
+    table_done_hold = 0;
+    drain(20000);
+    for (int bank = 0; bank < table_banks; bank++) begin
+      int seen = 0;
+      foreach (dispatch_list[i]) begin
+        if (int'(dispatch_list[i].bank) == bank &&
+            int'(dispatch_list[i].row) == int'(TABLE_BASE_DEFAULT) + 3) begin
+          seen++;
+        end
+      end
+      if (seen != 1) fail($sformatf("table row of bank %0d dispatched %0d times", bank, seen));
+    end
+  endtask
+
   // Hammering with aggressors in every bank; every row is checked against the slack bound
   task automatic case_bound(int cycles);
     tracker_auto = 1;
@@ -1457,6 +1516,7 @@ module tb_rhm_mitq;
       "bound_edge": case_bound_edge();
       "parity": case_parity();
       "park": case_park();
+      "table_hold": case_table_hold();
       "quar": case_quar();
       "reset": case_reset();
       default: fail({"unknown test ", test_name});
