@@ -18,9 +18,7 @@ synth_cmd = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) >$(4)/s
 
 # Layout: the synthesis of synth_cmd with its stages kept in $(5) for the
 # equivalence check; the stock OpenROAD flow on config $(1) in folder $(2) from
-# netlist $(3), asking for the virtual clock of the port delays to follow the
-# tree (in the run of record laypnr still warned LPN-0034 and kept its latency
-# at 0, as a plain script does without align_virtual_clocks -follow); eqcheck of routed netlist $(3) against file list $(1) with top
+# netlist $(3); eqcheck of routed netlist $(3) against file list $(1) with top
 # $(2) in folder $(4); and the testbench of file lists $(1) around netlist $(2),
 # test $(3), in folder $(4), run from unknown values with the PDK's cell models.
 PNR_CORES ?= 3
@@ -29,8 +27,7 @@ ASAP7_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap
 pnr_synth_cmd = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(PNR_CORES) $(5) >$(4)/synth.log 2>&1
 layout_cmd = env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) PNR_NETLIST=$(abspath $(3)) \
-	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) PNR_ALIGN_VIRTUAL_CLOCKS=1 \
-	finish >$(2)/flow.log 2>&1
+	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) finish >$(2)/flow.log 2>&1
 equiv_cmd = tools/equiv.sh $(1) $(2) $(3) $(4) >$(4)/equiv.log 2>&1
 gate_sim_cmd = tools/simulate.sh rhm_tb "$(firstword $(1))" 1 $(4) $(addprefix -f ,$(wordlist 2,9,$(1))) \
 	$(2) $(ASAP7_CELL_MODELS) -nospecify --threads $(PNR_CORES) +test=$(3) >$(4)/sim.log 2>&1

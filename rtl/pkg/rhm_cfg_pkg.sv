@@ -3,6 +3,8 @@
 // One of four named configurations is chosen at compile time with a define
 // (RHM_CFG_REDUCED, RHM_CFG_FORMAL or RHM_CFG_FORMAL_QUAR, full otherwise).
 // The queue proofs add RHM_CFG_FORMAL_QUEUE to RHM_CFG_FORMAL.
+// RHM_CFG_LAYOUT, given with RHM_CFG_REDUCED for make pnr only, changes no
+// size here but the choice of RAM macros (rhm_ram_pkg).
 // The build options default from RHM_NO_QUAR and RHM_NO_PRAC and become
 // rhm_top parameters.
 package rhm_cfg_pkg;

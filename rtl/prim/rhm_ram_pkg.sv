@@ -44,8 +44,14 @@ package rhm_ram_pkg;
     MACRO_RAM
   } macro_family_e;
 
+  // The layout size leaves out the 128 x 64 register file, because the router
+  // cannot reach its pins between the macro's M4 rails
   function automatic int unsigned macro_kinds(input macro_family_e family);
+`ifdef RHM_CFG_LAYOUT
+    return (family == MACRO_REGFILE) ? 2 : 9;
+`else
     return (family == MACRO_REGFILE) ? 3 : 9;
+`endif
   endfunction
 
   // Register files: 0 is 32 x 46, 1 is 64 x 64, 2 is 128 x 64. RAMs: in the

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Check a finished layout: every net routed, no DRC violation left by the
-router, and no negative setup or hold slack at any corner.
+router, no negative setup, hold, recovery or removal slack at any corner, no
+path from the reset pin to an output, and the port clock set from the tree.
 
 Usage: syn/pnr/check_layout.py WORK_HOME [CORNER...]
 
@@ -14,8 +15,15 @@ import re
 import sys
 from pathlib import Path
 
-SLACK_LINE = re.compile(r"^corner (\S+) (setup|hold) (-?\d+(?:\.\d+)?)$")
+CHECKS = ("setup", "hold", "recovery", "removal", "pin_recovery", "pin_removal")
+SLACK_LINE = re.compile(r"^corner (\S+) (" + "|".join(CHECKS) + r") (-?\d+(?:\.\d+)?)$")
+RESET_PORT_LINE = re.compile(r"^corner (\S+) reset_to_port (none|untimed|-?\d+(?:\.\d+)?)$")
 ROUTED_LINE = re.compile(r"^routed ([01])$")
+PORT_CLOCK_LINES = {
+    "sinks": re.compile(r"^sinks (\d+)$"),
+    "arrival": re.compile(r"^arrival (-?\d+(?:\.\d+)?) (-?\d+(?:\.\d+)?)$"),
+    "latency": re.compile(r"^port latency (-?\d+(?:\.\d+)?)$"),
+}
 
 # A violation of the router's DRC report starts unindented, its details are
 # indented
@@ -44,21 +52,47 @@ def one_file(root, pattern):
 
 def read_slack(path, corners):
     slack = {}
+    reset_port = {}
     routed = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if match := SLACK_LINE.match(line):
             slack[(match[1], match[2])] = float(match[3])
+        elif match := RESET_PORT_LINE.match(line):
+            reset_port[match[1]] = match[2]
         elif match := ROUTED_LINE.match(line):
             routed = match[1] == "1"
         elif line.strip():
             raise ReportError(f"{path}:{number}: not understood: {line}")
     for corner in corners:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in slack:
                 raise ReportError(f"{path}: no {check} slack for corner {corner}")
+        if corner not in reset_port:
+            raise ReportError(f"{path}: no reset_to_port line for corner {corner}")
     if routed is None:
         raise ReportError(f"{path}: no routed line")
-    return slack, routed
+    return slack, reset_port, routed
+
+
+def read_port_clock(path):
+    found = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        for key, pattern in PORT_CLOCK_LINES.items():
+            if match := pattern.match(line):
+                found[key] = match.groups()
+                break
+        else:
+            if line.strip():
+                raise ReportError(f"{path}:{number}: not understood: {line}")
+    missing = [key for key in PORT_CLOCK_LINES if key not in found]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)} line")
+    sinks = int(found["sinks"][0])
+    low, high = (float(value) for value in found["arrival"])
+    latency = float(found["latency"][0])
+    if sinks == 0 or not low <= latency <= high or high <= 0:
+        raise ReportError(f"{path}: port latency {latency} outside the tree's {low} to {high}")
+    return sinks, low, high, latency
 
 
 def count_drc(path):
@@ -89,7 +123,9 @@ def main():
     corners = sys.argv[2:] or ["WC", "BC"]
     failures = []
     try:
-        slack, routed = read_slack(one_file(work, "reports/*/*/*/corner_slack.rpt"), corners)
+        slack, reset_port, routed = read_slack(
+            one_file(work, "reports/*/*/*/corner_slack.rpt"), corners)
+        sinks, low, high, latency = read_port_clock(one_file(work, "reports/*/*/*/port_clock.rpt"))
         violations = count_drc(one_file(work, "reports/*/*/*/5_route_drc.rpt"))
         figures = read_figures(one_file(work, "logs/*/*/*/6_report.json"))
     except (OSError, ValueError, ReportError) as error:
@@ -98,12 +134,17 @@ def main():
 
     for label, value in figures.items():
         print(f"{label:26s} {value:g}")
+    print(f"port clock latency        {latency:.1f} ps, tree {low:.1f} to {high:.1f} ps "
+          f"over {sinks} sinks")
     for corner in corners:
-        print(f"{corner} worst setup slack {slack[(corner, 'setup')]:8.1f} ps, "
-              f"worst hold slack {slack[(corner, 'hold')]:8.1f} ps")
-        for check in ("setup", "hold"):
+        print(f"{corner} worst slack (ps): "
+              + ", ".join(f"{check} {slack[(corner, check)]:.1f}" for check in CHECKS))
+        print(f"{corner} rst_ni to an output: {reset_port[corner]}")
+        for check in CHECKS:
             if slack[(corner, check)] < 0:
                 failures.append(f"negative {check} slack at {corner}")
+        if reset_port[corner] != "none":
+            failures.append(f"a path from rst_ni to an output at {corner} ({reset_port[corner]})")
     print(f"router DRC violations     {violations}")
     if violations:
         failures.append(f"{violations} DRC violations after routing")

@@ -11,8 +11,9 @@ export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PROJECT_ROOT)/syn/rhm_top.sdc
 
 # Macros of the RAM wrappers at this size
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+LAYOUT_MACROS := fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow corner for the steps, both corners for timing
@@ -28,8 +29,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
-# The reset is timed once placement has buffered it
-export PRE_CTS_TCL = $(PNR_SETTINGS)/reset_timing.tcl
+# The port clock takes on the tree's latency before the repair of the clock
+# tree step, which the hook runs in place of the stock one
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PNR_SETTINGS)/port_clock.tcl
 
-# Setup and hold slack of each corner for the layout check
+# Setup, hold, recovery and removal slack of each corner for the layout check
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS)/corner_report.tcl

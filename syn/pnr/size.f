@@ -1,1 +1,2 @@
 +define+RHM_CFG_REDUCED
++define+RHM_CFG_LAYOUT
