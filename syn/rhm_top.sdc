@@ -4,8 +4,9 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # Port budgets are set against a virtual clock that stands for the registers
 # of the scheduler and front end. They sit on a balanced tree like ours, so
-# after the clock tree is built this clock takes on the arrival of our tree at
-# the registers, and a path through a port is not charged the tree twice.
+# once the clock tree is built the layout moves the budgets onto a register of
+# our tree near its mean arrival, and a path through a port is not charged the
+# tree twice.
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Check a finished layout: every net routed, no DRC violation left by the
 router, no negative setup, hold, recovery or removal slack at any corner, no
-path from the reset pin to an output, and the port clock set from the tree.
+path from the reset pin to an output, and the port delays moved onto the tree.
 
 Usage: syn/pnr/check_layout.py WORK_HOME [CORNER...]
 
@@ -22,7 +22,8 @@ ROUTED_LINE = re.compile(r"^routed ([01])$")
 PORT_CLOCK_LINES = {
     "sinks": re.compile(r"^sinks (\d+)$"),
     "arrival": re.compile(r"^arrival (-?\d+(?:\.\d+)?) (-?\d+(?:\.\d+)?)$"),
-    "latency": re.compile(r"^port latency (-?\d+(?:\.\d+)?)$"),
+    "mean": re.compile(r"^mean (-?\d+(?:\.\d+)?)$"),
+    "reference": re.compile(r"^reference (\S+) (-?\d+(?:\.\d+)?)$"),
 }
 
 # A violation of the router's DRC report starts unindented, its details are
@@ -89,10 +90,12 @@ def read_port_clock(path):
         raise ReportError(f"{path}: no {', '.join(missing)} line")
     sinks = int(found["sinks"][0])
     low, high = (float(value) for value in found["arrival"])
-    latency = float(found["latency"][0])
-    if sinks == 0 or not low <= latency <= high or high <= 0:
-        raise ReportError(f"{path}: port latency {latency} outside the tree's {low} to {high}")
-    return sinks, low, high, latency
+    mean = float(found["mean"][0])
+    reference, latency = found["reference"][0], float(found["reference"][1])
+    if sinks == 0 or high <= 0 or not low <= mean <= high or not low <= latency <= high:
+        raise ReportError(f"{path}: mean {mean} or reference {latency} outside the tree's "
+                          f"{low} to {high}")
+    return sinks, low, high, reference, latency
 
 
 def count_drc(path):
@@ -125,7 +128,8 @@ def main():
     try:
         slack, reset_port, routed = read_slack(
             one_file(work, "reports/*/*/*/corner_slack.rpt"), corners)
-        sinks, low, high, latency = read_port_clock(one_file(work, "reports/*/*/*/port_clock.rpt"))
+        sinks, low, high, reference, latency = read_port_clock(
+            one_file(work, "reports/*/*/*/port_clock.rpt"))
         violations = count_drc(one_file(work, "reports/*/*/*/5_route_drc.rpt"))
         figures = read_figures(one_file(work, "logs/*/*/*/6_report.json"))
     except (OSError, ValueError, ReportError) as error:
@@ -134,8 +138,8 @@ def main():
 
     for label, value in figures.items():
         print(f"{label:26s} {value:g}")
-    print(f"port clock latency        {latency:.1f} ps, tree {low:.1f} to {high:.1f} ps "
-          f"over {sinks} sinks")
+    print(f"port delays from          {reference} at {latency:.1f} ps, tree {low:.1f} to "
+          f"{high:.1f} ps over {sinks} sinks")
     for corner in corners:
         print(f"{corner} worst slack (ps): "
               + ", ".join(f"{check} {slack[(corner, check)]:.1f}" for check in CHECKS))

@@ -29,7 +29,7 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
-# The port clock takes on the tree's latency before the repair of the clock
+# The port delays move onto the built tree before the repair of the clock
 # tree step, which the hook runs in place of the stock one
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(PNR_SETTINGS)/port_clock.tcl
