@@ -65,9 +65,18 @@ other. The rules, applied in order, are:
 
 A dropped row comes back with its next count event, as in QPRAC (HPCA 2025),
 Section 4. Ties for the lowest slot go to the lower slot index. A due event
-for a bank in which every slot is due stalls the event input, even when it
-would only update its own slot. This is asserted never to happen
-(``overflow_never_full``), and the sizing below shows why.
+for a bank in which every slot is due cannot be placed, even when it would
+only update its own slot. This is asserted never to happen
+(``overflow_never_full``), and the sizing below shows why. Should it happen,
+the event is set aside in a register of its own, the park, with its count
+reduced against the removal of that cycle. The update stage then goes on
+applying removals, so dispatch goes on in every bank and no bank's summary
+stays stale, and the intake waits while the park is taken, which keeps the
+events in order. A dispatch of the parked row reduces the parked count, as
+the job table would. The parked event goes back to the update stage, after
+any pending removal and ahead of the first register, once its bank has a slot
+that is not due. A removal is applied within three cycles of its dispatch,
+which is asserted (``removal_applied``).
 
 The banks see an epoch boundary (the cycle in which ``epoch_i.boundary`` is
 high) one cycle late, together with the new epoch number. In that cycle every
@@ -126,9 +135,14 @@ proactive one, round robin from the group after the last dispatch. The pick
 is dispatched when a job id of its lane is free (the lowest free one of
 ``0 .. JOB_SLOTS - 1``, or of the ``TABLE_JOB_SLOTS`` (4) ids above them for
 the table lane), the job register of its lane is free, the decrement register
-of its class is empty and no removal is pending. The
-decrement's ready is not passed through, because the tracker forms it late in
-its cycle. This costs nothing while the tracker takes a decrement at once,
+of its class is empty and no removal is pending. The table lane takes part in
+both levels only while one of its ids and its job register were free in the
+previous cycle (``table_lane_yields``). Without that rule a table pick waiting
+for an id would hold the tree. A fail-safe chain through the table region
+keeps all four table ids busy for as long as the chain runs, so every due row
+of the other lane, the table's neighbors among them, would wait for the whole
+chain. The decrement's ready is not passed through, because the tracker forms
+it late in its cycle. This costs nothing while the tracker takes a decrement at once,
 because the pending removal already keeps the next dispatch two cycles away.
 
 A dispatch, in one clock edge:
@@ -150,9 +164,11 @@ A dispatch, in one clock edge:
   that the quarantine takes, else ``LOG_MIT_PRO`` or ``LOG_MIT_VREF``) and
   ``STAT_MIT_QUAR``, ``STAT_MIT_PRO`` or ``STAT_MIT_VREF`` to match.
 
-A job leaves the table in the cycle after ``vref_done_valid_i`` names its id,
+A job is retired in the cycle after ``vref_done_valid_i`` names its id,
 because retirements are registered on arrival. The bank counts as busy for
-that cycle too. The quarantine hook gets a due job of the other lane, instead
+that cycle too. The id stays taken after that until the tracker has
+acknowledged the job's decrement (see below), or until the job's epoch is no
+longer the current one. The quarantine hook gets a due job of the other lane, instead
 of ``rhm_vref``, only when ``quar_job_ready_i`` and ``quar_job_take_i`` are
 both 1, the row is not a table row and fail-safe is off. The quarantine
 retires such a job through ``rhm_vref`` with the victim refresh of its move.
@@ -166,19 +182,47 @@ The tracker subtracts the dispatched count when the decrement arrives, so a
 count event that the tracker produced before that, but that reaches the queue
 after the dispatch, is stale: it would bring the row back as due and a second
 decrement would then remove real ACTs. We therefore reduce every event by the
-count of a job in flight of the same bank, row and epoch: an event count
-``c >= j`` becomes ``c - j``, which is what the tracker holds once it has
-applied the decrement, and an event ``c < j`` is dropped. The comparison is
-made against the job table when the event leaves the first register, and the
-update stage repeats it against the pending removal, which covers an event
-that left the first register in the cycle of the dispatch.
+count of a job of the same bank, row and epoch that is in flight or whose
+decrement the tracker has not acknowledged yet: an event count ``c >= j``
+becomes ``c - j``, which is what the tracker holds once it has applied the
+decrement, and an event ``c < j`` is dropped. The comparison is made against
+the job table when the event leaves the first register, and the update stage
+repeats it against the pending removal, which covers an event that left the
+first register in the cycle of the dispatch.
 
-The rule is exact if no event produced after the decrement reaches ``j``. For a
-due job that needs ``t_h`` further ACTs of the row while its job is in flight,
-which the throttle forbids, and for a proactive job it needs ``j >= slack``
-further ACTs, hence the lower limit on proactive dispatch. The rule does not
-cover an event that arrives after the job has retired but before the tracker
-has applied the decrement (see Limitations).
+The tracker acknowledges each decrement in its count stream, by job id
+(``cnt_i.ack``, one bit per id), in the event that first reports a count with
+the decrement applied. That is the decrement's own event, or the event of the
+merged fill when the decrement waited in a miss entry of the cache. The
+exact counters also acknowledge a decrement that changes nothing, with an
+event that carries only the acknowledgement (``ack_only``), which the queue
+takes without passing it to the update stage. Events of one row come from
+one source in the order the tracker made them, so every event ahead of the
+acknowledgement is stale and every event behind it is not. The
+acknowledgement takes effect in the first cycle of its event in the first
+register, and that event is not reduced by the job it acknowledges once the
+job has retired. An event held there longer keeps no acknowledgement, so it
+cannot reach a later job that takes the same id.
+
+A decrement of an earlier epoch is dropped by the tracker and is not always
+acknowledged, so a retired job of an earlier epoch leaves the table at once,
+as its decrement has nothing left to remove. Its acknowledgement may still
+arrive after the id is taken again, and because it names its epoch it then
+matches only a job of that earlier epoch, which has already stopped
+reducing.
+
+For example, row X is dispatched at count 40 while the cache waits for a
+metadata response that X's decrement is queued behind, and the job retires.
+Two more ACTs of X hit in the cache meanwhile and report 41 and 42. Both are
+reduced to 1 and 2, because the decrement is not acknowledged, and the event
+that acknowledges it reports 2 again. Without the acknowledgement 42 would be
+due again, and the second decrement would take 42 off a count that holds 2.
+
+The rule is exact if no event produced after the decrement reaches ``j`` while
+the job is in flight. For a due job that needs ``t_h`` further ACTs of the
+row, which the throttle forbids, and for a proactive job it needs
+``j >= slack`` further ACTs, hence the lower limit on proactive dispatch. At
+most one job of a row and epoch reduces an event (``reduce_one_job``).
 
 Throttle
 --------
@@ -196,7 +240,7 @@ Throttle
   slot keeps the bank pending until the cycle after it leaves, so ``since``
   can only be higher than the exact count,
 * ``floor``: the same start value for due events of the bank still in the two
-  event registers,
+  event registers or the park,
 * ``U``: ``unres_gct_i[b] + unres_rcc_i[b]`` of the previous cycle, which is
   registered, plus 1 when an ACT of the bank was seen in the previous cycle.
   The tracker's count only rises by the ACTs seen, so this is at least the
@@ -293,6 +337,12 @@ second ``RAAMMT`` crossing of the bank after the RFM's credit of ``RAAIMT``.
        ``rtl/rhm_base.f``)
      - 0
 
+Item 4 also assumes that X does not wait long for its dispatch. A neighbor
+that is a table row takes metadata ACTs all the time, and in fail-safe mode a drop
+of the seen state puts it back at ``t_h - 1``, so during a long wait it can be
+mitigated again and refresh X a second time. A row of the other lane
+therefore does not wait behind table jobs that wait for an id (see Dispatch).
+
 The total is ``L - 2 + 3 + 2 * blast + migration``, which equals
 ``slack - 1``. ``L`` must be at least 1, or demand is held all the time, and
 with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
@@ -344,11 +394,11 @@ by a refresh ACT of a job in its bank, which extends that job's chain. With
 one job of each lane in flight per bank at most two chains grow at a time. In fail-safe mode
 every unseen row is at ``t_h - 1``, so each refresh makes its victim due, and a
 mitigated row counts exactly from then on, so it is never due again in the
-chain: each row is mitigated at most once per loss and a chain ends. Because
-victims are refreshed inner first and the queue serves equal counts oldest
-first, each dispatch in a chain, on either lane, adds at most one new due row
-on its outer side, and a chain holds at most ``2 * blast + 1`` due rows with
-its job in flight.
+chain: each row is mitigated at most once per seen-state drop and a chain
+ends. Because victims are refreshed inner first and the queue serves equal
+counts oldest first, each dispatch in a chain, on either lane, adds at most
+one new due row on its outer side, and a chain holds at most
+``2 * blast + 1`` due rows with its job in flight.
 
 The seed condition bounds the demand seeds that can still start a chain:
 while act_allow is high, ``seeds <= 1``, and at most 3 more ACTs (step 3
@@ -375,10 +425,21 @@ holds at most 16 due rows plus the one being refreshed. The ``mitq_chain_r2``
 test runs exactly this case with 81 rows at ``t_h - 1`` around each seed. It
 sees 324 mitigations, one per row, and at most 17 due rows at once.
 
+The argument needs the seen state to stay put while a chain runs. A drop in
+the middle of a chain puts the rows it has mitigated back at ``t_h - 1``, and
+every due row and job in flight then starts a chain of its own. The tracker
+therefore drops its seen state only when fail-safe mode is entered and for a
+row-count cache loss. A later loss of another kind, and a late tracker scrub
+in fail-safe mode, only extend the mode (see the tracker specification,
+Fail-safe state). Repeated tracker losses, for example a late scrub at every
+boundary of a short epoch, thus add no chain. A late cache scrub is the one
+loss that starts the chains over, at its boundary, and the sizing does not
+cover a run of them (see Limitations).
+
 Dispatch never waits for room in the queue, so the chain always drains: every
 job retires once its refresh ACTs are seen, and injections run on their own
 credits. Note that more than ``META_SEEDS`` live metadata seeds in one bank
-would fill it, stall the event input and fail ``overflow_never_full``.
+would fill it, park its due event and fail ``overflow_never_full``.
 
 Latency budgets
 ---------------
@@ -499,9 +560,9 @@ Due query
 ``due_query_valid_i`` was 0). It is 1 when the queried bank has a due
 table-row slot whose stored row bits equal the low ``TABLE_IDX_W`` bits of the
 queried row, when the row has a job of either lane in the job table, or when
-the row has a due event in one of the two event registers. The metadata port
-asks only about table rows, and ``table_base`` is aligned to ``TABLE_ROWS``,
-so the low bits name the table row. A neighbor's slot never answers. A due
+the row has a due event in one of the two event registers or the park. The
+metadata port asks only about table rows, and ``table_base`` is aligned to
+``TABLE_ROWS``, so the low bits name the table row. A neighbor's slot never answers. A due
 table row therefore holds the metadata requests to itself until its job
 retires, and no others.
 
@@ -517,7 +578,10 @@ Ports
      - count events, one per cycle taken, round robin; no ready in reset or in
        the first cycle after it
    * - ``dec_rcc_*``, ``dec_gct_*``
-     - decrements, one per dispatch, in dispatch order per channel
+     - decrements with the job's id, one per dispatch, in dispatch order per
+       channel
+   * - ``cnt_i.ack``, ``cnt_i.ack_only``
+     - acknowledgements of decrements by job id, in the count stream
    * - ``vref_job_*``, ``table_job_*``, ``quar_job_*``
      - jobs of the other lane, of the table lane and of the quarantine hook;
        a job may leave before or after its decrement
@@ -644,15 +708,24 @@ against the test's limit of 4,000.
 Limitations
 -----------
 
-* The reduction rule stops at retirement. If the tracker applies a decrement
-  only after the job has retired and a count event of that row produced before
-  the decrement arrives in between, the row is dispatched again with the stale
-  count and the second decrement removes up to ``j`` real ACTs. This needs a
-  decrement that is slower than the whole refresh job.
-* Metadata ACTs are not gated. The slack derivation assumes none reaches a
-  table row between its ACT ``a0`` and the cycle in which the due query
-  covers it, and the overflow keeps room for ``META_SEEDS`` live chains of
-  metadata seeds per bank, which nothing enforces.
+* Metadata ACTs are not gated. A row-opening request to table row X that
+  was granted before the due query covers X can still reach the device
+  after ``a0``, and the slack derivation does not count it. Up to
+  ``META_CREDITS`` (4) such requests of a rank can be outstanding, for
+  example the cache's write-backs to four lines of one RCT row, so X can
+  take up to 4 ACTs past the slack. Counting them in the slack bound would
+  raise ``SLACK_MIN`` to at least 11 in every build, above the default slack.
+  The overflow keeps room for ``META_SEEDS`` live chains of metadata seeds
+  per bank, which nothing enforces either.
+* A late cache scrub in fail-safe mode drops the seen state at its boundary,
+  and the chains then start over from every due row and job in flight. A run
+  of such losses, or more live metadata seeds than ``META_SEEDS``, can fill a
+  bank. Its due event then waits in the park, and the intake with it, until a
+  dispatch from that bank frees a slot. That dispatch needs the bank's job in
+  flight to retire, and an injection of that job whose credit is held by an
+  ACT whose event waits behind the park cannot be issued, so the bank can
+  stay full. The park keeps removals and dispatch going in the other banks,
+  not the intake.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
@@ -667,13 +740,18 @@ Verification
 The testbenches (``dv/unit/mitq`` and ``dv/unit/vref``) run in the reduced
 configuration from random initial state, with assertions on. ``tb_rhm_mitq``
 plays the tracker (exact counts per row and epoch, in-order resolution with
-random latency and long misses, decrements applied later), the victim
+random latency and long misses, decrements applied later and acknowledged
+in the count stream), the victim
 refresh engine (identity adjacency) and a scheduler that issues demand ACTs
 on the act_allow value of three cycles earlier, the latest that ``L_ALLOW``
 allows, at two cycles between ACTs of a rank. Its oracle counts, for every
 row, the ACTs after ``a0`` (as defined above, with a job counted from the
 cycle it appears at the job port) until a job of that row retires that was
-accepted no earlier than ``a0`` was seen, and fails above ``slack - 1``. ``tb_rhm_vref`` checks every
+accepted no earlier than ``a0`` was seen, and fails above ``slack - 1``. In
+the ``mitq_bound``, ``mitq_bound_slow`` and ``mitq_dec_late`` runs it also
+fails when the jobs of a row in an epoch take more than the ACTs counted for
+the row in that epoch, from its starting count, which is the underestimate a
+stale event would cause. ``tb_rhm_vref`` checks every
 injection against the next victim expected for its job, the credit rule each
 cycle, and that each retirement is covered by seen refresh ACTs.
 
@@ -703,6 +781,20 @@ cycle, and that each retirement is covered by seen refresh ACTs.
        ``2 * blast + 1`` ACTs after ``t_h`` and never more than ``slack - 1``
    * - ``mitq_reset``
      - reset in mid-traffic, a due event offered as reset ends
+   * - ``mitq_park``
+     - more due rows in one bank than it has slots while its job is held: the
+       event that finds the bank full waits in the park (with
+       ``overflow_never_full`` switched off), a row of the other rank follows,
+       and everything drains with one dispatch per row
+   * - ``mitq_table_hold``
+     - every table id held by a job in flight while more banks have due table
+       rows; a due row of the other lane is still dispatched within 100
+       cycles, and each table row once after the jobs retire
+   * - ``mitq_dec_late``
+     - every decrement reaches the tracker 1,500 cycles after its handshake,
+       long after its job retires, and later ACTs of the row are counted
+       first; the jobs of a row in an epoch never take more than the ACTs
+       the tracker counted for it
    * - ``vref_*``
      - random permutations and identity, both blast radii, bank edges, eight
        jobs sharing victims, exhausted credits, reset in mid-traffic

@@ -240,10 +240,12 @@ build works.
      - Measures
      - Review finding
    * - ``top_uniform``
-     - Uniform random requests at the peak rate of one ACT every two cycles,
-       at T_RH 500, with 64 REFs per epoch so that a group receives about
-       136 ACTs per epoch as in the full size. tRC is shortened to 10 cycles
-       because 8 banks could not carry the peak rate otherwise. 1% of the
+     - Uniform random requests at about one ACT every two cycles (0.47
+       demand ACTs per cycle), which is half the peak rate of the observed
+       stream (``top_peak_rate`` runs at the peak), at T_RH 500, with 64 REFs
+       per epoch so that a group receives about 136 ACTs per epoch as in the
+       full size. tRC is shortened to 10 cycles because 8 banks could not
+       carry that rate otherwise. 1% of the
        requests go to the table groups. Fails if act_allow is low on 1% or
        more of the cycles on any bank, or if the demand rate falls below
        0.45 ACTs per cycle.
@@ -610,6 +612,94 @@ macro per build (``RHM_SLACK_MIN`` with both features, then
 ``RHM_SLACK_MIN_NOPRAC``, ``RHM_SLACK_MIN_NOQUAR`` and
 ``RHM_SLACK_MIN_BASE``), and software picks it by ``HWCFG``.
 
+Configuration tests
+-------------------
+
+These tests in ``dv/top/rhm_tb_config_tests.svh`` program the block in ways
+that the tests above leave at their defaults: thresholds written before the
+first enable, refused register values, an error in the row-count cache's
+ways, the peak ACT rate of the observed stream, and metadata grants to a
+table row just before it becomes due. The stream carries at most one ACT per
+cycle, because each of the two ranks takes one every two cycles (tRRD_S), so
+``top_peak_rate`` offers a request every cycle where ``top_uniform`` runs at
+half that rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and what it checks
+   * - ``top_first_epoch_thr``, ``top_first_epoch_thr_base``
+     - After power-up, T_RH 128, 64 REFs per epoch, tREFI 400 and the
+       cold-boot exit are written before ``CTRL.ENABLE``, and N_PRO is 255
+       so that mitigations come from the due rows. From reset until the
+       first enable the active thresholds follow the shadow registers, so
+       ``THR_RH_ACTIVE`` and ``THR_ACTIVE`` must read T_RH 128 and t_h 54 in
+       the first epoch, read as soon as the enable write completes, and the
+       model takes the values at the enable too. Then 300 requests go to one
+       row (closed page, tRC 10 cycles). Without the quarantine they all
+       fall in the first epoch of 25,600 cycles, and the row must be due at
+       its 54th ACT and mitigated before a victim reaches 128. On the
+       default build the quarantine's cold start (about 28,000 cycles at
+       this tREFI) outlasts the first epoch and holds requests, so there the
+       row is hammered in the epoch after the start.
+   * - ``regs_swz_range``, ``regs_swz_range_base``, ``regs_swz_range_noprac``,
+       ``regs_swz_range_noquar``
+     - With the block disabled, ``SWZ_PERM`` of rank 0, word 0 is written
+       with 0x03020110 (index 16 at position 0), then every index from
+       ``ROW_W`` (13 in the reduced size) to 31 at positions 0, 1, 5, 6, 7,
+       8 and 12 of both ranks, on both sides of ``TABLE_IDX_W``. Every such
+       write must fail with ``PSLVERR`` and leave the register as it was. A
+       legal write then shows that the register takes values at all.
+   * - ``top_ecc_rcc_double``
+     - Hot groups in four banks (30% of the cycles) keep the row-count cache
+       filling and writing its ways, with 16 REFs per epoch. Two REFs before
+       a boundary the traffic pauses until the cache is idle, and
+       ``RAM_INJECT`` is written with 0x00150004 (``MULTI`` of the cache's
+       class, bit 21), so each way takes the double flip at its next write,
+       which for most ways is the scrub that clears every set after the
+       boundary. Then the hot traffic runs again for at least 20,000 cycles.
+       The set of a lost word is unknown to the testbench, so the model
+       tolerates mitigations that it does not owe from then on. Fails on any
+       assertion, if no local loss is counted within 40,000 cycles of the
+       restart, on a global fail-safe entry, and on a missing or late
+       mitigation or a flip.
+   * - ``top_peak_rate``, ``top_peak_rate_base``, ``top_peak_rate_noprac``,
+       ``top_peak_rate_noquar``
+     - Uniform random requests over every row outside the table (and
+       quarantine) rows of all 8 banks, one offered every cycle, at T_RH 500
+       with 64 REFs per epoch at tREFI 2,340. The scheduler issues up to one
+       ACT per cycle, alternating ranks, with auto-precharge and tRC of 8
+       cycles. The window of 200,000 cycles starts when the block is
+       enabled (on the default build, when the quarantine's start ends) and
+       crosses one boundary. Fails if the demand rate is below 0.75 ACTs per
+       cycle (not the peak rate), or if act_allow is low on 1% or more of
+       the cycles of any bank.
+   * - ``top_meta_early_grant``
+     - T_RH 128, slack ``SLACK_MIN`` and T_G 1, so that every group is hot
+       and each new row misses in the row-count cache. In each of eight
+       banks in turn, misses on rows of new lines, one at a time, bring the
+       bank's RCT row (a table row) to t_h - 1. Two more misses then wait at
+       the metadata port until their bank is free of their demand ACTs. The
+       first read is granted while the scheduler holds every metadata ACT,
+       and the release and the second grant are placed so that the second
+       grant comes 0 to 8 cycles before the ACT that makes the row due (a
+       ninth bank, bank 0 again after a boundary, takes offset 8). The
+       requests granted before that ACT follow it. Fails
+       if the row takes more than slack - 1 ACTs after becoming due before
+       its mitigation takes effect (the device's check and the model's late
+       count, and the test's own count per offset), or if no ACT followed
+       the due, so that the case was not built.
+
+On this tree ``top_meta_early_grant`` passes at every offset. The RCT row
+takes 3 ACTs after its due before its mitigation takes effect, within the 8
+that slack 9 allows: the second read and two more reads of the row, which
+are granted up to 8 cycles after the ACT that made it due, before the due
+query covers the row. With ``META_CREDITS`` of 4 no more reads of the row
+can be outstanding. The other configuration tests fail as
+``dv/known_issues.list`` gives, with the figures there.
+
 Running
 -------
 
@@ -893,7 +983,10 @@ runs are the longest path.
    * - Mutants
      - each row of ``dv/mutants/mutants.tsv`` on a copy of ``rtl/``, against
        its test, once that test has passed on the unchanged tree; the mutant
-       builds share the tests' compiler cache
+       builds share the tests' compiler cache. The table holds 31 rows. A
+       row that its test does not kill and that has an eqy job beside the
+       table (m019) must be proved equivalent by it instead, and m006 and
+       m036 are waived
    * - Coverage
      - ``make coverage`` (see Coverage above); its status is kept and fails
        ``make ci`` at the end
@@ -925,7 +1018,19 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
+The latest ``.ci/run``, on a clean clone of commit 1fcb754 (the tree that
+landed, less a README change and one line of ``dv/known_issues.list``), on
+8 cores with no other work on the machine, took 28 minutes, with 196
+CPU-minutes of user and 6 of system time. It failed only on
+``top_dr11_base``, which is now listed: 254 tests passed, 6 known failures
+failed as listed, all six proof targets passed (the longest, the tracker
+proof, in 372 seconds), 25 mutants were killed, m019 was proved
+equivalent, 2 were waived and 3 rows left the table because their lines are
+gone, and the coverage run hit all 114 cover points. On 2 cores that CPU
+time is at least 101 minutes, more than the 100 minutes that CI must stay
+under there, and the 2-core time was not measured.
+
+The earlier record follows. ``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
 with no other work on the machine. It took 45 minutes (2,705 wall-clock
 seconds, about 18,700 CPU-seconds) and passed: 227 tests passed, 0 failed
 and 3 known failures, all five proofs were proved, 28 mutants were killed
@@ -1131,12 +1236,22 @@ Formal proofs
 passes only when sby ends with status PASS. A failure, an error, an
 undecided result, a time-out (15 minutes unless ``FORMAL_TIMEOUT`` says
 otherwise) or a missing status fails the target, and the summary lists every
-proof with its wall-clock time. A new proof needs only its ``.sby`` file,
-its harness and a file list beside them.
+proof with its wall-clock time. A cover run (``mode cover``) also fails when
+it leaves a cover statement unreached or has none, so a cover that the depth
+no longer reaches fails CI. A new proof needs only its ``.sby`` file, its
+harness and a file list beside them.
 
 The tracker and queue proofs run the formal size (``RHM_CFG_FORMAL``): one
 rank with one bank of 8 rows, groups of 4 rows, one table group of 4 rows, a
-cache of 2 sets of 2 ways with 2 miss entries and 4 write slots. The
+cache of 2 sets of 2 ways with 2 miss entries and 4 write slots. The queue
+proofs add ``RHM_CFG_FORMAL_QUEUE`` to it, which narrows counts to 4 bits and
+epochs to 2 bits, and leaves each bank 11 slots (5 in the queue and 6 in the
+overflow) and the queue 3 job ids (2 for the normal lane and 1 for table
+rows). The slots are sized from the throttle window and the metadata
+credits, so this size sets the ACT spacing to 6 cycles (one seed in the
+window) and the metadata credits to 0. The queue harness sends no ACT and at
+most 6 events, so neither the throttle nor a full bank is part of its proofs,
+and the narrow fields hold every count and epoch of a trace. The
 migration proofs run a size of their own (see Proof of no lost write). A
 harness instantiates the units at their ports, drives every input from free
 values within the interface rules, keeps a shadow of what the design must
@@ -1169,7 +1284,7 @@ contents are free in the first cycle and then follow the design.
      - table base, XOR mask, watched row, first thresholds
      - the responder's RCT line, the GCT's entry and seen RAMs, the event
        FIFOs and every other unreset register
-   * - ``rhm_fv_mitq``, ``rhm_fv_mitq_progress``
+   * - ``rhm_fv_mitq``, ``rhm_fv_mitq_progress``, ``rhm_fv_mitq_cover``
      - events, decrement and job back-pressure, retirements, REFs, boundaries,
        new thresholds and every other input of ``rhm_mitq``
      - watched row, first thresholds
@@ -1199,8 +1314,10 @@ trace.
 The proofs are bounded. Each proof's depth counts clock cycles from the
 start of reset, and states that no assertion fails in any trace of that many
 cycles. The depth is given in the ``.sby`` file and in the table below.
-Induction (``abc pdr``) had not converged on the queue proof after 6
-minutes, nor on the migration proof after 8, so no proof is unbounded.
+Induction (``abc pdr``) had not converged on the queue proof after 9
+minutes at the queue size (frame 11), nor on the migration proof after 8,
+so no proof is unbounded. The cover run states no property. It shows that
+the queue proof's depth reaches a second dispatch (see Mitigation queue).
 
 .. list-table::
    :header-rows: 1
@@ -1210,52 +1327,59 @@ minutes, nor on the migration proof after 8, so no proof is unbounded.
      - Property
      - Depth
      - Engine
-     - Time
+     - Seconds (CPU)
    * - ``rhm_fv_tracker``
      - ``rhm_gct``, ``rhm_rcc``
      - no row's estimate falls below its true count in the epoch, and a row
        that reached t_h in an epoch is reported due in it
      - 19
      - ``abc bmc3``
-     - 133 s
+     - 122 (92)
    * - ``rhm_fv_mitq``
      - ``rhm_mitq``
      - a due row is dispatched once per due event on its own lane, one job
        of each lane per bank, each decrement is its job's own
-     - 15
+     - 18
      - ``abc bmc3``
-     - 206 s
+     - 376 (186)
    * - ``rhm_fv_mitq_progress``
      - ``rhm_mitq``
      - a free bank with a due row dispatches within 6 cycles, and a due row
        waits at most 12 free cycles
      - 19
      - ``abc bmc3``
-     - 271 s
+     - 59 (29)
+   * - ``rhm_fv_mitq_cover``
+     - ``rhm_mitq``
+     - (cover) a lane dispatches a due row again after its first job
+       retired, also the same row, both reached at step 17
+     - 18
+     - ``smtbmc yices``
+     - 32 (17)
    * - ``rhm_fv_migration``
      - ``rhm_quar``, ``rhm_remap``
      - every request of a row leaves for the location of its latest data,
        every input free (the hold, the copy and the pointer writes of a move)
      - 32
      - ``abc bmc3``
-     - 75 s
+     - 135 (57)
    * - ``rhm_fv_migration_release``
      - ``rhm_quar``, ``rhm_remap``
      - the same, with the front end always ready (a whole move, its release
        and the first request at the new location)
      - 42
      - ``abc bmc3``
-     - 192 s
+     - 392 (186)
 
-The times are wall-clock seconds on a machine of 8 cores that other work
-held at a load average of 20 to 22. The migration proofs were timed in one
-run of ``make formal JOBS=2`` (all five proved, in about 8 minutes), and
-the tracker and queue proofs in a later run of their steps of that target
-(``dv/scripts/formal_run.sh``), two at a time. They add up to 877 seconds,
-which bounds the proofs' CPU time in a CI run. The tracker proof went from depth
-17 to 19 with the merge, because the block is now enabled two cycles later
-(see Tracker), which keeps the same cycles after the enable. The migration
-proofs are described in Proof of no lost write.
+The times are wall-clock seconds, with CPU seconds in parentheses, of one
+run of ``make formal JOBS=2`` on a machine of 8 cores that other work held
+at a load average of about 52. All six passed in 11 minutes. The CPU times
+add up to 567 seconds, which bounds the proofs' CPU time in a CI run, and
+the longest proofs take 186 CPU-seconds, well inside the 15-minute limit on
+one core. The tracker proof went from depth 17 to 19 with the merge,
+because the block is now enabled two cycles later (see Tracker), which keeps
+the same cycles after the enable. The migration proofs are described in
+Proof of no lost write.
 
 Tracker
 ~~~~~~~
@@ -1346,7 +1470,12 @@ Rows 4 to 7 are table rows and rows 2 and 3 table neighbors, so all three
 slot classes can be sent. Events are sent each after a counted ACT or as a
 plain report of the count, and late reports of the epoch just ended before
 the row's first event of the new epoch. Each event is held until taken. A
-decrement lowers the count when it is taken. A job of either lane retires
+decrement lowers the count when it is taken. A decrement of the current
+epoch is acknowledged on the next event of its source that is not a late
+report, or on an event that carries only acknowledgements, and a boundary
+drops the acknowledgements still owed. Events that only acknowledge are not
+counted against the trace's events, and in the progress proof an owed one is
+sent as soon as its source's register is free. A job of either lane retires
 through ``vref_done`` at any time after its decrement has been taken, once
 no event made before that decrement is still on its way to the queue, one
 job a cycle. The environment keeps the rule under which the queue's
@@ -1360,8 +1489,15 @@ The shadow owes a row one dispatch when the queue takes a due event of it,
 reduced by the job in flight when the event's count does not yet reflect
 that job's decrement. A dispatch of the row settles everything taken
 before it, whatever the epoch, because the refresh follows it. Events taken
-in the two cycles before a dispatch may still be reduced by it. The
-assertions are:
+in the two cycles before a dispatch may still be reduced by it. The latest
+of them in the job's epoch, reduced by the job's count, decides whether the
+row stays owed. A due event of another epoch may be dispatched again if it
+was taken in those two cycles, and must be if it was taken in the cycle of
+the dispatch, because it reaches the slot after the removal. For example,
+with t_h at 1 a row is dispatched with count 1 while a late report of count
+2 of the same epoch is on its way. The report is reduced to 1, the row stays
+owed, and it is dispatched again once the job has retired, even if a report
+of the new epoch below t_h follows. The assertions are:
 
 * a dispatch that is not proactive names a row owed a dispatch, in the
   cycle of the dispatch or the two before it, because the dispatch is chosen
@@ -1388,31 +1524,45 @@ leaves the event timing free and keeps it fast enough. The progress proof
 leaves every port free. The queue grew with the merged design, so both
 files raise ``read_slang``'s unroll limit to 65,536.
 
+``rhm_fv_mitq_cover`` runs the same harness in cover mode with ``smtbmc
+yices``. One cover statement asks for a lane that dispatches a due row,
+retires that job and then dispatches a due row again, and the other asks for
+the same with one row both times. Both are reached at step 17, so the queue
+proof runs to depth 18, the least depth at which it sees the second
+dispatch. In the trace of the second cover, t_h is 1 and row 0 is due with
+count 1 at step 3. An event of count 2 is taken at step 9, two cycles before
+the row is dispatched with count 1 at step 11. The event is reduced to 1 and
+stays due, the job retires at step 12, and the row is dispatched again at
+step 17.
+
 Left out: more than one bank (dispatch order between banks and groups), the
 throttle (``act_allow_o``), the due query, slot parity errors, fail-safe
-mode and the quarantine hook. The first dispatch of a trace comes about 7
-cycles after its event is taken, and no trace of 15 cycles reaches a second
-dispatch of the bank. The queue proof therefore covers the first dispatch,
-the reduction of the events around it and the summary that follows, but
-not a second dispatch. The summary check would catch a stale due slot
-before it is dispatched, yet no trace of this depth leaves one. Faults that
-show only after the first job (the reduction switched off, or two jobs
-allowed per bank) pass at this depth, and are left to the unit tests and
-the simulation checkers.
+mode and the quarantine hook. The first dispatch of a trace comes 8 cycles
+after its event is taken, and the next dispatch of the lane, after the first
+job's retirement, at step 17 at the earliest. The queue proof therefore
+covers one job from its dispatch to its retirement and the dispatch after
+it, on either lane, but not a third dispatch of a lane or a second
+retirement. The queue proof checks that nothing is dispatched or shown due
+beyond what is owed. A due row that is lost is the progress proof's to find,
+and that proof ends at step 19, before a loss after the first retirement
+could show.
 
-The proof was not deepened. A second dispatch of the bank needs the first
-job's decrement, its retirement and a new due event after it, several
-cycles past step 15, and the steps of this harness grow too fast to get
-there. With a bank allowed any number of jobs, ``abc bmc3`` reached steps
-12, 13 and 14 after 27, 74 and 208 seconds, so each step took about
-2.5 times as long as the one before it, and no assertion had failed.
+The steps of the queue proof grow quickly. ``abc bmc3`` finished steps 15, 16
+and 17 after 52, 103 and 672 seconds of wall-clock time, at a load average of
+about 60 on the 8 cores. At a similar load, step 13 took 157 seconds
+at the formal size alone (41 slots a bank, 8-bit counts and epochs, 12 job
+ids) and 5 seconds at the queue size, which is why the queue proofs run the
+smaller size.
 
 Faults the proofs catch
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each fault below was applied to a scratch copy of ``rtl/`` (never to the
 product), and its proof was run at the depth of the table above, except the
-tracker, which was run at depth 15 unless the row says 17:
+tracker, which was run at depth 15 unless the row says 17, and the queue
+proof, which was run at depth 15 at the formal size. The last four rows were
+run at depth 18 at the queue size, and each of them also passed the queue
+proof at depth 15 at the formal size:
 
 .. list-table::
    :header-rows: 1
@@ -1445,12 +1595,6 @@ tracker, which was run at depth 15 unless the row says 17:
    * - ``rhm_mitq_dispatch``: a decrement's amount is 0
      - ``rhm_fv_mitq``
      - fails at step 11: a decrement that is not its job's
-   * - ``rhm_mitq``: no reduction against the jobs in flight
-     - ``rhm_fv_mitq``
-     - passes: no trace of 15 cycles has a second dispatch
-   * - ``rhm_mitq_dispatch``: two jobs allowed per bank
-     - ``rhm_fv_mitq``
-     - passes, for the same reason
    * - ``rhm_mitq_dispatch``: only a stale bank can dispatch
      - ``rhm_fv_mitq_progress``
      - fails at step 14: the progress bound
@@ -1468,9 +1612,28 @@ tracker, which was run at depth 15 unless the row says 17:
    * - ``rhm_mitq_dispatch``: no bank is ever free for the table lane
      - ``rhm_fv_mitq_progress``
      - fails at step 14: the progress bound
+   * - ``rhm_mitq_update``: a removal leaves the dispatched slot valid
+     - ``rhm_fv_mitq``
+     - fails at step 16: the summary shows the dispatched row as due 5
+       cycles after its dispatch, and it is not owed
+   * - ``rhm_mitq``: no reduction against the jobs in flight
+     - ``rhm_fv_mitq``
+     - fails at step 16: a row is dispatched proactively with count 1 one
+       cycle after the queue took an event of count 2 of it, with t_h at 2.
+       Unreduced, the event keeps the row due, and the summary shows it
+   * - ``rhm_mitq_dispatch``: two jobs allowed per bank
+     - ``rhm_fv_mitq``
+     - fails at step 17: a second job of the normal lane while the first is
+       in flight
+   * - ``rhm_mitq``: a retirement leaves its job entry valid
+     - ``rhm_fv_mitq``
+     - passes: the entry left valid reduces the row's later events, which
+       loses them rather than dispatching twice. The queue proof does not
+       check loss, and the progress proof ends before a lost event could
+       wait out its bound
 
 The step is the cycle of the first failing assertion in the counterexample.
-The faults that pass mark what the depths leave out. The one-job, wait,
+The faults that pass mark what the depths leave out. The wait,
 quarantine-hook, loss and request-address assertions were not shown to fail
 on a fault, nor were the checks added for the table lane's summary, for one
 dispatch a cycle and for table rows staying off the normal lane. The faults
@@ -1595,7 +1758,8 @@ admission test from the REF units, and checks each step against them.
      - every request leaves once with its tag, in arrival order per row, at
        the model's location (the model moves a row at the release), with
        nothing of a held row leaving after ``hold_empty_o``; reserved rows
-       leave untranslated with ``error``
+       leave untranslated with ``error``, and other rows leave with ``error``
+       only when the test has made their FPT line bad in both copies
    * - Steps of a move
      - copy read after ``hold_empty_o``, copy write of a line after its read,
        RPT[S] after the copy write is acknowledged, FPT after both RPT
@@ -1661,11 +1825,22 @@ admission test from the REF units, and checks each step against them.
    * - ``quar_copy_rate``
      - each copy, with the metadata port always ready, ends within 512
        cycles, one front-end latency and 16 cycles of fixed stages
+   * - ``quar_warm_fpt_lost``, ``quar_warm_rpt_lost``
+     - a warm start that finds a migrated row's FPT line bad in both copies,
+       or the RPT line of its slot while the old RPT entry of a cut onward
+       move still names the row: the half is lost, and the row's requests
+       reach its slot or leave with ``error``
+   * - ``quar_warm_slot_lost``, ``quar_warm_slot_lost_late``
+     - a warm start that cannot read the RPT line of a migrated row's slot,
+       from the reset or only in its second scan, while no other RPT entry
+       names the row: the half's filter reads positive, and the row's
+       requests walk FPT and reach the slot
 
-The testbench does not inject RAM parity errors (``ram_inject_i`` is 0),
-bad copy lines or pointer lines bad in the warm start, and it never sends a
-response with an unknown tag, because ``rhm_meta``'s own testbench covers
-that and a tag picked here could still be in flight inside it.
+The testbench does not inject RAM parity errors (``ram_inject_i`` is 0) or
+bad copy lines. Pointer lines bad in the warm start appear only in the four
+``quar_warm_*`` tests above, one line bad in both copies in each. It never
+sends a response with an unknown tag, because ``rhm_meta``'s own testbench
+covers that and a tag picked here could still be in flight inside it.
 
 Proof of no lost write
 ----------------------

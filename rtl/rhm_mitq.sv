@@ -1,7 +1,8 @@
 // Mitigation queue, dispatch and ACT throttle
 //
 // Count events enter one per cycle, are reduced when they were counted before
-// a decrement still in flight, and update their bank's slots in one shared
+// a decrement that the tracker has not yet acknowledged in the same stream,
+// and update their bank's slots in one shared
 // pipeline (rhm_mitq_slots, rhm_mitq_update), which also recomputes that
 // bank's registered summary (rhm_mitq_summary). A registered two-level
 // round-robin tree over the summaries dispatches due table rows first, on a
@@ -85,6 +86,7 @@ module rhm_mitq
 
   typedef struct packed {
     logic   valid;
+    logic   open;
     logic   proactive;
     bank_t  bank;
     row_t   row;
@@ -151,6 +153,8 @@ module rhm_mitq
   src_t src_pointer_q;
   logic stage0_valid_q;
   stage_evt_t stage0_q;
+  job_mask_t stage0_ack_q;
+  logic stage0_ack_only_q;
   logic stage0_free;
   logic stage1_free;
   stage_evt_t intake;
@@ -209,11 +213,15 @@ module rhm_mitq
     end
   end
 
-  // Reduction against jobs in flight. Every job's difference is formed beside
-  // its compare, and at most one job matches, so the result is an OR.
+  // Reduction against jobs in flight, and against retired jobs of the current
+  // epoch whose decrement the tracker has not acknowledged. An event that
+  // acknowledges a retired job's decrement already counts without it. Every
+  // job's difference is formed beside its compare, and at most one job
+  // matches, so the result is an OR. An acknowledgement alone goes no further.
   job_entry_t [ALL_JOB_SLOTS-1:0] job_q;
   stage_evt_t reduced;
   logic reduced_drop;
+  logic [ALL_JOB_SLOTS-1:0] job_reduces;
   logic [ALL_JOB_SLOTS-1:0] job_hit;
   logic [ALL_JOB_SLOTS-1:0][COUNT_W:0] job_left;
 
@@ -221,9 +229,11 @@ module rhm_mitq
     reduced = stage0_q;
     reduced.floor = stage0_floor;
     reduced.count = '0;
-    reduced_drop = 1'b0;
+    reduced_drop = stage0_ack_only_q;
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      job_hit[slot] = job_q[slot].valid && job_q[slot].bank == stage0_q.bank &&
+      job_reduces[slot] = job_q[slot].valid ||
+          (job_q[slot].open && job_q[slot].epoch == epoch_q && !stage0_ack_q[slot]);
+      job_hit[slot] = job_reduces[slot] && job_q[slot].bank == stage0_q.bank &&
           job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch;
       job_left[slot] = {1'b0, stage0_q.count} - {1'b0, job_q[slot].count};
       if (job_hit[slot]) begin
@@ -240,6 +250,11 @@ module rhm_mitq
   // the first register, or the removal of the slot dispatched two cycles
   // earlier when no event of that bank has removed it. The RAM word of the
   // next operation's bank is read one cycle ahead.
+  //
+  // A due event that finds its bank full is set aside in the park, so that
+  // removals, and with them dispatch, go on in every bank. The intake waits
+  // while the park is taken, which keeps the events in order, and the parked
+  // event goes back once a dispatch from its bank has freed a slot.
   logic op_valid_q;
   logic op_event_q;
   stage_evt_t op_q;
@@ -253,6 +268,14 @@ module rhm_mitq
   logic op_commit;
   logic op_hold;
   logic insert_removal;
+  logic park_valid_q;
+  stage_evt_t park_q;
+  logic park_load;
+  logic park_enter;
+  logic park_room_q;
+  logic [NUM_BANKS-1:0] bank_full;
+  count_t stall_count;
+  logic stall_drop;
   logic read_any;
   bank_t read_bank;
   slot_entry_t [CAPACITY-1:0] bank_slot;
@@ -261,9 +284,11 @@ module rhm_mitq
 
   assign op_remove = remove_valid && remove_q.bank == op_q.bank;
   assign op_commit = op_valid_q && !op_stall && !op_lost;
-  assign op_hold = op_valid_q && (op_stall || op_lost);
+  assign op_hold = op_valid_q && op_lost;
+  assign park_load = op_valid_q && op_stall && !op_lost;
   assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
-  assign stage1_free = !op_hold && !insert_removal;
+  assign park_enter = park_valid_q && park_room_q && !op_hold && !insert_removal;
+  assign stage1_free = !op_hold && !insert_removal && !park_valid_q && !park_load;
   assign stage0_free = !stage0_valid_q || stage1_free;
 
   always_comb begin
@@ -275,7 +300,10 @@ module rhm_mitq
     end else if (insert_removal) begin
       read_any  = 1'b1;
       read_bank = remove_q.bank;
-    end else if (stage0_valid_q && !reduced_drop) begin
+    end else if (park_enter) begin
+      read_any  = 1'b1;
+      read_bank = park_q.bank;
+    end else if (stage1_free && stage0_valid_q && !reduced_drop) begin
       read_any = 1'b1;
     end
   end
@@ -285,6 +313,8 @@ module rhm_mitq
       src_pointer_q  <= '0;
       stage0_valid_q <= 1'b0;
       stage0_q       <= '0;
+      stage0_ack_q   <= '0;
+      stage0_ack_only_q <= 1'b0;
       op_valid_q     <= 1'b0;
       op_event_q     <= 1'b0;
       op_q           <= '0;
@@ -296,11 +326,15 @@ module rhm_mitq
       if (stage0_free) begin
         stage0_valid_q <= |grant;
         stage0_q       <= intake;
+        stage0_ack_only_q <= picked.ack_only;
       end
+      // An acknowledgement acts in its event's first cycle here, and a held
+      // event keeps none, so that it cannot reach a job that takes the id next
+      stage0_ack_q <= (|grant) ? picked.ack : '0;
       if (!op_hold) begin
         op_valid_q <= read_any;
         op_event_q <= !insert_removal;
-        op_q       <= reduced;
+        op_q       <= park_enter ? park_q : reduced;
         if (insert_removal) begin
           op_q.bank <= remove_q.bank;
         end
@@ -318,7 +352,7 @@ module rhm_mitq
   logic query_due;
   bank_t query_bank;
   logic slots_lost;
-  logic bank_full;
+  logic bank_full_now;
 
   rhm_mitq_slots u_slots (
       .clk_i,
@@ -340,7 +374,8 @@ module rhm_mitq
       .query_bank_i  (query_bank),
       .query_offset_i(due_query_i.row[TABLE_IDX_W-1:0]),
       .query_due_o   (query_due),
-      .full_o        (bank_full),
+      .full_o        (bank_full_now),
+      .bank_full_o   (bank_full),
       .lost_o        (slots_lost),
       .op_lost_o     (op_lost)
   );
@@ -359,7 +394,9 @@ module rhm_mitq
       .evt_threshold_i(op_q.threshold),
       .evt_floor_i    (op_q.floor),
       .evt_stall_o    (op_stall),
-      .full_i         (bank_full),
+      .evt_count_o    (stall_count),
+      .evt_drop_o     (stall_drop),
+      .full_i         (bank_full_now),
       .remove_valid_i (op_valid_q && op_remove),
       .remove_i       (remove_q),
       .boundary_i     (boundary_q),
@@ -422,9 +459,23 @@ module rhm_mitq
   assign obs_bank  = bank_of(obs_i.rank, obs_i.bg, obs_i.ba);
   assign stage1_at = op_event_q ? op_hot_q : '0;
 
+  // Start values of the due events in the first register and the park
+  acc_t [NUM_BANKS-1:0] waiting_floor;
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) || stage1_at[bank];
+      acc_t first_floor;
+      acc_t parked_floor;
+      first_floor = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0;
+      parked_floor = (park_valid_q && park_q.bank == bank_t'(bank)) ? park_q.floor : '0;
+      waiting_floor[bank] = (parked_floor > first_floor) ? parked_floor : first_floor;
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      pipe_busy[bank] = (stage0_valid_q && stage0_q.bank == bank_t'(bank)) || stage1_at[bank] ||
+          (park_valid_q && park_q.bank == bank_t'(bank));
       for (int src = 0; src < NUM_CNT_SRC; src++) begin
         pipe_busy[bank] = pipe_busy[bank] || (cnt_valid_i[src] && cnt_i[src].bank == bank_t'(bank));
       end
@@ -448,7 +499,7 @@ module rhm_mitq
         .unres_rcc_i   (unres_rcc_i[bank]),
         .evt_valid_i   (stage1_at[bank]),
         .evt_floor_i   (op_q.floor),
-        .stage0_floor_i((stage0_valid_q && stage0_q.bank == bank_t'(bank)) ? stage0_floor : '0),
+        .stage0_floor_i(waiting_floor[bank]),
         .stage1_floor_i(stage1_at[bank] ? op_q.floor : '0),
         .pipe_busy_i   (pipe_busy[bank]),
         .due_slot_i    (slot_due[bank] != '0),
@@ -474,12 +525,24 @@ module rhm_mitq
   logic table_id_free_any;
   job_id_t table_id_free;
 
+  // An id is free once its job has retired and its decrement is acknowledged
+  // or of an earlier epoch. The tracker drops a decrement of an earlier epoch,
+  // so there is nothing left to reduce, and an acknowledgement that comes
+  // after the id is taken again names an epoch that is no longer current.
+  logic [ALL_JOB_SLOTS-1:0] job_free;
+
+  always_comb begin
+    for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
+      job_free[slot] = !job_q[slot].valid && !(job_q[slot].open && job_q[slot].epoch == epoch_q);
+    end
+  end
+
   // Lowest free id of each lane
   always_comb begin
     id_free_any = 1'b0;
     id_free = '0;
     for (int slot = JOB_SLOTS - 1; slot >= 0; slot--) begin
-      if (!job_q[slot].valid) begin
+      if (job_free[slot]) begin
         id_free_any = 1'b1;
         id_free = job_id_t'(slot);
       end
@@ -487,7 +550,7 @@ module rhm_mitq
     table_id_free_any = 1'b0;
     table_id_free = '0;
     for (int slot = ALL_JOB_SLOTS - 1; slot >= JOB_SLOTS; slot--) begin
-      if (!job_q[slot].valid) begin
+      if (job_free[slot]) begin
         table_id_free_any = 1'b1;
         table_id_free = job_id_t'(slot);
       end
@@ -539,6 +602,47 @@ module rhm_mitq
       .start_table_o  (start_table),
       .start_bank_o   (start_bank)
   );
+  // Park. The stalled event goes in with its reduction against the removal
+  // of its own cycle. A dispatch of the parked row while it waits reduces it
+  // in the dispatch's first cycle of removal, as the job table would have.
+  // Room in the parked bank is registered, which keeps the full check off the
+  // read address. It cannot go stale, because while the park is taken only
+  // removals, boundaries and a parity loss change the bank's flags.
+  logic park_valid_d;
+  stage_evt_t park_d;
+  logic park_dispatched;
+
+  assign park_dispatched = start && park_valid_q && remove_q.bank == park_q.bank &&
+      remove_q.row == park_q.row && remove_q.epoch == park_q.epoch;
+
+  always_comb begin
+    park_valid_d = park_valid_q && !park_enter;
+    park_d = park_q;
+    if (park_load) begin
+      park_valid_d = !stall_drop;
+      park_d = op_q;
+      park_d.count = stall_count;
+    end else if (park_dispatched) begin
+      if (park_q.count >= remove_q.count) begin
+        park_d.count = park_q.count - remove_q.count;
+      end else begin
+        park_valid_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+      park_q       <= '0;
+      park_room_q  <= 1'b0;
+    end else begin
+      park_valid_q <= park_valid_d;
+      park_q       <= park_d;
+      park_room_q  <= !bank_full[park_d.bank];
+    end
+  end
+
   // Jobs in flight and retirement. Retirements are registered on arrival and
   // applied one cycle later, which keeps a job pending for that cycle. A
   // dispatch counts against its bank from the next cycle, in which no other
@@ -600,12 +704,20 @@ module rhm_mitq
       job_d[done_id_q].valid = 1'b0;
     end
 
+    // Acknowledgements, as their event enters the first register
+    for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
+      if (stage0_valid_q && stage0_ack_q[slot] && job_q[slot].epoch == stage0_q.epoch) begin
+        job_d[slot].open = 1'b0;
+      end
+    end
+
     // Every free entry takes the pick, and only the valid bit of the lowest
     // free one of the lane waits for the dispatch
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      if (!job_q[slot].valid) begin
+      if (job_free[slot]) begin
         job_d[slot] = '{
             valid: dispatch && job.id == job_id_t'(slot),
+            open: dispatch && job.id == job_id_t'(slot),
             proactive: job.proactive,
             bank: job.bank,
             row: job.row,
@@ -645,6 +757,8 @@ module rhm_mitq
         stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
     due_hit_d = due_hit_d || (stage1_at != '0 && op_q.floor != '0 &&
         op_q.bank == query_bank && op_q.row == due_query_i.row);
+    due_hit_d = due_hit_d || (park_valid_q && park_q.bank == query_bank &&
+        park_q.row == due_query_i.row);
     due_hit_d = due_hit_d && due_query_valid_i;
   end
 
@@ -705,7 +819,10 @@ module rhm_mitq
   `RHM_ASSERT_KNOWN(act_allow_known, act_allow_o)
   `RHM_ASSERT_KNOWN(cnt_ready_known, cnt_ready_o)
   `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, done_known)
-  `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, !job_q[job.id].valid)
+  `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, job_free[job.id])
+  `RHM_ASSERT_IMPLY(reduce_one_job, stage0_valid_q, $onehot0(job_hit))
+  `RHM_ASSERT_IMPLY(ack_only_no_count, stage0_valid_q && stage0_ack_only_q,
+                    stage0_q.count == '0)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
   `RHM_ASSERT_IMPLY(op_hot_idle, !op_valid_q, op_hot_q == '0)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
@@ -721,6 +838,19 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(stage1_no_new_epoch, epoch_i.boundary && stage1_at != '0,
                     op_q.epoch != epoch_i.epoch)
   `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_at != '0, op_q.epoch != epoch_q)
+  `RHM_ASSERT_IMPLY(park_no_new_epoch, epoch_i.boundary && park_valid_q,
+                    park_q.epoch != epoch_i.epoch)
+
+  // Only due events are parked, one at a time, and a parked event leaves in
+  // no cycle that brings a new removal, whose reduction it would miss
+  `RHM_ASSERT_IMPLY(park_holds_due, park_valid_q, park_q.floor != '0)
+  `RHM_ASSERT_IMPLY(park_one, park_load, !park_valid_q)
+  `RHM_ASSERT_IMPLY(park_leaves_without_start, park_enter, !start)
+
+  // A removal is applied within three cycles, whatever an event waits for, so
+  // that no stalled bank stops dispatch in the others
+  `RHM_ASSERT(removal_applied, !(remove_valid && $past(remove_valid) && $past(remove_valid, 2)
+              && $past(remove_valid, 3)))
 
   for (genvar src = 0; src < NUM_CNT_SRC; src++) begin : g_cnt_check
     `RHM_ASSERT_HANDSHAKE(cnt_hs, cnt_valid_i[src], cnt_ready_o[src], cnt_i[src])

@@ -66,6 +66,8 @@ typedef struct {
   uint16_t renew_count;
   uint16_t renew_acts;
   uint32_t renew_epoch;
+  /* Due rows only: last epoch in which an ACT left the row at or above T_H */
+  uint32_t reached;
 } entry_t;
 
 typedef struct {
@@ -121,6 +123,7 @@ typedef struct {
   int in_reset;
   int enabled;
   int enable_used;
+  int enabled_since_reset;
   long long completed_cycle;
   int failsafe;
   int failsafe_left;
@@ -143,6 +146,7 @@ typedef struct {
   map_t reverse;
   map_t slot_epoch;
   map_t careful;
+  map_t doubtful;
 
   uint32_t *flips;
   uint32_t flip_head;
@@ -368,11 +372,13 @@ static void failsafe_clear_seen(void) {
   for (group = 0; group < m.total_groups; group++) m.group_flags[group] &= (uint8_t)~GROUP_SEEN;
   for (id = 0; id < m.total_rows; id++) m.row[id].flags &= (uint8_t)~ROW_SEEN;
   map_clear(&m.careful);
+  map_clear(&m.doubtful);
 }
 
 static void cancel_due(void) {
   m.counter[RHM_MODEL_CNT_CANCELLED] += m.due.used;
   map_clear(&m.due);
+  map_clear(&m.doubtful);
 }
 
 static int boundary(void) {
@@ -556,6 +562,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
     } else if (due->renewed && due->renew_acts < 0xffffu) {
       due->renew_acts++;
     }
+    if (estimate >= m.active.t_h) due->reached = m.epoch;
     due->acts_after++;
     if (due->acts_after >= due->slack && !due->late && !due->soft) {
       due->late = 1;
@@ -565,6 +572,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
   } else if (estimate >= m.active.t_h) {
     due = map_insert(&m.due, id);
     due->epoch = m.epoch;
+    due->reached = m.epoch;
     due->count = (uint16_t)estimate;
     due->slack = (uint16_t)(m.active.slack > 0 ? m.active.slack : 1);
     due->soft = (m.row[id].flags & ROW_LOST) != 0;
@@ -688,6 +696,7 @@ void rhm_model_free(void) {
   free(m.reverse.slots);
   free(m.slot_epoch.slots);
   free(m.careful.slots);
+  free(m.doubtful.slots);
   free(m.flips);
   memset(&m, 0, sizeof(m));
 }
@@ -752,9 +761,10 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   map_init(&m.reverse, 1024);
   map_init(&m.slot_epoch, 1024);
   map_init(&m.careful, 1024);
+  map_init(&m.doubtful, 1024);
   if (!m.row || !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
       !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots ||
-      !m.reverse.slots || !m.slot_epoch.slots) {
+      !m.reverse.slots || !m.slot_epoch.slots || !m.careful.slots || !m.doubtful.slots) {
     printf("rhm_model: out of memory\n");
     rhm_model_free();
     return -1;
@@ -773,6 +783,7 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   /* Epoch 2 onward, so that zeroed tags never look current or previous */
   m.epoch = 2;
   m.enabled = 1;
+  m.enabled_since_reset = 1;
   m.completed_cycle = -2;
   m.ready = 1;
   rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
@@ -792,6 +803,7 @@ void rhm_model_set_refs_per_epoch(int refs_per_epoch) {
 void rhm_model_set_enable(int enabled) {
   m.enabled = enabled != 0;
   m.enable_used = 1;
+  if (m.enabled) m.enabled_since_reset = 1;
 }
 
 void rhm_model_set_swizzle_bit(int rank, int phys_bit, int logical_bit) {
@@ -838,9 +850,17 @@ void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int
   update_limit();
 }
 
+/* From a reset until the first enable after it, the active thresholds follow
+ * the shadow values, so those written before the enable are in force at it */
 void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast) {
   m.shadow = make_thresholds(t_rh, slack, t_g, n_pro, blast);
   m.shadow_pending = 1;
+  if (m.enable_used && !m.enabled_since_reset) {
+    m.active = m.shadow;
+    m.shadow_pending = 0;
+    m.prev_t_rh = m.active.t_rh;
+    update_limit();
+  }
 }
 
 /* Design state changes */
@@ -867,6 +887,7 @@ void rhm_model_reset(int asserted) {
   for (rank = 0; rank < m.ranks; rank++) m.self_refresh[rank] = 0;
   m.completed_cycle = -2;
   if (m.enable_used) m.enabled = 0;
+  m.enabled_since_reset = 0;
   enter_failsafe();
 }
 
@@ -876,6 +897,13 @@ void rhm_model_failsafe(int cause) {
   if (cause == RHM_MODEL_LOSS_EPOCH) {
     memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
     m.banks_done = 0;
+  }
+  /* A loss while fail-safe is on only extends it, except a cache loss, which
+   * drops the seen state again */
+  if (m.failsafe && cause != RHM_MODEL_LOSS_RCC) {
+    m.failsafe_left = 2;
+    m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
+    return;
   }
   enter_failsafe();
 }
@@ -991,6 +1019,7 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   uint32_t id;
   int bank = row_id(rank, bg, ba, row, &id);
   entry_t *due;
+  entry_t *doubt;
   int estimate;
   int decrement = 0;
   int outcome;
@@ -1002,6 +1031,19 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   }
   estimate = estimate_of(id);
   due = map_find(&m.due, id);
+  doubt = map_find(&m.doubtful, id);
+
+  /* A decrement taken below on a due event of this epoch that had not yet
+   * reached the design's queue was dropped by the design, which then
+   * dispatches the row again in this epoch at a count above ours. Give the
+   * decrement back first. */
+  if (doubt) {
+    if (!due && doubt->epoch == m.epoch && count > estimate && row_valid(id)) {
+      estimate += doubt->count;
+      m.row[id].estimate = (uint16_t)estimate;
+    }
+    map_remove(&m.doubtful, doubt);
+  }
 
   /* Classify, and mirror the design's decrement where its epoch is known. Without
    * the dispatched count we take off the whole estimate: that can only make the
@@ -1025,7 +1067,17 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   } else if (due) {
     outcome = RHM_MODEL_MIT_MATCHED;
     m.counter[RHM_MODEL_CNT_MATCHED]++;
-    if (due->epoch == m.epoch) decrement = count >= 0 ? count : estimate;
+    /* A row due from an earlier epoch that reached T_H again in this one
+     * replaced its slot in the design with a count of this epoch, whose
+     * decrement the design applies */
+    if (due->epoch == m.epoch) {
+      decrement = count >= 0 ? count : estimate;
+    } else if (due->reached == m.epoch && count > 0) {
+      decrement = count;
+      doubt = map_insert(&m.doubtful, id);
+      doubt->epoch = m.epoch;
+      doubt->count = (uint16_t)(count < estimate ? count : estimate);
+    }
     map_remove(&m.due, due);
   } else {
     if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u ||

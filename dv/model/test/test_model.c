@@ -496,6 +496,18 @@ static void test_failsafe_chain(void) {
   rhm_model_set_enable(1);
   CHECK_EQ(ACT(50), RHM_MODEL_EV_DUE);
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 50, 242), RHM_MODEL_MIT_MATCHED);
+
+  /* Until the first enable after a reset, thresholds are in force at once */
+  rhm_model_reset(1);
+  rhm_model_reset(0);
+  rhm_model_set_thresholds(300, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
+  rhm_model_set_enable(1);
+  rhm_model_set_thresholds(500, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
+  rhm_model_set_enable(0);
+  rhm_model_set_thresholds(400, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 142);
   CHECK_EQ(rhm_model_final_check(), 0);
   rhm_model_free();
 }
@@ -881,11 +893,12 @@ static void test_exact_rows(void) {
   }
 }
 
-/* Two losses in fail-safe mode and one table row. The job of the first
- * loss's due is dispatched before the second loss, so its decrement goes to
- * the old count, and the careful ACT after the second loss makes the row due
- * again: one mitigation per loss. A job dispatched after that careful ACT
- * carries its count and covers both. */
+/* Two losses in fail-safe mode and one table row, the second a cache loss,
+ * the one kind that drops the seen state again while fail-safe is on. The job
+ * of the first loss's due is dispatched before the second loss, so its
+ * decrement goes to the old count, and the careful ACT after the second loss
+ * makes the row due again: one mitigation per loss. A job dispatched after
+ * that careful ACT carries its count and covers both. */
 static void test_failsafe_redue(void) {
   int events = 0;
   int late_dispatch;
@@ -897,7 +910,7 @@ static void test_failsafe_redue(void) {
     CHECK_EQ(EST(1020), 242);
     ACT(1020);
     if (!late_dispatch) rhm_model_dispatched(0, 0, 0, 1020);
-    rhm_model_failsafe(RHM_MODEL_LOSS_PTR);
+    rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
     ACT(1020);
     CHECK_EQ(EST(1020), 242);
     CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
@@ -922,6 +935,45 @@ static void test_failsafe_redue(void) {
   }
 }
 
+/* A table row due in one epoch and not yet mitigated, made due again in the
+ * next by the careful ACT after a loss. The design's slot then holds the
+ * count of the new epoch, and the decrement of a job dispatched at that
+ * count goes to it. In the second pass the design dispatched the old slot
+ * before the new count reached its queue, so that decrement was dropped,
+ * and the row's next job in the epoch carries the full count. */
+static void test_redue_next_epoch(void) {
+  int events = 0;
+  int i;
+  int raced;
+  for (raced = 0; raced <= 1; raced++) {
+    small_bank(1, 200, 1);
+    rhm_model_set_table(1016, 8);
+    for (i = 0; i < 242; i++) events |= ACT(1020);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 1);
+    for (i = 0; i < 8; i++) REFAB();
+    CHECK_EQ(rhm_model_epoch(), 1);
+    rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+    ACT(1020);
+    CHECK_EQ(EST(1020), 242);
+    ACT(1020);
+    rhm_model_dispatched(0, 0, 0, 1020);
+    CHECK_EQ(victim_refresh(1020, 1, raced ? 242 : 243, &events), RHM_MODEL_MIT_MATCHED);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 0);
+    CHECK_EQ(EST(1020), raced ? 1 : 0);
+    if (raced) {
+      rhm_model_dispatched(0, 0, 0, 1020);
+      CHECK_EQ(victim_refresh(1020, 1, 243, &events), RHM_MODEL_MIT_PROACTIVE);
+      CHECK_EQ(EST(1020), 0);
+    }
+    ACT(1020);
+    CHECK_EQ(EST(1020), 1);
+    CHECK_EQ(rhm_model_is_due(0, 0, 0, 1020), 0);
+    CHECK_EQ(COUNTER(MATCHED), 1);
+    CHECK_EQ(COUNTER(UNEXPECTED) + COUNTER(LATE), 0);
+    rhm_model_free();
+  }
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -935,6 +987,7 @@ int rhm_model_unit_test(void) {
   test_local_careful();
   test_exact_rows();
   test_failsafe_redue();
+  test_redue_next_epoch();
   test_remap();
   test_pointer_tables();
   test_full_geometry();

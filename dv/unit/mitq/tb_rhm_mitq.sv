@@ -4,7 +4,8 @@
 // REF), round_robin, epoch (pending mitigations across a boundary), chain (the
 // fail-safe refresh chain of four seeds), bound and bound_slow (hammering
 // with the act_allow bound measured per row), quar (jobs through the
-// quarantine hook), parity (a slot word read with bad parity), reset.
+// quarantine hook), parity (a slot word read with bad parity), table_hold
+// (other rows while every table id is held), reset.
 // TB_SLACK and TB_BLAST2 set the thresholds, and +seed=N picks the random
 // stream.
 `define TB_STRING(text) `"text`"
@@ -136,6 +137,7 @@ module tb_rhm_mitq;
   // ---------------------------------------------------------------------
   typedef struct {
     bit is_dec;
+    int id;
     int key;
     int amount;
     int unsigned epoch;
@@ -157,6 +159,9 @@ module tb_rhm_mitq;
   int unres[NUM_BANKS];
   int lat_min, lat_max, long_miss_pct;
   bit tracker_auto;
+  // A decrement reaches the tracker this many cycles after its handshake, and
+  // later ACTs of its row may pass it, as at a cache that serves them first
+  int dec_late;
 
   function automatic int count_of(int key);
     if (count.exists(key) && count_epoch[key] == epoch_now) return count[key];
@@ -168,7 +173,8 @@ module tb_rhm_mitq;
     return row >= int'(TABLE_BASE_DEFAULT);
   endfunction
 
-  function automatic void push_event(int key, int value, int act_key);
+  function automatic void push_event(int key, int value, int act_key, job_mask_t ack = '0,
+                                     bit ack_only = 0);
     queued_evt_t item;
     int bank = key / ROWS_PER_BANK;
     bank_addr_t addr = bank_addr_t'(bank);
@@ -178,10 +184,18 @@ module tb_rhm_mitq;
         count: count_t'(value),
         epoch: epoch_t'(epoch_now),
         table_row: is_table(key),
-        exact: is_table(key)
+        exact: is_table(key),
+        ack: ack,
+        ack_only: ack_only
     };
     item.act_key = act_key;
     src_q[2*addr.rank+(is_table(key)?CNT_SRC_TABLE : CNT_SRC_RCC)].push_back(item);
+  endfunction
+
+  // A decrement applied with the count it leaves, or acknowledged alone when
+  // the count stays
+  function automatic void push_ack(int key, int value, int id, bit alone);
+    push_event(key, alone ? 0 : value, -1, job_mask_t'(1) << id, alone);
   endfunction
 
   function automatic longint unsigned next_ready(int key);
@@ -206,6 +220,27 @@ module tb_rhm_mitq;
   int dispatched_amount[longint];
   bit job_port_held;
   bit table_port_held;
+
+  // No underestimate: the jobs of a row in an epoch never take more than the
+  // ACTs the tracker counted for it in that epoch, from its starting count
+  int counted[longint];
+  int taken[longint];
+  bit check_taken;
+
+  function automatic void take_amount(mit_job_t job);
+    longint index = amount_key(key_of(int'(job.bank), int'(job.row)), int'(job.epoch));
+    taken[index] = (taken.exists(index) ? taken[index] : 0) + int'(job.count);
+    if (check_taken && taken[index] > (counted.exists(index) ? counted[index] : 0)) begin
+      fail($sformatf(
+           "bank %0d row %0d: jobs of epoch %0d take %0d ACTs, %0d counted",
+           job.bank,
+           job.row,
+           job.epoch,
+           taken[index],
+           counted.exists(index) ? counted[index] : 0
+           ));
+    end
+  endfunction
 
   function automatic longint amount_key(int key, int unsigned epoch);
     return longint'(key) * 256 + longint'(epoch % 256);
@@ -255,8 +290,11 @@ module tb_rhm_mitq;
           after = prior > op.amount ? prior - op.amount : 0;
           count[op.key] = after;
           count_epoch[op.key] = epoch_now;
-          if (after != prior) push_event(op.key, after, -1);
+          push_ack(op.key, after, op.id, after == prior);
         end else begin
+          longint index = amount_key(op.key, epoch_now);
+          if (!counted.exists(index)) counted[index] = prior;
+          counted[index]++;
           after = prior < int'(COUNT_MAX) ? prior + 1 : prior;
           count[op.key] = after;
           count_epoch[op.key] = epoch_now;
@@ -338,6 +376,7 @@ module tb_rhm_mitq;
     jobs[job.id].proactive = job.proactive;
     jobs[job.id].count = job.count;
     jobs[job.id].accepted_at = cycle;
+    take_amount(job);
     for (int i = 0; i < 2 * radius; i++) begin
       int victim = row + offsets[i];
       if (victim >= 0 && victim < int'(ROWS_PER_BANK)) begin
@@ -377,6 +416,7 @@ module tb_rhm_mitq;
     jobs[job.id].proactive = 0;
     jobs[job.id].count = job.count;
     jobs[job.id].accepted_at = cycle;
+    take_amount(job);
     quar_done_q.push_back(job.id);
     dec_expect_rcc.push_back(job);
     dispatched++;
@@ -480,6 +520,8 @@ module tb_rhm_mitq;
   bit accepted[NUM_CNT_SRC];
   int unres_new[NUM_BANKS];
   bit done_hold;
+  // Table jobs stay in flight, so that every table id can be taken
+  bit table_done_hold;
   int max_due_rows;
   bit drive_queries;
   int query_checked;
@@ -593,8 +635,8 @@ module tb_rhm_mitq;
 
   function automatic void compare_dec(dec_t dec, mit_job_t job, string channel);
     op_t op;
-    if (dec.bank != job.bank || dec.row != job.row || dec.amount != job.count ||
-        dec.epoch != job.epoch) begin
+    if (dec.id != job.id || dec.bank != job.bank || dec.row != job.row ||
+        dec.amount != job.count || dec.epoch != job.epoch) begin
       fail($sformatf(
            "%s decrement row %0d amount %0d, job row %0d count %0d",
            channel,
@@ -605,10 +647,11 @@ module tb_rhm_mitq;
            ));
     end
     op.is_dec = 1;
+    op.id = int'(dec.id);
     op.key = key_of(int'(dec.bank), int'(dec.row));
     op.amount = dec.amount;
     op.epoch = dec.epoch;
-    op.ready_at = next_ready(op.key);
+    op.ready_at = (dec_late > 0) ? cycle + longint'(dec_late) : next_ready(op.key);
     ops.push_back(op);
   endfunction
 
@@ -684,8 +727,15 @@ module tb_rhm_mitq;
 
     vref_done_valid <= 1'b0;
     if (done_q.size() > 0 && !done_hold && $urandom_range(1, 0) == 0) begin
-      vref_done_valid <= 1'b1;
-      vref_done_id <= job_id_t'(done_q.pop_front());
+      int index = -1;
+      foreach (done_q[i]) begin
+        if (index < 0 && !(table_done_hold && done_q[i] >= int'(JOB_SLOTS))) index = i;
+      end
+      if (index >= 0) begin
+        vref_done_valid <= 1'b1;
+        vref_done_id <= job_id_t'(done_q[index]);
+        done_q.delete(index);
+      end
     end
 
     fifo_hold <= '0;
@@ -1150,6 +1200,94 @@ module tb_rhm_mitq;
     end
   endtask
 
+  // More due rows in bank 0 than it has slots, while its job is held in
+  // flight. The event that finds the bank full waits in the park, a row of
+  // another rank follows it, and once the job retires everything drains with
+  // one dispatch per row.
+  task automatic case_park();
+    int rows = int'(rhm_mitq_pkg::CAPACITY) + 2;
+    int seen[int];
+    bit parked = 0;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 100;
+    $assertoff(0, dut.u_update.overflow_never_full);
+    done_hold = 1;
+    for (int row = 0; row < rows; row++) send_count(0, 100 + 10 * row, t_h + 1 + row % 3);
+    while (src_busy() && cycle < 4000) begin
+      settle(1);
+      parked |= dut.park_valid_q;
+    end
+    send_count(5, 60, t_h + 2);
+    repeat (200) begin
+      settle(1);
+      parked |= dut.park_valid_q;
+    end
+    if (!parked) fail("no event was parked");
+    done_hold = 0;
+    drain(20000);
+    foreach (dispatch_list[i]) begin
+      int key = int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row);
+      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+    end
+    for (int row = 0; row < rows; row++) begin
+      if (!seen.exists(100 + 10 * row) || seen[100+10*row] != 1) begin
+        fail($sformatf("row %0d of the full bank not dispatched exactly once", 100 + 10 * row));
+      end
+    end
+    if (!seen.exists(5 * 10000 + 60)) fail("the row of the other rank was not dispatched");
+    $asserton(0, dut.u_update.overflow_never_full);
+  endtask
+
+  // Due table rows in more banks than there are table ids, with every table
+  // job held in flight. A due row of the other lane must still be dispatched
+  // at once, because the table lane has no id to offer.
+  task automatic case_table_hold();
+    int table_banks = int'(TABLE_JOB_SLOTS) + 2;
+    int other_bank = NUM_BANKS - 1;
+    int other_row = 500;
+    int limit = 100;
+    int waited = 0;
+    bit found = 0;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 100;
+    table_done_hold = 1;
+    for (int bank = 0; bank < table_banks; bank++) begin
+      send_count(bank, int'(TABLE_BASE_DEFAULT) + 3, t_h + 1);
+    end
+    settle(300);
+    if (dut.table_id_free_any) fail("a table id is still free with every table job held");
+    send_count(other_bank, other_row, t_h + 1);
+    while (!found && waited < 400) begin
+      settle(1);
+      waited++;
+      foreach (dispatch_list[i]) begin
+        if (int'(dispatch_list[i].bank) == other_bank &&
+            int'(dispatch_list[i].row) == other_row) begin
+          found = 1;
+        end
+      end
+    end
+    if (!found || waited > limit) begin
+      fail($sformatf("bank %0d row %0d dispatched %0s, while table jobs waited for an id",
+                     other_bank, other_row,
+                     found ? $sformatf("after %0d cycles", waited) : "not at all"));
+    end
+    table_done_hold = 0;
+    drain(20000);
+    for (int bank = 0; bank < table_banks; bank++) begin
+      int seen = 0;
+      foreach (dispatch_list[i]) begin
+        if (int'(dispatch_list[i].bank) == bank &&
+            int'(dispatch_list[i].row) == int'(TABLE_BASE_DEFAULT) + 3) begin
+          seen++;
+        end
+      end
+      if (seen != 1) fail($sformatf("table row of bank %0d dispatched %0d times", bank, seen));
+    end
+  endtask
+
   // Hammering with aggressors in every bank; every row is checked against the slack bound
   task automatic case_bound(int cycles);
     tracker_auto = 1;
@@ -1209,6 +1347,8 @@ module tb_rhm_mitq;
     tracking.delete();
     tracking_since.delete();
     dispatched_amount.delete();
+    counted.delete();
+    taken.delete();
     job_port_held = 0;
     table_port_held = 0;
     pending_acts.delete();
@@ -1290,6 +1430,8 @@ module tb_rhm_mitq;
     focus_banks = 2;
     demand_pct = 0;
     tracker_auto = 0;
+    dec_late = 0;
+    check_taken = 0;
     drive_queries = 0;
     worst_after = 0;
     max_due_rows = 0;
@@ -1345,6 +1487,7 @@ module tb_rhm_mitq;
       "chain": case_chain();
       "bound": begin
         hold_pct = 5;
+        check_taken = 1;
         case_bound(60000);
       end
       "bound_slow": begin
@@ -1355,7 +1498,16 @@ module tb_rhm_mitq;
         inj_pct = 20;
         focus_pct = 80;
         long_miss_pct = 10;
+        check_taken = 1;
         case_bound(60000);
+      end
+      "dec_late": begin
+        // Each decrement reaches the tracker long after its job has retired,
+        // while the row's later ACTs are counted ahead of it
+        dec_late = 1500;
+        focus_pct = 80;
+        check_taken = 1;
+        case_bound(30000);
       end
       "bound_misses": begin
         long_miss_pct = 20;
@@ -1363,6 +1515,8 @@ module tb_rhm_mitq;
       end
       "bound_edge": case_bound_edge();
       "parity": case_parity();
+      "park": case_park();
+      "table_hold": case_table_hold();
       "quar": case_quar();
       "reset": case_reset();
       default: fail({"unknown test ", test_name});
