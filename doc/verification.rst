@@ -1028,7 +1028,10 @@ proof, in 372 seconds), 25 mutants were killed, m019 was proved
 equivalent, 2 were waived and 3 rows left the table because their lines are
 gone, and the coverage run hit all 114 cover points. On 2 cores that CPU
 time is at least 101 minutes, more than the 100 minutes that CI must stay
-under there, and the 2-core time was not measured.
+under there, and the 2-core time was not measured. A second run, on the
+landed commit 6e27235, passed in 31 minutes with 228 CPU-minutes of user and
+7 of system time (254 passed, 7 known failures), which is at least 117
+minutes on 2 cores.
 
 The earlier record follows. ``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
 with no other work on the machine. It took 45 minutes (2,705 wall-clock
