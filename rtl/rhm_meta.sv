@@ -3,8 +3,9 @@
 // Every client has an input register and a head register. A head is checked
 // against its client's regions and the outstanding lines in the cycle after
 // it loads, and from then on it is granted by round robin once its line is
-// free, its table row is not due, its rank has a credit, a tag is free and no
-// other client holds a burst on its bank. Responses come back out of order by
+// free, its table row is not due, its rank has a credit, its bank has room in
+// the mitigation queue, a tag is free and no other client holds a burst on its
+// bank. Responses come back out of order by
 // tag and go to the owning client. A request that times out keeps its tag and
 // line as a zombie until its late response arrives or the front end is known
 // to hold nothing of ours, so a late write can never land after a newer one.
@@ -43,6 +44,9 @@ module rhm_meta
     output logic                      due_query_valid_o,
     output row_addr_t                 due_query_o,
     input  logic                      due_hit_i,
+
+    // Banks whose queue has room for one more chain
+    input logic [NUM_BANKS-1:0] room_i,
 
     output err_vec_t  err_o,
     output stat_vec_t stat_o
@@ -150,6 +154,7 @@ module rhm_meta
   logic [NC-1:0] alloc_same_d;
   logic [NC-1:0] alloc_same_q;
   logic [NC-1:0] lock_blocked;
+  logic [NC-1:0] room_short;
   logic [NC-1:0] due_maybe;
   logic [NC-1:0] due_relies;
   logic [NC-1:0] due_answer;
@@ -267,7 +272,7 @@ module rhm_meta
 
     assign next_line = in_valid_q[client] ? in_q[client].addr : creq_i[client].addr;
     for (genvar other = 0; other < NC; other++) begin : g_same
-      assign same_kept[other] = head_q[other].addr == line;
+      assign same_kept[other]   = head_q[other].addr == line;
       assign same_loaded[other] = head_q[other].addr == next_line;
     end
     assign load_if_granted = (!head_valid_q[client] || pick[client] || refuse[client]) &&
@@ -285,6 +290,17 @@ module rhm_meta
     end
     assign lock_blocked[client] = |lock_hit;
 
+    // A row-opening request waits while its bank's queue lacks room for the
+    // chain its ACT may start. The cache is exempt, because every injection
+    // credit waits on it through the tracker.
+    if (client == int'(CLIENT_RCC)) begin : g_room_exempt
+      assign room_short[client] = 1'b0;
+    end else begin : g_room
+      assign room_short[client] = !continues[client] && !room_i[bank_of_line(
+          line.rank, line.bg, line.ba
+      )];
+    end
+
     // The due answer and the FIFO level arrive late, so the pick assumes a
     // clear answer and last cycle's level, and a wrong guess vetoes the grant
     assign due_answer[client] = due_asked_q && (due_client_q == client_t'(client));
@@ -296,7 +312,7 @@ module rhm_meta
 
     assign grant_request[client] = head_valid_q[client] && checked_q[client] &&
         region_ok_q[client] && !conflict_now[client] && due_maybe[client] &&
-        credit_maybe[client] && !lock_blocked[client];
+        credit_maybe[client] && !lock_blocked[client] && !room_short[client];
 
     assign due_need[client] = head_valid_q[client] && !continues[client] &&
         (!checked_q[client] || (region_ok_q[client] && table_row_q[client]));
@@ -722,6 +738,9 @@ module rhm_meta
   `RHM_ASSERT_IMPLY(NoGrantIntoFullSkid, granted, !skid_valid_q)
   `RHM_ASSERT_HANDSHAKE(ReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)
   `RHM_ASSERT_IMPLY(OneRequestPerLine, granted, !(|grant_line_match))
+  `RHM_ASSERT_IMPLY(OpenOnlyWithRoom,
+                    granted && !continues[grant_client] && grant_client != client_t'(CLIENT_RCC),
+                    room_i[bank_of_line(grant_req.addr.rank, grant_req.addr.bg, grant_req.addr.ba)])
 `endif
 
 endmodule

@@ -65,6 +65,9 @@ module rhm_mitq
     input  logic   [NUM_BANKS-1:0] prac_hold_i,
     output logic   [NUM_BANKS-1:0] act_allow_o,
 
+    // Banks with room for one more chain
+    output logic [NUM_BANKS-1:0] room_o,
+
     // Due table-row query
     input  logic      due_query_valid_i,
     input  row_addr_t due_query_i,
@@ -93,6 +96,7 @@ module rhm_mitq
     count_t count;
     epoch_t epoch;
     logic   table_row;
+    logic   quar;
   } job_entry_t;
 
   // Thresholds. The proactive limit and the throttle limit are registered off
@@ -221,9 +225,17 @@ module rhm_mitq
   job_entry_t [ALL_JOB_SLOTS-1:0] job_q;
   stage_evt_t reduced;
   logic reduced_drop;
+  logic [ALL_JOB_SLOTS-1:0] job_unacked;
   logic [ALL_JOB_SLOTS-1:0] job_reduces;
   logic [ALL_JOB_SLOTS-1:0] job_hit;
   logic [ALL_JOB_SLOTS-1:0][COUNT_W:0] job_left;
+
+  // Decrement not yet acknowledged, of the current epoch
+  always_comb begin
+    for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
+      job_unacked[slot] = job_q[slot].open && job_q[slot].epoch == epoch_q;
+    end
+  end
 
   always_comb begin
     reduced = stage0_q;
@@ -231,8 +243,7 @@ module rhm_mitq
     reduced.count = '0;
     reduced_drop = stage0_ack_only_q;
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      job_reduces[slot] = job_q[slot].valid ||
-          (job_q[slot].open && job_q[slot].epoch == epoch_q && !stage0_ack_q[slot]);
+      job_reduces[slot] = job_q[slot].valid || (job_unacked[slot] && !stage0_ack_q[slot]);
       job_hit[slot] = job_reduces[slot] && job_q[slot].bank == stage0_q.bank &&
           job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch;
       job_left[slot] = {1'b0, stage0_q.count} - {1'b0, job_q[slot].count};
@@ -252,9 +263,11 @@ module rhm_mitq
   // next operation's bank is read one cycle ahead.
   //
   // A due event that finds its bank full is set aside in the park, so that
-  // removals, and with them dispatch, go on in every bank. The intake waits
-  // while the park is taken, which keeps the events in order, and the parked
-  // event goes back once a dispatch from its bank has freed a slot.
+  // removals, dispatch and the intake go on. While the park is taken, an event
+  // enters the update stage only when it cannot stall: it is not due, or its
+  // bank is another one with room. A later event of the parked row is merged
+  // into the park, so it keeps its order. The parked event goes back once a
+  // dispatch from its bank has freed a slot.
   logic op_valid_q;
   logic op_event_q;
   stage_evt_t op_q;
@@ -282,14 +295,35 @@ module rhm_mitq
   slot_entry_t [CAPACITY-1:0] bank_slot_next;
   logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
 
+  logic start;
+  logic stage0_due;
+  logic park_same_bank;
+  logic park_same_row;
+  logic stage0_passes;
+  logic park_merge;
+  logic [NUM_BANKS-1:0] room_q;
+
   assign op_remove = remove_valid && remove_q.bank == op_q.bank;
   assign op_commit = op_valid_q && !op_stall && !op_lost;
   assign op_hold = op_valid_q && op_lost;
   assign park_load = op_valid_q && op_stall && !op_lost;
   assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
   assign park_enter = park_valid_q && park_room_q && !op_hold && !insert_removal;
-  assign stage1_free = !op_hold && !insert_removal && !park_valid_q && !park_load;
-  assign stage0_free = !stage0_valid_q || stage1_free;
+
+  // Events that may pass the park. The room of a bank lags its flags by two
+  // cycles, so up to three updates can land before this event's own, and
+  // room for a chain still leaves a slot that is not due.
+  assign stage0_due = stage0_q.count >= stage0_q.threshold;
+  assign park_same_bank = stage0_q.bank == park_q.bank;
+  assign park_same_row = park_same_bank && stage0_q.row == park_q.row;
+  assign stage0_passes = stage0_ack_only_q ||
+      (park_same_bank ? !stage0_due && !park_same_row : !stage0_due || room_q[stage0_q.bank]);
+  assign park_merge = stage0_valid_q && park_valid_q && park_same_row && !stage0_ack_only_q &&
+      !park_enter && !start;
+
+  assign stage1_free = !op_hold && !insert_removal && !park_load && !park_enter &&
+      (!park_valid_q || stage0_passes);
+  assign stage0_free = !stage0_valid_q || stage1_free || park_merge;
 
   always_comb begin
     read_any  = 1'b0;
@@ -310,22 +344,22 @@ module rhm_mitq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      src_pointer_q  <= '0;
-      stage0_valid_q <= 1'b0;
-      stage0_q       <= '0;
-      stage0_ack_q   <= '0;
+      src_pointer_q     <= '0;
+      stage0_valid_q    <= 1'b0;
+      stage0_q          <= '0;
+      stage0_ack_q      <= '0;
       stage0_ack_only_q <= 1'b0;
-      op_valid_q     <= 1'b0;
-      op_event_q     <= 1'b0;
-      op_q           <= '0;
-      op_hot_q       <= '0;
+      op_valid_q        <= 1'b0;
+      op_event_q        <= 1'b0;
+      op_q              <= '0;
+      op_hot_q          <= '0;
     end else begin
       if (|grant) begin
         src_pointer_q <= src_t'((32'(intake_src) + 1) % NUM_CNT_SRC);
       end
       if (stage0_free) begin
-        stage0_valid_q <= |grant;
-        stage0_q       <= intake;
+        stage0_valid_q    <= |grant;
+        stage0_q          <= intake;
         stage0_ack_only_q <= picked.ack_only;
       end
       // An acknowledgement acts in its event's first cycle here, and a held
@@ -447,7 +481,6 @@ module rhm_mitq
   logic [NUM_BANKS-1:0] stage1_at;
   logic [NUM_BANKS-1:0] pipe_busy;
   logic [NUM_BANKS-1:0] start_bank;
-  logic start;
   logic start_table;
   jobs_t [NUM_BANKS-1:0] jobs_q;
   logic [NUM_BANKS-1:0] table_jobs_q;
@@ -533,7 +566,7 @@ module rhm_mitq
 
   always_comb begin
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      job_free[slot] = !job_q[slot].valid && !(job_q[slot].open && job_q[slot].epoch == epoch_q);
+      job_free[slot] = !job_q[slot].valid && !job_unacked[slot];
     end
   end
 
@@ -560,20 +593,20 @@ module rhm_mitq
   rhm_mitq_dispatch u_dispatch (
       .clk_i,
       .rst_ni,
-      .summary_i      (summary),
-      .stale_i        (stale),
-      .jobs_i         (jobs_q),
-      .table_summary_i(table_summary),
-      .table_stale_i  (table_stale),
-      .table_busy_i   (table_jobs_q),
-      .refresh_hit_i  (refresh_hit),
-      .n_pro_i        (n_pro_q),
-      .boundary_i     (boundary_q),
-      .failsafe_i     (epoch_i.failsafe),
-      .id_free_any_i  (id_free_any),
-      .id_free_i      (id_free),
+      .summary_i          (summary),
+      .stale_i            (stale),
+      .jobs_i             (jobs_q),
+      .table_summary_i    (table_summary),
+      .table_stale_i      (table_stale),
+      .table_busy_i       (table_jobs_q),
+      .refresh_hit_i      (refresh_hit),
+      .n_pro_i            (n_pro_q),
+      .boundary_i         (boundary_q),
+      .failsafe_i         (epoch_i.failsafe),
+      .id_free_any_i      (id_free_any),
+      .id_free_i          (id_free),
       .table_id_free_any_i(table_id_free_any),
-      .table_id_free_i(table_id_free),
+      .table_id_free_i    (table_id_free),
       .dec_rcc_valid_o,
       .dec_rcc_ready_i,
       .dec_rcc_o,
@@ -590,30 +623,40 @@ module rhm_mitq
       .table_job_valid_o,
       .table_job_ready_i,
       .table_job_o,
-      .dispatch_o     (dispatch),
-      .to_quar_o      (to_quar),
-      .job_o          (job),
-      .remove_valid_o (remove_valid),
-      .remove_o       (remove_q),
-      .remove_issued_i(insert_removal),
-      .remove_issued_o(remove_issued),
-      .remove_done_i  (op_commit && op_remove),
-      .start_o        (start),
-      .start_table_o  (start_table),
-      .start_bank_o   (start_bank)
+      .dispatch_o         (dispatch),
+      .to_quar_o          (to_quar),
+      .job_o              (job),
+      .remove_valid_o     (remove_valid),
+      .remove_o           (remove_q),
+      .remove_issued_i    (insert_removal),
+      .remove_issued_o    (remove_issued),
+      .remove_done_i      (op_commit && op_remove),
+      .start_o            (start),
+      .start_table_o      (start_table),
+      .start_bank_o       (start_bank)
   );
   // Park. The stalled event goes in with its reduction against the removal
   // of its own cycle. A dispatch of the parked row while it waits reduces it
   // in the dispatch's first cycle of removal, as the job table would have.
   // Room in the parked bank is registered, which keeps the full check off the
   // read address. It cannot go stale, because while the park is taken only
-  // removals, boundaries and a parity loss change the bank's flags.
+  // removals, events that are not due, boundaries and a parity loss change
+  // the bank's flags, and none of them makes a slot due.
+  //
+  // A later event of the parked row follows the rules of a slot: of the same
+  // epoch it takes over, and the park empties when the row is no longer due;
+  // of a later epoch it replaces the park only when it is due. The merge waits
+  // out a dispatch, so that the job it brings reduces the event first.
   logic park_valid_d;
   stage_evt_t park_d;
   logic park_dispatched;
+  logic merge_due;
+  logic merge_newer;
 
   assign park_dispatched = start && park_valid_q && remove_q.bank == park_q.bank &&
       remove_q.row == park_q.row && remove_q.epoch == park_q.epoch;
+  assign merge_due = !reduced_drop && reduced.count != '0 && reduced.count >= reduced.threshold;
+  assign merge_newer = reduced.epoch == epoch_q && park_q.epoch != epoch_q;
 
   always_comb begin
     park_valid_d = park_valid_q && !park_enter;
@@ -627,6 +670,14 @@ module rhm_mitq
         park_d.count = park_q.count - remove_q.count;
       end else begin
         park_valid_d = 1'b0;
+      end
+    end else if (park_merge && !reduced_drop) begin
+      if (reduced.epoch == park_q.epoch) begin
+        park_valid_d = merge_due;
+        park_d.count = reduced.count;
+        park_d.floor = (stage0_floor > park_q.floor) ? stage0_floor : park_q.floor;
+      end else if (merge_newer && merge_due) begin
+        park_d = reduced;
       end
     end
   end
@@ -642,6 +693,58 @@ module rhm_mitq
       park_room_q  <= !bank_full[park_d.bank];
     end
   end
+
+  // Room per bank: at least ROOM_SLOTS slots hold no due row. The slots that
+  // are not due are counted in parts of 8, then summed, each step registered.
+  // A bank whose other-lane job is the quarantine's counts as having room on
+  // the port, because that job retires only after its move, whose metadata
+  // requests go to the bank.
+  localparam int unsigned PART_SLOTS = 8;
+  localparam int unsigned PARTS = (CAPACITY + PART_SLOTS - 1) / PART_SLOTS;
+  localparam int unsigned PART_W = $clog2(PART_SLOTS + 1);
+  localparam int unsigned FREE_W = $clog2(CAPACITY + 1);
+
+  logic [NUM_BANKS-1:0][PARTS-1:0][PART_W-1:0] part_free_d;
+  logic [NUM_BANKS-1:0][PARTS-1:0][PART_W-1:0] part_free_q;
+  logic [NUM_BANKS-1:0][FREE_W-1:0] bank_free;
+  logic [NUM_BANKS-1:0] quar_busy;
+  logic [NUM_BANKS-1:0] room_out_q;
+
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      bank_free[bank] = '0;
+      for (int part = 0; part < PARTS; part++) begin
+        part_free_d[bank][part] = '0;
+        for (int slot = part * PART_SLOTS; slot < (part + 1) * PART_SLOTS; slot++) begin
+          if (slot < CAPACITY) begin
+            part_free_d[bank][part] = part_free_d[bank][part] + PART_W'(!slot_due[bank][slot]);
+          end
+        end
+        bank_free[bank] = bank_free[bank] + FREE_W'(part_free_q[bank][part]);
+      end
+      quar_busy[bank] = 1'b0;
+      for (int slot = 0; slot < JOB_SLOTS; slot++) begin
+        quar_busy[bank] = quar_busy[bank] ||
+            (job_q[slot].valid && job_q[slot].quar && job_q[slot].bank == bank_t'(bank));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_free_q <= '0;
+      room_q      <= '0;
+      room_out_q  <= '0;
+    end else begin
+      part_free_q <= part_free_d;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        room_q[bank]     <= 32'(bank_free[bank]) >= ROOM_SLOTS;
+        room_out_q[bank] <= 32'(bank_free[bank]) >= ROOM_SLOTS || quar_busy[bank];
+      end
+    end
+  end
+
+  assign room_o = room_out_q;
 
   // Jobs in flight and retirement. Retirements are registered on arrival and
   // applied one cycle later, which keeps a job pending for that cycle. A
@@ -723,7 +826,8 @@ module rhm_mitq
             row: job.row,
             count: job.count,
             epoch: job.epoch,
-            table_row: job.table_row
+            table_row: job.table_row,
+            quar: to_quar
         };
       end
     end
@@ -731,11 +835,11 @@ module rhm_mitq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_q  <= '0;
+      job_q <= '0;
       jobs_q <= '0;
       table_jobs_q <= '0;
     end else begin
-      job_q  <= job_d;
+      job_q <= job_d;
       jobs_q <= jobs_d;
       table_jobs_q <= table_jobs_d;
     end
@@ -821,8 +925,7 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, done_known)
   `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, job_free[job.id])
   `RHM_ASSERT_IMPLY(reduce_one_job, stage0_valid_q, $onehot0(job_hit))
-  `RHM_ASSERT_IMPLY(ack_only_no_count, stage0_valid_q && stage0_ack_only_q,
-                    stage0_q.count == '0)
+  `RHM_ASSERT_IMPLY(ack_only_no_count, stage0_valid_q && stage0_ack_only_q, stage0_q.count == '0)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
   `RHM_ASSERT_IMPLY(op_hot_idle, !op_valid_q, op_hot_q == '0)
   `RHM_ASSERT_INIT(capacity_covers_queue, CAPACITY >= QUEUE_ENTRIES)
@@ -842,10 +945,42 @@ module rhm_mitq
                     park_q.epoch != epoch_i.epoch)
 
   // Only due events are parked, one at a time, and a parked event leaves in
-  // no cycle that brings a new removal, whose reduction it would miss
+  // no cycle that brings a new removal, whose reduction it would miss. An
+  // event that passed the park never stalls, so the park is never needed
+  // twice.
   `RHM_ASSERT_IMPLY(park_holds_due, park_valid_q, park_q.floor != '0)
   `RHM_ASSERT_IMPLY(park_one, park_load, !park_valid_q)
   `RHM_ASSERT_IMPLY(park_leaves_without_start, park_enter, !start)
+  `RHM_ASSERT_INIT(room_covers_lag, ROOM_SLOTS >= 4)
+
+  // The park is left within PARK_EXIT_CYCLES of a dispatch from its bank: the
+  // removal lands within three cycles, the room is registered one cycle
+  // later, and a removal of another bank can delay the entry by one cycle
+`ifndef RHM_NO_ASSERT
+  localparam int unsigned PARK_EXIT_CYCLES = 8;
+
+  logic park_armed_q;
+  logic [3:0] park_exit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_armed_q <= 1'b0;
+      park_exit_q  <= '0;
+    end else if (!park_valid_q || park_enter) begin
+      park_armed_q <= 1'b0;
+      park_exit_q  <= '0;
+    end else begin
+      if (start && start_bank[park_q.bank]) begin
+        park_armed_q <= 1'b1;
+      end
+      if (park_armed_q && park_exit_q != '1) begin
+        park_exit_q <= park_exit_q + 1'b1;
+      end
+    end
+  end
+
+  `RHM_ASSERT(park_exits, 32'(park_exit_q) <= PARK_EXIT_CYCLES)
+`endif
 
   // A removal is applied within three cycles, whatever an event waits for, so
   // that no stalled bank stops dispatch in the others

@@ -13,6 +13,9 @@ package rhm_mitq_pkg;
   localparam int unsigned META_SEEDS = META_CREDITS;
   localparam int unsigned CAPACITY = (SEED_MAX + META_SEEDS) * CHAIN_ROWS + JOBS_PER_BANK;
   localparam int unsigned OVERFLOW_ENTRIES = CAPACITY - QUEUE_ENTRIES;
+  // A bank takes a new metadata seed only while this many of its slots hold
+  // no due row
+  localparam int unsigned ROOM_SLOTS = CHAIN_ROWS;
 
   // Bound on the table lane, derived in the mitigation specification. The
   // scheduler is assumed to show the ACT of an injection on the observed

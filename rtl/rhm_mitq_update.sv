@@ -302,6 +302,11 @@ module rhm_mitq_update
 
   `RHM_ASSERT(no_duplicate_row, duplicate == '0)
   `RHM_ASSERT(overflow_never_full, !evt_stall_o)
+
+  // A due event that is not stalled is written, unless its row has a slot of
+  // the current epoch and the event is older
+  `RHM_ASSERT_IMPLY(due_event_placed, evt_valid_i && !stale_drop && !evt_stall_o && due,
+                    write || (match_any && !match_same_epoch && match_current))
   `RHM_ASSERT_ONEHOT0(one_match, match)
   `RHM_ASSERT_ONEHOT0(one_removal, remove_at)
   `RHM_ASSERT_ONEHOT0(one_lowest, lowest)

@@ -172,6 +172,7 @@ module rhm_top
   logic due_query_valid;
   row_addr_t due_query;
   logic due_hit;
+  logic [NUM_BANKS-1:0] queue_room;
 
   // Jobs
   logic vref_job_valid;
@@ -296,6 +297,7 @@ module rhm_top
     .due_query_valid_o (due_query_valid),
     .due_query_o       (due_query),
     .due_hit_i         (due_hit),
+    .room_i            (queue_room),
     .err_o             (err_meta),
     .stat_o            (stat_meta)
   );
@@ -334,6 +336,7 @@ module rhm_top
     .fifo_hold_i      (fifo_hold),
     .prac_hold_i      (prac_hold),
     .act_allow_o      (mitq_act_allow),
+    .room_o           (queue_room),
     .due_query_valid_i(due_query_valid),
     .due_query_i      (due_query),
     .due_hit_o        (due_hit),

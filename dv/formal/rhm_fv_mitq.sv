@@ -151,6 +151,7 @@ module rhm_fv_mitq
   mit_job_t table_job;
   logic [NUM_BANKS-1:0] act_allow;
   logic due_hit;
+  logic [NUM_BANKS-1:0] room;
   logic log_valid;
   log_evt_t log_evt;
   loss_vec_t loss;
@@ -190,6 +191,7 @@ module rhm_fv_mitq
       .fifo_hold_i      (fifo_hold_i),
       .prac_hold_i      (prac_hold_i),
       .act_allow_o      (act_allow),
+      .room_o           (room),
       .due_query_valid_i(due_query_valid_i),
       .due_query_i      (due_query_i),
       .due_hit_o        (due_hit),

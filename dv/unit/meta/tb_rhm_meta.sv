@@ -72,6 +72,7 @@ module tb_rhm_meta;
   logic due_query_valid;
   row_addr_t due_query;
   logic due_hit;
+  logic [NUM_BANKS-1:0] room;
   err_vec_t err;
   stat_vec_t stat;
 
@@ -98,6 +99,7 @@ module tb_rhm_meta;
       .due_query_valid_o(due_query_valid),
       .due_query_o      (due_query),
       .due_hit_i        (due_hit),
+      .room_i           (room),
       .err_o            (err),
       .stat_o           (stat)
   );
@@ -945,6 +947,53 @@ module tb_rhm_meta;
     wait_quiet(4000);
   endtask
 
+  // Directed: a bank without room in the queue holds the row-opening requests
+  // of every client but the cache, and only those to that bank
+  task automatic room_hold();
+    meta_creq_t  req;
+    int unsigned held_serial;
+    int unsigned cache_serial;
+    int unsigned other_serial;
+    gen_enable = 1'b0;
+    p_due = 0;
+    random_fifo = 1'b0;
+    fifo_meta = '0;
+    wait_quiet(4000);
+    room = '1;
+    room[0] = 1'b0;
+    repeat (4) @(negedge clk);
+
+    req = make_req(CLIENT_COPY, 1'b1);
+    req.addr.rank = '0;
+    req.addr.bg = '0;
+    req.addr.ba = '0;
+    req.addr.row = 2;
+    held_serial = next_serial;
+    enqueue(CLIENT_COPY, req);
+    req = make_req(CLIENT_RCC, 1'b1);
+    req.addr.rank = '0;
+    req.addr.bg = '0;
+    req.addr.ba = '0;
+    cache_serial = next_serial;
+    enqueue(CLIENT_RCC, req);
+    req = make_req(CLIENT_WALK, 1'b1);
+    req.addr.rank = '0;
+    req.addr.bg = '0;
+    req.addr.ba = 1'b1;
+    other_serial = next_serial;
+    enqueue(CLIENT_WALK, req);
+
+    repeat (300) @(negedge clk);
+    if (!recs.exists(held_serial) || recs[held_serial].state != REC_SENT) begin
+      fail("row-opening request to a bank without room left");
+    end
+    if (recs.exists(cache_serial)) fail("request of the cache waited for room");
+    if (recs.exists(other_serial)) fail("request to another bank waited for room");
+    room[0] = 1'b1;
+    wait_quiet(4000);
+    if (recs.exists(held_serial)) fail("request held for room did not leave once room came back");
+  endtask
+
   // Directed: fixed tracker FIFO level, long latency, one rank
   task automatic credits(int unsigned level);
     meta_creq_t req;
@@ -1027,6 +1076,7 @@ module tb_rhm_meta;
     meta_rsp = '0;
     meta_idle = 1'b0;
     due_hit = 1'b0;
+    room = '1;
     fifo_meta = '0;
     cfg = '0;
     cfg.enable = 1'b1;
@@ -1077,6 +1127,9 @@ module tb_rhm_meta;
         end
         run_random(2000);
         reset_tag_reuse();
+      end
+      "room": begin
+        room_hold();
       end
       "directed": begin
         due_hold();

@@ -61,6 +61,7 @@ module tb_rhm_mitq;
   loss_vec_t loss;
   err_vec_t err;
   stat_vec_t stat;
+  logic [NUM_BANKS-1:0] room;
 
   always #5 clk = ~clk;
 
@@ -97,6 +98,7 @@ module tb_rhm_mitq;
       .fifo_hold_i      (fifo_hold),
       .prac_hold_i      (prac_hold),
       .act_allow_o      (act_allow),
+      .room_o           (room),
       .due_query_valid_i(due_query_valid),
       .due_query_i      (due_query),
       .due_hit_o        (due_hit),
@@ -446,6 +448,10 @@ module tb_rhm_mitq;
   int hold_pct;
   int ref_interval;
   int inj_pct;
+  // No injection is issued while an ACT holds the last credit, until the
+  // queue takes that ACT's count event (marked with CREDIT_KEY)
+  bit credit_wait;
+  localparam int CREDIT_KEY = -2;
   int focus_pct;
   int focus_banks;
 
@@ -464,7 +470,7 @@ module tb_rhm_mitq;
     for (int i = 0; i < inj_q.size(); i++) begin
       int bank = inj_q[i].key / ROWS_PER_BANK;
       bank_addr_t addr = bank_addr_t'(bank);
-      if (rank_free(addr.rank) && $urandom_range(99, 0) < inj_pct) begin
+      if (rank_free(addr.rank) && !credit_wait && $urandom_range(99, 0) < inj_pct) begin
         inj_model_t item = inj_q[i];
         inj_q.delete(i);
         obs_valid <= 1'b1;
@@ -543,6 +549,7 @@ module tb_rhm_mitq;
       if (accepted[src]) begin
         queued_evt_t item = src_q[src].pop_front();
         if (item.act_key >= 0) unres[item.act_key/ROWS_PER_BANK]--;
+        if (item.act_key == CREDIT_KEY) credit_wait = 0;
       end
     end
 
@@ -1239,6 +1246,62 @@ module tb_rhm_mitq;
     $asserton(0, dut.u_update.overflow_never_full);
   endtask
 
+  // Bank 0 full with its job in flight, and the job's next injection waits for
+  // a credit that the ACT of a count event of bank 1 holds. That event is
+  // queued behind the one that finds bank 0 full, so the queue must take it
+  // while the park is taken, or the job never retires and the bank never
+  // drains.
+  task automatic case_park_credit();
+    int rows = int'(rhm_mitq_pkg::CAPACITY) + 2;
+    int seen[int];
+    bit parked = 0;
+    int parked_row;
+    int merged_count;
+    tracker_auto = 1;
+    dec_ready_pct = 100;
+    vref_ready_pct = 100;
+    $assertoff(0, dut.u_update.overflow_never_full);
+    credit_wait = 1;
+    for (int row = 0; row < rows; row++) send_count(0, 100 + 10 * row, t_h + 1 + row % 3);
+    // The events right behind the parked one are already in the intake
+    // registers, so the credit's event comes a few events later
+    for (int row = 0; row < 4; row++) send_count(2, 40 + row, 1);
+    while ((src_busy() || dispatched == 0) && cycle < 4000) begin
+      settle(1);
+      parked |= dut.park_valid_q;
+    end
+    settle(50);
+    parked |= dut.park_valid_q;
+    if (!parked || !dut.park_valid_q) fail("no event was parked");
+
+    // A later count of the parked row merges into the park, then the event
+    // that frees the credit follows
+    parked_row = int'(dut.park_q.row);
+    merged_count = count_of(key_of(0, parked_row)) + 5;
+    send_count(0, parked_row, merged_count);
+    push_event(key_of(1, 60), 1, CREDIT_KEY);
+    while (credit_wait && cycle < 20000) settle(1);
+    if (credit_wait) fail("the event behind the park was not taken");
+    drain(20000);
+    foreach (dispatch_list[i]) begin
+      int key = int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row);
+      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+    end
+    for (int row = 0; row < rows; row++) begin
+      if (!seen.exists(100 + 10 * row) || seen[100+10*row] != 1) begin
+        fail($sformatf("row %0d of the full bank not dispatched exactly once", 100 + 10 * row));
+      end
+    end
+    foreach (dispatch_list[i]) begin
+      if (dispatch_list[i].bank == 0 && int'(dispatch_list[i].row) == parked_row &&
+          int'(dispatch_list[i].count) != merged_count) begin
+        fail($sformatf("parked row %0d dispatched with count %0d, its last count was %0d",
+                       parked_row, dispatch_list[i].count, merged_count));
+      end
+    end
+    $asserton(0, dut.u_update.overflow_never_full);
+  endtask
+
   // Due table rows in more banks than there are table ids, with every table
   // job held in flight. A due row of the other lane must still be dispatched
   // at once, because the table lane has no id to offer.
@@ -1516,6 +1579,7 @@ module tb_rhm_mitq;
       "bound_edge": case_bound_edge();
       "parity": case_parity();
       "park": case_park();
+      "park_credit": case_park_credit();
       "table_hold": case_table_hold();
       "quar": case_quar();
       "reset": case_reset();

@@ -191,6 +191,7 @@ module tb_rhm_quar;
       .due_query_valid_o(due_query_valid),
       .due_query_o      (due_query),
       .due_hit_i        (due_hit),
+      .room_i           ('1),
       .err_o            (meta_err),
       .stat_o           (meta_stat)
   );
