@@ -307,8 +307,7 @@ written.
        21 slots.
      - major
      - The overflow keeps room for the chains of ``META_CREDITS`` metadata
-       seeds (41 slots per bank). Nothing enforces that limit, which the
-       mitigation document lists.
+       seeds (41 slots per bank), and DR-17 enforces it.
      - ``top_q_ptr_errors``, ``mitq_chain_r2``
    * - R3-6
      - ``SWZ_PERM`` is not checked as a permutation, so a repeated index sends
@@ -352,6 +351,21 @@ Decrements and metadata grants
        tracker drops its decrement.
      - ``mitq_dec_late``, ``mitq_bound``, ``mitq_bound_slow``, ``gct_table``,
        ``rcc_dec_race``, ``rhm_fv_mitq``
+   * - DR-17
+     - Metadata ACTs are not held by act_allow, and nothing bounds the
+       metadata seeds of a bank. More live chains than ``META_SEEDS`` fill
+       the bank, its next due event waits in the park, and while the park
+       stopped the intake, a job of the full bank whose injection credit
+       was held by an ACT behind the park never retired: act_allow stayed
+       low and the parked row was never mitigated.
+     - major
+     - A row-opening request of the walk, the copy engine or the table
+       initializer waits while its bank lacks room for one more chain, from
+       a registered per-bank room of the queue. The cache is exempt, because
+       every injection credit waits on it. Events that cannot stall pass the
+       park, and later events of the parked row merge into it, so a full
+       bank no longer stops the intake.
+     - ``meta_room``, ``mitq_park_credit``, ``mitq_park``
    * - DR-18
      - A metadata request granted to a table row before the row becomes due
        reaches the device after it, and its ACT is not in the slack bound.

@@ -90,6 +90,9 @@ Ports
    * - ``due_hit_i``
      - in
      - answer to the query of the previous cycle
+   * - ``room_i[b]``
+     - in
+     - bank b's queue has room for one more chain
    * - ``err_o``, ``stat_o``
      - out
      - one-cycle report pulses, one cycle after the event
@@ -140,6 +143,8 @@ A checked head is granted when all of the following hold:
   granted and not yet answered plus ``fifo_meta_i[rank]`` are below
   ``META_CREDITS``;
 - no other client holds a burst on its bank;
+- for a row-opening request of any client but the row-count cache, its bank
+  has room in the mitigation queue (``room_i``);
 - a tag is free, the start-up period after reset is over, and the output
   register can take it.
 
@@ -174,6 +179,29 @@ taking the tracker's operations for a while. The row's job refreshes its
 neighbors on the table lane meanwhile, whatever the cache holds, and once it
 retires the write goes ahead. In ``top_dr08_rcc`` (``make test``) no tracker
 operation waited longer than 482 cycles for the cache.
+
+Room in the mitigation queue
+----------------------------
+
+A metadata ACT is not held by act_allow, and in fail-safe mode the first one
+to a group not seen since makes its row due and can start a chain of victim
+refreshes in the queue. ``room_i[b]`` is high while bank b's queue could
+still hold one more such chain (the mitigation document, Room for metadata
+seeds), and a row-opening request to a bank whose bit is low waits. The bit
+is registered in rhm_mitq and decoded by the head's bank here, so it needs no
+late veto. ``BURST_NEXT`` and ``BURST_LAST`` open no row and never wait for
+room, so a burst that has started always finishes and unlocks its bank.
+
+The requests of the row-count cache never wait for room. A bank regains room
+only by dispatching its due rows, and a job of the other lane retires on
+injection credits that the tracker frees as the cache takes its operations,
+so a held cache request could stop the very dispatch that would release it.
+The pointer walk, the copy engine and the table initializer are on no such
+path. The one exception is the quarantine's own mitigation job, whose move
+reads and writes the bank, and rhm_mitq reports room for a bank while that
+job is in flight. The cache opens only RCT rows, and each of them is a seed
+at most once per drop of the seen state, because its requests wait for the
+row's job through the due query.
 
 Row bursts
 ----------
@@ -342,3 +370,8 @@ every report pulse.
    * - ``meta_directed``
      - a long-due row that holds only its own client, two clients on one
        line, the credit limit at every FIFO level
+   * - ``meta_room``
+     - a bank without room holds a row-opening request of the copy engine
+       for 300 cycles, while the cache's request to that bank and a walk
+       request to another bank leave, and the held request leaves once the
+       room comes back

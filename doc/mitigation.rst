@@ -65,18 +65,50 @@ other. The rules, applied in order, are:
 
 A dropped row comes back with its next count event, as in QPRAC (HPCA 2025),
 Section 4. Ties for the lowest slot go to the lower slot index. A due event
-for a bank in which every slot is due cannot be placed, even when it would
-only update its own slot. This is asserted never to happen
+is never dropped: it is written, or its row has a slot of the current epoch
+and the event is older (``due_event_placed``).
+
+A due event for a bank in which every slot is due cannot be placed, even when
+it would only update its own slot. This is asserted never to happen
 (``overflow_never_full``), and the sizing below shows why. Should it happen,
 the event is set aside in a register of its own, the park, with its count
-reduced against the removal of that cycle. The update stage then goes on
-applying removals, so dispatch goes on in every bank and no bank's summary
-stays stale, and the intake waits while the park is taken, which keeps the
-events in order. A dispatch of the parked row reduces the parked count, as
-the job table would. The parked event goes back to the update stage, after
-any pending removal and ahead of the first register, once its bank has a slot
-that is not due. A removal is applied within three cycles of its dispatch,
-which is asserted (``removal_applied``).
+reduced against the removal of that cycle. The update stage goes on applying
+removals, so dispatch goes on in every bank and no bank's summary stays
+stale, and the intake goes on as well. While the park is taken, an event
+leaves the first register for the update stage only when it cannot stall:
+
+* an event that is not due, of any bank except the parked row,
+* a due event of another bank that has room (below),
+* an acknowledgement alone, which never reaches the update stage.
+
+A later event of the parked row is merged into the park by the rules of a
+slot: of the same epoch it takes over, and the park empties when the row is no
+longer due, and of a later epoch it replaces the parked event only when it is
+due. A due event of another row of the parked bank waits in the first
+register, and the intake with it. A dispatch of the parked row reduces the
+parked count, as the job table would. The parked event goes back to the update
+stage, after any pending removal and ahead of the first register, once its
+bank has a slot that is not due. A removal is applied within three cycles of
+its dispatch (``removal_applied``), and the park is left within 8 cycles of
+the next dispatch from its bank (``park_exits``): three for the removal, two
+for the flags and the registered room of the parked bank, and the rest for
+removals of other banks, which take the update stage first but come at most
+every other cycle.
+
+The intake must not wait for the park, because the dispatch that frees the
+slot waits for the bank's job in flight, and that job's next injection may
+wait for a credit held by an ACT still in the tracker. The tracker resolves
+that ACT only once the queue has taken the count events ahead of it, and
+those are behind the parked one. ``mitq_park_credit`` builds this case.
+
+A bank has room while at least ``ROOM_SLOTS`` (``2 * BLAST_MAX + 1``, 5) of
+its slots hold no due row. The count is taken from the slot flags in two
+registered steps, over parts of 8 slots and then their sum, so it lags the
+flags by two cycles. Up to three updates can land between the flags it was
+taken from and the update of an event that passes the park, and each makes
+at most one slot due, so a bank with room still has a slot that is not due
+then. ``rhm_meta`` uses the same room to hold metadata seeds (see Overflow
+size).
 
 The banks see an epoch boundary (the cycle in which ``epoch_i.boundary`` is
 high) one cycle late, together with the new epoch number. In that cycle every
@@ -408,7 +440,8 @@ each first metadata ACT to a row of a group not seen since is a seed too, for
 example the copy writes of the rows that the quarantine's drain returns home
 one after another. We keep room for ``META_SEEDS`` (``META_CREDITS``, 4)
 live chains of metadata seeds per bank, as many as the metadata credits let
-into the tracker at once. A chain is live while it
+into the tracker at once, and ``rhm_meta`` holds the seeds that would go past
+it (see Room for metadata seeds). A chain is live while it
 has a due row, a job, a due event in the registers, or an unresolved ACT, and
 the cut at quiet cycles only drops seeds that have no unresolved ACT left,
 which have either ended their chain or never started one. The capacity is therefore
@@ -433,13 +466,53 @@ row-count cache loss. A later loss of another kind, and a late tracker scrub
 in fail-safe mode, only extend the mode (see the tracker specification,
 Fail-safe state). Repeated tracker losses, for example a late scrub at every
 boundary of a short epoch, thus add no chain. A late cache scrub is the one
-loss that starts the chains over, at its boundary, and the sizing does not
-cover a run of them (see Limitations).
+loss that starts the chains over, at its boundary. It needs an epoch shorter
+than the documented minimum, and the sizing does not cover a run of them
+(see Limitations).
 
 Dispatch never waits for room in the queue, so the chain always drains: every
 job retires once its refresh ACTs are seen, and injections run on their own
-credits. Note that more than ``META_SEEDS`` live metadata seeds in one bank
-would fill it, park its due event and fail ``overflow_never_full``.
+credits, which the tracker frees as the queue takes its count events. The
+park lets those events pass a full bank (see Queue), except in the case
+under Limitations.
+
+Room for metadata seeds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rhm_meta`` grants a row-opening request of the pointer walk, the copy
+engine or the table initializer only while the bank of its row has room,
+which ``room_o`` exports per bank from a register. A bank has room while
+``ROOM_SLOTS`` (5) of its slots hold no due row, that is, while it could still
+take one more chain. So a metadata seed of these clients never enters a bank
+that could not hold its chain, and the seeds of a bank that lacks room wait
+until its dispatches have freed slots. ``room_o`` is also high for a bank
+whose job of the other lane is the quarantine's, because that job retires
+only after its move, and the move's reads and writes go to the bank.
+
+The hold must not stop the dispatch that frees the room. A bank's due rows
+are dispatched when the job of their lane has retired and an id is free:
+
+* A table job retires on table credits, which only ACTs in the table queue
+  hold, and its decrement goes to the exact counters (see Bound on a due
+  table row). Neither waits for a metadata request.
+* A job of the other lane retires on injection credits, which the tracker
+  frees as the row-count cache takes its operations, and its id is freed by
+  the acknowledgement of its decrement, which also comes through the cache.
+  The cache's requests are therefore never held for room. The walk, the copy
+  engine and the table initializer are not on this path, except for the
+  quarantine's own job, whose bank counts as having room.
+
+The cache opens only RCT rows. Its requests to a due RCT row wait for the
+row's job through the due query, and after that job the row's group is seen
+until the seen state is dropped again, so each RCT row is a seed of the cache
+at most once per drop of the seen state.
+
+For example, after a loss the copy engine returns quarantined rows home while
+bank 3 runs a fail-safe chain with 37 due rows. The next copy write to a home
+row of bank 3 waits, and the chain's dispatches go on. Once a dispatch has
+left 5 slots without a due row, the write is granted. ``meta_room`` checks
+the hold at the unit, and the assertion ``OpenOnlyWithRoom`` in ``rhm_meta``
+checks every grant.
 
 Latency budgets
 ---------------
@@ -593,6 +666,9 @@ Ports
      - hold demand on a rank or a bank
    * - ``act_allow_o``
      - registered, one bit per bank
+   * - ``room_o``
+     - registered, one bit per bank: at least ``ROOM_SLOTS`` slots hold no
+       due row, or the bank's job of the other lane is the quarantine's
    * - ``due_query_*``, ``due_hit_o``
      - due query, answered in the next cycle
    * - ``log_*``, ``stat_o``
@@ -715,17 +791,17 @@ Limitations
   example the cache's write-backs to four lines of one RCT row, so X can
   take up to 4 ACTs past the slack. Counting them in the slack bound would
   raise ``SLACK_MIN`` to at least 11 in every build, above the default slack.
-  The overflow keeps room for ``META_SEEDS`` live chains of metadata seeds
-  per bank, which nothing enforces either.
 * A late cache scrub in fail-safe mode drops the seen state at its boundary,
-  and the chains then start over from every due row and job in flight. A run
-  of such losses, or more live metadata seeds than ``META_SEEDS``, can fill a
-  bank. Its due event then waits in the park, and the intake with it, until a
-  dispatch from that bank frees a slot. That dispatch needs the bank's job in
-  flight to retire, and an injection of that job whose credit is held by an
-  ACT whose event waits behind the park cannot be issued, so the bank can
-  stay full. The park keeps removals and dispatch going in the other banks,
-  not the intake.
+  and the chains then start over from every due row and job in flight. This
+  needs epochs shorter than the documented minimum. A run of such losses can
+  fill a bank, because the chains grow with every drop while the bank
+  dispatches one job at a time, and no number of slots holds them. The first
+  due event that finds the bank full waits in the park, and events of other
+  banks, events that are not due and later events of the parked row go on,
+  but a due event of another row of that bank waits in the first register,
+  even one that only updates its own slot, and the intake with it. If the
+  bank's job in flight then needs a credit held by an ACT whose event is
+  behind that event, the bank stays full.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
@@ -786,6 +862,11 @@ cycle, and that each retirement is covered by seen refresh ACTs.
        event that finds the bank full waits in the park (with
        ``overflow_never_full`` switched off), a row of the other rank follows,
        and everything drains with one dispatch per row
+   * - ``mitq_park_credit``
+     - bank 0 full with its job in flight, whose injections wait for a credit
+       that the ACT of a bank 1 event holds, queued behind the parked event:
+       the queue takes that event, the job retires, and every row of bank 0
+       is dispatched once
    * - ``mitq_table_hold``
      - every table id held by a job in flight while more banks have due table
        rows; a due row of the other lane is still dispatched within 100
