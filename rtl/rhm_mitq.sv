@@ -954,8 +954,9 @@ module rhm_mitq
   `RHM_ASSERT_INIT(room_covers_lag, ROOM_SLOTS >= 4)
 
   // The park is left within PARK_EXIT_CYCLES of a dispatch from its bank: the
-  // removal lands within three cycles, the room is registered one cycle
-  // later, and a removal of another bank can delay the entry by one cycle
+  // removal lands within three cycles, the flags and the registered room take
+  // two more, and removals of other banks, at most every other cycle, take
+  // the update stage first
 `ifndef RHM_NO_ASSERT
   localparam int unsigned PARK_EXIT_CYCLES = 8;
 
