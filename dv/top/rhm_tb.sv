@@ -278,6 +278,7 @@ module rhm_tb
   `include "rhm_tb_cov_tests.svh"
   `include "rhm_tb_defect_tests.svh"
   `include "rhm_tb_config_tests.svh"
+  `include "rhm_tb_storm_tests.svh"
 
   // Test selection. Each test file has a dispatch task that runs the sequence
   // of a name it knows and sets found, so a new file of tests adds its
@@ -295,6 +296,7 @@ module rhm_tb
     if (!found) run_loss_tests(TEST, found);
     if (!found) run_defect_tests(TEST, found);
     if (!found) run_config_tests(TEST, found);
+    if (!found) run_storm_tests(TEST, found);
     if (!found) $fatal(1, "%s: no test file has a test of this name", TEST);
   endtask
 
