@@ -1,16 +1,24 @@
 // Test sequences of repeated losses: table-row seeds in one bank, and rounds of every loss
 
-// Peaks of the valid slots of each bank and of the rows due at once in the model
+// Peaks of the valid slots of each bank and of the rows due at once in the
+// model, and the model's boundaries up to the last loss report
 int unsigned slot_peak[NUM_BANKS];
 int unsigned model_due_peak[NUM_BANKS];
+longint unsigned boundaries_at_loss = 0;
 
 task automatic watch_peaks();
+  longint unsigned reports;
+  reports = 0;
   foreach (slot_peak[b]) begin
     slot_peak[b] = 0;
     model_due_peak[b] = 0;
   end
   forever begin
     @(posedge clk);
+    if (u_fault.loss_cycles != reports) begin
+      reports = u_fault.loss_cycles;
+      boundaries_at_loss = u_device.boundaries;
+    end
     if (!rst_n) continue;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       int unsigned slots;
@@ -36,10 +44,12 @@ endfunction
 // again, with the traffic stopped. From then on no row takes the careful
 // case, so a bank only has its due rows, at most CAPACITY, and its jobs in
 // flight to clear. Each due row waits for one retirement of its lane, and a
-// lane with work retires a job within TABLE_PROGRESS_CYCLES. We take that
-// step, which the mitigation specification derives for the table lane, for
-// the other lane too: its jobs run on twice the credits, and the metadata
-// time-out bounds a refresh ACT's wait at the row-count cache well below it.
+// lane with work retires a job within TABLE_PROGRESS_CYCLES. The mitigation
+// specification derives that step for the table lane, and we take it for
+// the other lane too: it has twice the job ids and, per rank, twice the
+// credits, so as many rounds of injections, and a refresh ACT of that lane can
+// also wait at the row-count cache for a metadata response, which the
+// testbench's front end gives within knobs.meta_lat_max (60) cycles.
 function automatic longint unsigned drain_cycles();
   return longint'(rhm_mitq_pkg::CAPACITY) * rhm_mitq_pkg::TABLE_PROGRESS_CYCLES;
 endfunction
@@ -48,7 +58,7 @@ endfunction
 // then the work must drain by the deadline: every bank allowed, every host
 // request out, nothing left at the scheduler or the front end, no row due in
 // the model
-task automatic expect_drained(input longint unsigned boundaries_at_loss);
+task automatic expect_drained();
   longint unsigned failsafe_end;
   longint unsigned deadline;
   bit settled;
@@ -225,7 +235,6 @@ endtask
 task automatic test_seed_room();
   int unsigned bank;
   int unsigned hammered[$];
-  longint unsigned boundaries_at_loss;
   bank = 5;
   knobs.t_rh = 200;
   knobs.t_g = 16;
@@ -285,7 +294,6 @@ task automatic test_seed_room();
   wait_cycles(1_000);
   wait_boundaries(1, 2_000);
   set_epoch_length(16, 800, 1'b1);
-  boundaries_at_loss = u_device.boundaries;
   $display("%s: epochs of 16 REFs from cycle %0d, %0d loss reports, %0d of the cache", TEST, cycle,
            u_fault.loss_cycles, u_fault.losses[LOSS_RCC]);
 
@@ -303,7 +311,7 @@ task automatic test_seed_room();
     fail($sformatf("scenario not reached: %0d metadata ACTs to table rows of bank %0d in fail-safe mode, its RCT row dispatched fewer than twice",
                    seed_room_acts, bank));
   end
-  expect_drained(boundaries_at_loss);
+  expect_drained();
   loss_watch_check(LOSS_GCT, 1 << ERR_FAILSAFE_BIT);
 endtask
 
@@ -317,7 +325,6 @@ endtask
 task automatic test_loss_storm();
   int unsigned parity_flips;
   int unsigned ptr_losses;
-  longint unsigned boundaries_at_loss;
   loss_vec_t causes;
   knobs.t_rh = 200;
   knobs.t_g = 16;
@@ -375,13 +382,12 @@ task automatic test_loss_storm();
     wait_cycles(4_000);
     wait_boundaries(1, 2_000);
     set_epoch_length(16, 800, 1'b1);
-    boundaries_at_loss = u_device.boundaries;
     $display("%s: round %0d: epochs of 16 REFs from cycle %0d, %0d loss reports so far", TEST,
              round, cycle, u_fault.loss_cycles);
     if (round < 2) wait_failsafe_end();
   end
 
-  expect_drained(boundaries_at_loss);
+  expect_drained();
   $display("%s: losses: tracker %0d, cache %0d, queue %0d (%0d slot words flipped), pointer %0d of %0d reads",
            TEST, u_fault.losses[LOSS_GCT], u_fault.losses[LOSS_RCC], u_fault.losses[LOSS_MITQ],
            parity_flips, u_fault.losses[LOSS_PTR], ptr_losses);
