@@ -224,14 +224,16 @@ endtask
 // of the hot groups of bank 5 keeps its count on an RCT line of that bank's
 // RCT row, a table row. The hot rows are drawn from 3,072 rows, far more than
 // the cache holds, so its misses and write-backs open the RCT row with
-// metadata ACTs all the time, and the refreshes of the bank's chains, whose
-// victims lie in those groups, miss too. A few epochs that the tracker's
-// scrub overruns start fail-safe mode, and two bursts of shorter epochs that
-// the cache's scrub overruns drop the seen state while the first chains
-// run, so the RCT row seeds again. Ordinary rows of the bank are hammered
-// meanwhile. The chains then run for two epochs of 12,800 cycles. No row
-// may flip, every due row must be mitigated, and every bank must be allowed
-// again within the drain bound of the fail-safe end.
+// metadata ACTs. A few epochs that the tracker's scrub overruns start
+// fail-safe mode, and two bursts of shorter epochs that the cache's scrub
+// overruns drop the seen state while the first chains run, so the RCT row
+// seeds again. Ordinary rows of the bank are hammered meanwhile. Note that a
+// chain holds its bank's demand in fail-safe mode, so only a few of the
+// metadata ACTs fall there. The chains run for two epochs of 12,800 cycles
+// after the last loss. The RCT row must be dispatched at least twice in
+// fail-safe mode, no row may flip, every due row must be mitigated, and
+// every bank must be allowed again within the drain bound of the fail-safe
+// end.
 task automatic test_seed_room();
   int unsigned bank;
   int unsigned hammered[$];
@@ -307,7 +309,8 @@ task automatic test_seed_room();
   $display("%s: %0d metadata ACTs to %0d table rows of bank %0d in fail-safe mode, %0d of its table rows dispatched, the RCT row %0d times",
            TEST, seed_room_acts, seed_room_rows.size(), bank, seed_room_jobs.size(),
            seed_room_jobs.exists(table_base) ? seed_room_jobs[table_base] : 0);
-  if (seed_room_acts < 4 || !seed_room_jobs.exists(table_base) || seed_room_jobs[table_base] < 2) begin
+  if (seed_room_acts < 4 || !seed_room_jobs.exists(table_base) ||
+      seed_room_jobs[table_base] < 2) begin
     fail($sformatf("scenario not reached: %0d metadata ACTs to table rows of bank %0d in fail-safe mode, its RCT row dispatched fewer than twice",
                    seed_room_acts, bank));
   end
