@@ -97,17 +97,38 @@ endtask
 // boundaries 8 cycles apart, shorter than the scrub of the row-count cache
 // and of the tracker, so both report a loss at each boundary. The cache's
 // assertions are off meanwhile, because one of them checks its scrub.
+// A boundary needs a REF of every bank, so the burst starts once no rank is
+// inside a REF of normal tRFC. A REF still owed when the burst ends is
+// dropped. Otherwise a rank would work off up to 20 of them tRFC apart, with
+// no ACT for about 6,000 cycles, which is far more than DDR5 lets a
+// scheduler postpone and far longer than an injection may wait.
 task automatic cache_scrub_overrun();
   timing_t saved;
+  longint unsigned busy_end;
+  int unsigned owed[NUM_RANKS];
+  int unsigned owed_sb[NUM_RANKS][BANKS_PER_GROUP];
   saved = knobs.timing;
+  knobs.timing.rfc = 3;
+  @(posedge clk);
+  busy_end = 0;
+  for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+    if (u_sched.idle_at[b] > busy_end) busy_end = u_sched.idle_at[b];
+  end
+  while (cycle < busy_end) @(posedge clk);
+
+  owed = u_sched.ref_owed;
+  owed_sb = u_sched.sb_owed;
   $assertoff(0, u_dut.u_rcc);
   knobs.timing.refi = 8;
-  knobs.timing.rfc = 3;
   for (int unsigned r = 0; r < NUM_RANKS; r++) u_sched.ref_next[r] = cycle + 2 + r;
   wait_cycles(160);
   knobs.timing = saved;
   for (int unsigned r = 0; r < NUM_RANKS; r++) begin
     u_sched.ref_next[r] = cycle + saved.refi / NUM_RANKS * (r + 1);
+    if (u_sched.ref_owed[r] > owed[r]) u_sched.ref_owed[r] = owed[r];
+    for (int unsigned ba = 0; ba < BANKS_PER_GROUP; ba++) begin
+      if (u_sched.sb_owed[r][ba] > owed_sb[r][ba]) u_sched.sb_owed[r][ba] = owed_sb[r][ba];
+    end
   end
   wait_cycles(200);
   $asserton(0, u_dut.u_rcc);
