@@ -362,9 +362,10 @@ Decrements and metadata grants
      - A row-opening request of the walk, the copy engine or the table
        initializer waits while its bank lacks room for one more chain, from
        a registered per-bank room of the queue. The cache is exempt, because
-       every injection credit waits on it. Events that cannot stall pass the
-       park, and later events of the parked row merge into it, so a full
-       bank no longer stops the intake.
+       every injection credit waits on it. Events that need no new slot in
+       a full bank pass the park, and later events of the parked row merge
+       into it, so a full bank stops the intake only for a due row that
+       has no slot there.
      - ``meta_room``, ``mitq_park_credit``, ``mitq_park``
    * - DR-18
      - A metadata request granted to a table row before the row becomes due

@@ -79,13 +79,21 @@ leaves the first register for the update stage only when it cannot stall:
 
 * an event that is not due, of any bank except the parked row,
 * a due event of another bank that has room (below),
+* a due event of the parked bank whose row holds a slot there,
 * an acknowledgement alone, which never reaches the update stage.
+
+For the third case the park keeps the rows of its bank's slots as they were
+when the event was parked, and the intake compares each event with them.
+While the park is taken, the slots of that bank are only freed, never given
+to a new row, so an event that matches finds its slot, or a slot freed by a
+removal, and it is let past the full bank's stall
+(``owned_slot_found``).
 
 A later event of the parked row is merged into the park by the rules of a
 slot: of the same epoch it takes over, and the park empties when the row is no
 longer due, and of a later epoch it replaces the parked event only when it is
-due. A due event of another row of the parked bank waits in the first
-register, and the intake with it. A dispatch of the parked row reduces the
+due. A due event of the parked bank for a row without a slot there waits in
+the first register, and the intake with it. A dispatch of the parked row reduces the
 parked count, as the job table would. The parked event goes back to the update
 stage, after any pending removal and ahead of the first register, once its
 bank has a slot that is not due. A removal is applied within three cycles of
@@ -796,12 +804,12 @@ Limitations
   needs epochs shorter than the documented minimum. A run of such losses can
   fill a bank, because the chains grow with every drop while the bank
   dispatches one job at a time, and no number of slots holds them. The first
-  due event that finds the bank full waits in the park, and events of other
-  banks, events that are not due and later events of the parked row go on,
-  but a due event of another row of that bank waits in the first register,
-  even one that only updates its own slot, and the intake with it. If the
-  bank's job in flight then needs a credit held by an ACT whose event is
-  behind that event, the bank stays full.
+  due event that finds the bank full waits in the park, and every event that
+  needs no new slot in that bank goes on, but a due event of a row without a
+  slot there waits in the first register, and the intake with it. This is
+  the case of a chain's outer victim. If the bank's job in flight then needs
+  a credit held by an ACT whose event is behind that event, the bank stays
+  full.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
@@ -864,9 +872,10 @@ cycle, and that each retirement is covered by seen refresh ACTs.
        and everything drains with one dispatch per row
    * - ``mitq_park_credit``
      - bank 0 full with its job in flight, whose injections wait for a credit
-       that the ACT of a bank 1 event holds, queued behind the parked event:
-       the queue takes that event, the job retires, and every row of bank 0
-       is dispatched once
+       that the ACT of a bank 1 event holds, queued behind the parked event,
+       a later count of a row with a slot in bank 0 and one of the parked
+       row: the queue takes those events, the job retires, and every row of
+       bank 0 is dispatched once, with its last count
    * - ``mitq_table_hold``
      - every table id held by a job in flight while more banks have due table
        rows; a due row of the other lane is still dispatched within 100

@@ -264,10 +264,11 @@ module rhm_mitq
   //
   // A due event that finds its bank full is set aside in the park, so that
   // removals, dispatch and the intake go on. While the park is taken, an event
-  // enters the update stage only when it cannot stall: it is not due, or its
-  // bank is another one with room. A later event of the parked row is merged
-  // into the park, so it keeps its order. The parked event goes back once a
-  // dispatch from its bank has freed a slot.
+  // enters the update stage only when it cannot stall: it is not due, its
+  // bank is another one with room, or its row has a slot in the parked bank.
+  // A later event of the parked row is merged into the park, so it keeps its
+  // order. The parked event goes back once a dispatch from its bank has freed
+  // a slot.
   logic op_valid_q;
   logic op_event_q;
   stage_evt_t op_q;
@@ -296,12 +297,18 @@ module rhm_mitq
   logic [NUM_BANKS-1:0][CAPACITY-1:0] slot_due;
 
   logic start;
+  logic park_valid_d;
   logic stage0_due;
   logic park_same_bank;
   logic park_same_row;
   logic stage0_passes;
   logic park_merge;
   logic [NUM_BANKS-1:0] room_q;
+  row_t [CAPACITY-1:0] park_rows_q;
+  logic [CAPACITY-1:0] park_rows_valid_q;
+  logic intake_owns;
+  logic stage0_owns_q;
+  logic op_owns_q;
 
   assign op_remove = remove_valid && remove_q.bank == op_q.bank;
   assign op_commit = op_valid_q && !op_stall && !op_lost;
@@ -310,14 +317,26 @@ module rhm_mitq
   assign insert_removal = !op_hold && remove_valid && !remove_issued && !(op_commit && op_remove);
   assign park_enter = park_valid_q && park_room_q && !op_hold && !insert_removal;
 
+  // Rows of the parked bank, taken when the event is parked. While the park
+  // is taken, the bank's slots change only by being freed, so an event whose
+  // row is among them needs no new slot. The compare is made at the intake,
+  // and the mark is dropped once the park empties.
+  always_comb begin
+    intake_owns = 1'b0;
+    for (int slot = 0; slot < CAPACITY; slot++) begin
+      intake_owns = intake_owns || (park_rows_valid_q[slot] && park_rows_q[slot] == picked.row);
+    end
+    intake_owns = intake_owns && park_valid_q && picked.bank == park_q.bank;
+  end
+
   // Events that may pass the park. The room of a bank lags its flags by two
   // cycles, so up to three updates can land before this event's own, and
   // room for a chain still leaves a slot that is not due.
   assign stage0_due = stage0_q.count >= stage0_q.threshold;
   assign park_same_bank = stage0_q.bank == park_q.bank;
   assign park_same_row = park_same_bank && stage0_q.row == park_q.row;
-  assign stage0_passes = stage0_ack_only_q ||
-      (park_same_bank ? !stage0_due && !park_same_row : !stage0_due || room_q[stage0_q.bank]);
+  assign stage0_passes = stage0_ack_only_q || (park_same_bank ?
+      !park_same_row && (!stage0_due || stage0_owns_q) : !stage0_due || room_q[stage0_q.bank]);
   assign park_merge = stage0_valid_q && park_valid_q && park_same_row && !stage0_ack_only_q &&
       !park_enter && !start;
 
@@ -349,6 +368,8 @@ module rhm_mitq
       stage0_q          <= '0;
       stage0_ack_q      <= '0;
       stage0_ack_only_q <= 1'b0;
+      stage0_owns_q     <= 1'b0;
+      op_owns_q         <= 1'b0;
       op_valid_q        <= 1'b0;
       op_event_q        <= 1'b0;
       op_q              <= '0;
@@ -362,12 +383,14 @@ module rhm_mitq
         stage0_q          <= intake;
         stage0_ack_only_q <= picked.ack_only;
       end
+      stage0_owns_q <= (stage0_free ? intake_owns : stage0_owns_q) && park_valid_q && park_valid_d;
       // An acknowledgement acts in its event's first cycle here, and a held
       // event keeps none, so that it cannot reach a job that takes the id next
-      stage0_ack_q <= (|grant) ? picked.ack : '0;
+      stage0_ack_q  <= (|grant) ? picked.ack : '0;
       if (!op_hold) begin
         op_valid_q <= read_any;
         op_event_q <= !insert_removal;
+        op_owns_q  <= !insert_removal && !park_enter && stage0_owns_q;
         op_q       <= park_enter ? park_q : reduced;
         if (insert_removal) begin
           op_q.bank <= remove_q.bank;
@@ -427,6 +450,7 @@ module rhm_mitq
       .evt_exact_i    (op_q.exact),
       .evt_threshold_i(op_q.threshold),
       .evt_floor_i    (op_q.floor),
+      .evt_owns_i     (op_owns_q),
       .evt_stall_o    (op_stall),
       .evt_count_o    (stall_count),
       .evt_drop_o     (stall_drop),
@@ -647,7 +671,6 @@ module rhm_mitq
   // epoch it takes over, and the park empties when the row is no longer due;
   // of a later epoch it replaces the park only when it is due. The merge waits
   // out a dispatch, so that the job it brings reduces the event first.
-  logic park_valid_d;
   stage_evt_t park_d;
   logic park_dispatched;
   logic merge_due;
@@ -678,6 +701,24 @@ module rhm_mitq
         park_d.floor = (stage0_floor > park_q.floor) ? stage0_floor : park_q.floor;
       end else if (merge_newer && merge_due) begin
         park_d = reduced;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_rows_valid_q <= '0;
+    end else if (park_load) begin
+      for (int slot = 0; slot < CAPACITY; slot++) begin
+        park_rows_valid_q[slot] <= bank_slot_next[slot].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (park_load) begin
+      for (int slot = 0; slot < CAPACITY; slot++) begin
+        park_rows_q[slot] <= bank_slot_next[slot].row;
       end
     end
   end

@@ -28,6 +28,8 @@ module rhm_mitq_update
     input  logic   evt_exact_i,
     input  count_t evt_threshold_i,
     input  acc_t   evt_floor_i,
+    // The event's row had a slot when the bank was last seen full
+    input  logic   evt_owns_i,
     output logic   evt_stall_o,
 
     // Event after its reduction against the removal, for a stalled event
@@ -183,7 +185,7 @@ module rhm_mitq_update
   // on the slots before the removal and the event before its reduction, which
   // only stalls more often. The sizing makes it never happen, and a stalled
   // event is set aside by the caller so that removals go on.
-  assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && full_i;
+  assign evt_stall_o = evt_valid_i && evt_floor_i != '0 && full_i && !evt_owns_i;
 
   // Event placement: which kind of slot is written, then the one-hot slot
   logic current;
@@ -302,6 +304,11 @@ module rhm_mitq_update
 
   `RHM_ASSERT(no_duplicate_row, duplicate == '0)
   `RHM_ASSERT(overflow_never_full, !evt_stall_o)
+
+  // An event marked as owning a slot of a full bank finds that slot, or the
+  // slot freed by the removal of its cycle
+  `RHM_ASSERT_IMPLY(owned_slot_found, evt_valid_i && evt_owns_i && full_i,
+                    match_any || remove_at != '0)
 
   // A due event that is not stalled is written, unless its row has a slot of
   // the current epoch and the event is older

@@ -1257,6 +1257,8 @@ module tb_rhm_mitq;
     bit parked = 0;
     int parked_row;
     int merged_count;
+    int owned_row;
+    int owned_count;
     tracker_auto = 1;
     dec_ready_pct = 100;
     vref_ready_pct = 100;
@@ -1274,9 +1276,18 @@ module tb_rhm_mitq;
     parked |= dut.park_valid_q;
     if (!parked || !dut.park_valid_q) fail("no event was parked");
 
-    // A later count of the parked row merges into the park, then the event
-    // that frees the credit follows
+    // A later count of a row that has its slot in the full bank passes the
+    // park, a later count of the parked row merges into it, and then comes the
+    // event that frees the credit
     parked_row = int'(dut.park_q.row);
+    owned_row = -1;
+    for (int row = 0; row < rows && owned_row < 0; row++) begin
+      bit gone = 100 + 10 * row == parked_row;
+      foreach (dispatch_list[i]) gone |= int'(dispatch_list[i].row) == 100 + 10 * row;
+      if (!gone) owned_row = 100 + 10 * row;
+    end
+    owned_count = count_of(key_of(0, owned_row)) + 3;
+    send_count(0, owned_row, owned_count);
     merged_count = count_of(key_of(0, parked_row)) + 5;
     send_count(0, parked_row, merged_count);
     push_event(key_of(1, 60), 1, CREDIT_KEY);
@@ -1297,6 +1308,11 @@ module tb_rhm_mitq;
           int'(dispatch_list[i].count) != merged_count) begin
         fail($sformatf("parked row %0d dispatched with count %0d, its last count was %0d",
                        parked_row, dispatch_list[i].count, merged_count));
+      end
+      if (dispatch_list[i].bank == 0 && int'(dispatch_list[i].row) == owned_row &&
+          int'(dispatch_list[i].count) != owned_count) begin
+        fail($sformatf("row %0d dispatched with count %0d, its last count was %0d",
+                       owned_row, dispatch_list[i].count, owned_count));
       end
     end
     $asserton(0, dut.u_update.overflow_never_full);
