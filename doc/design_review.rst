@@ -356,10 +356,14 @@ Decrements and metadata grants
      - A metadata request granted to a table row before the row becomes due
        reaches the device after it, and its ACT is not in the slack bound.
        Up to ``META_CREDITS`` row-opening requests of a rank can be
-       outstanding to one table row.
+       outstanding to one table row, and each client can be granted one
+       more on a due answer from before the row's due event reached the
+       queue.
      - major
-     - Open. The slack bound cannot carry these ACTs without raising
-       ``SLACK_MIN`` above the default slack, and the rule of one
-       row-opening request per table row is not in this design. The
-       mitigation document lists the limitation.
-     - none
+     - A table row is due at ``t_h - META_EARLY_ACTS`` (8, the credits and
+       one grant per client), so these ACTs fall within the row's own count
+       below ``t_h`` and ``SLACK_MIN`` stays. Where ``t_h`` is at most 8 the
+       threshold stops at 1 and the throttle limit is lowered by the rest.
+       The model follows the same rule, and ``table_due_early`` checks it
+       in ``rhm_mitq``.
+     - ``top_meta_early_grant``, ``model_unit``

@@ -18,17 +18,19 @@ The other fields of a bank's 41 slots are one word of a 1R1W RAM per rank
 (``rhm_mitq_slots``). A slot holds a row, its count, the epoch of that
 count, the table-row and exact flags, a due flag and an age. A slot is of
 one of three classes: a table row (both flags), a table neighbor (exact
-only) or an ordinary row. The class decides the lane, the decrement and the
-due query, as below. A slot is due when
-its count was at or above the threshold of its epoch when it was written, and
+only) or an ordinary row. The class decides the lane, the decrement, the
+threshold and the due query, as below. A slot is due when its count was at
+or above its threshold when it was written, and
 a due slot is pinned: it leaves only by dispatch or by a later count of the
 same epoch below the threshold. Only due rows live in overflow slots. Every
 row appears in at most one slot of its bank.
 
 Count events arrive on ``NUM_CNT_SRC`` valid/ready inputs, which are served
 round robin, one event per cycle. An event passes two registers. In the first
-it gets the ``t_h`` of its epoch (the active one for the current epoch,
-otherwise the one in force before the last boundary). It is then reduced
+it gets its threshold, from the ``t_h`` of its epoch (the active one for the
+current epoch, otherwise the one in force before the last boundary). The
+threshold is ``t_h`` itself, and for a table row ``t_h - META_EARLY_ACTS``
+(8), but at least 1 (see Early grants to a table row). It is then reduced
 against the jobs in flight (see below) and enters the second register, the
 update stage, which holds one bank. All banks share this one update stage
 (``rhm_mitq_update``). The RAM word of the bank is read in the cycle before,
@@ -219,8 +221,9 @@ that acknowledges it reports 2 again. Without the acknowledgement 42 would be
 due again, and the second decrement would take 42 off a count that holds 2.
 
 The rule is exact if no event produced after the decrement reaches ``j`` while
-the job is in flight. For a due job that needs ``t_h`` further ACTs of the
-row, which the throttle forbids, and for a proactive job it needs
+the job is in flight. For a due job that needs as many further ACTs of the
+row as its threshold, which the throttle forbids while the threshold is above
+the row's slack bound, and for a proactive job it needs
 ``j >= slack`` further ACTs, hence the lower limit on proactive dispatch. At
 most one job of a row and epoch reduces an event (``reduce_one_job``).
 
@@ -260,10 +263,12 @@ act_allow falls in the next cycle when any of these holds:
 
    * - Condition
      - Reason
-   * - ``max(since, floor, start) + U >= slack + 1 - 3 - 2 * blast - migration``
+   * - ``max(since, floor, start) + U >= slack + 1 - 3 - 2 * blast - migration - short``
      - the slack bound (below); ``blast`` is 2 or 1, ``migration`` is
        ``MIGRATION_ACTS`` (2 with the quarantine and PRAC, 1 with the
-       quarantine alone, 0 without it)
+       quarantine alone, 0 without it), ``short`` is
+       ``META_EARLY_ACTS + 1 - t_h`` when ``t_h <= META_EARLY_ACTS`` and 0
+       otherwise (see Early grants to a table row)
    * - ``seeds >= 2``
      - the overflow bound (below)
    * - ``fifo_hold_i`` of the bank's rank, or ``prac_hold_i[b]``
@@ -282,7 +287,9 @@ any other.
 Minimum slack
 ~~~~~~~~~~~~~
 
-Let row X reach ``t_h`` with ACT ``a0``. We count X's ACTs after ``a0``.
+Let row X reach its threshold with ACT ``a0``. We count X's ACTs after
+``a0``. For a row other than a table row the threshold is ``t_h``, and table
+rows are treated in Early grants to a table row, below.
 
 1. Until X's due event is taken by the queue, all of X's later ACTs are
    unresolved too, because the tracker resolves the ACTs of one row in order,
@@ -306,9 +313,10 @@ Let row X reach ``t_h`` with ACT ``a0``. We count X's ACTs after ``a0``.
    (``WINDOW_ACTS``, see Latency budgets).
 4. ACTs that act_allow never stops: one refresh from the job of each
    neighbor within the blast radius (``2 * blast``; each neighbor is mitigated
-   once while X waits, because it would need ``t_h`` more ACTs to become due
-   again), and the metadata ACTs of X that the due query does not hold
-   (``migration``, below).
+   once while X waits, because it would need its threshold in more ACTs to
+   become due again), and the metadata ACTs of X that the due query does
+   not hold (``migration``, below, and for a table row the early ACTs of
+   Early grants to a table row).
 
 The metadata ACTs of item 4 come from row bursts. A new burst to a due table
 row is held through the due query, but a burst that is already open is not.
@@ -344,7 +352,8 @@ mitigated again and refresh X a second time. A row of the other lane
 therefore does not wait behind table jobs that wait for an id (see Dispatch).
 
 The total is ``L - 2 + 3 + 2 * blast + migration``, which equals
-``slack - 1``. ``L`` must be at least 1, or demand is held all the time, and
+``slack - 1`` while ``t_h`` is above ``META_EARLY_ACTS``, so ``short`` is 0.
+``L`` must be at least 1, or demand is held all the time, and
 with ``L = 1`` a bank is held whenever one of its ACTs is unresolved. Hence:
 
 .. list-table::
@@ -385,6 +394,61 @@ after a long miss, and the job's refresh ACTs follow that ACT. The tracker
 then counts ``t_h`` for an ACT that the job has already covered, and the
 queue reduces the event to 1. That ACT is not ``a0``, and the ACTs after it
 count toward the next time X becomes due.
+
+Early grants to a table row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The metadata port holds a new row-opening request to table row X once the
+due query answers 1 for X, and the queue answers 1 from the cycle in which
+X's due event enters the first register, call it c, until X's job retires.
+A request granted before that still opens X afterwards, with a metadata ACT
+that act_allow does not stop. We call these the early ACTs of X. They come
+from two kinds of request:
+
+* Requests granted before c. At c each of them either has had no response
+  yet, so it holds a metadata credit of its rank, or its ACT has been seen
+  after ``a0``. Such an ACT is still unresolved at c, because the table
+  queue keeps X's events in order and the event of ``a0`` has just been
+  taken, so it is counted in ``fifo_meta``. The front end reports an ACT at
+  least 4 cycles before its response, and the credit is returned one cycle
+  after the response, so every such request is in one of the two counts,
+  and the credit rule keeps their sum within ``META_CREDITS``.
+* Requests granted in or after c on an answer from before c. The port
+  keeps an answer with its head until the head's next query. A grant takes
+  the head, and the client's next head waits for an answer of its own, so
+  each client makes at most one such grant.
+
+X therefore takes at most ``META_EARLY_ACTS = META_CREDITS +
+NUM_META_CLIENTS = 8`` early ACTs. We keep them out of the slack: a table row
+is due at ``t_x = t_h - META_EARLY_ACTS``, so ``a0`` brings X to ``t_x``. The
+sum above plus the early ACTs is at most ``slack - 1 + META_EARLY_ACTS`` ACTs
+after ``a0``, and at most ``slack - 1`` of them come after X reaches
+``t_h``. ``SLACK_MIN`` does not change, and a table row is mitigated 8 ACTs
+sooner than other rows (at 232 instead of 240 at T_RH 500 and slack 10).
+
+The rest of the argument holds for ``t_x`` as it does for ``t_h``. The event,
+``since`` and the due query all use the event's own threshold. A table row
+in the careful case starts at ``t_h - 1`` and its ACT brings it to ``t_h``,
+which is due. No table row is dispatched proactively, and the decrement of a
+table row's job takes its count, as for any row. The tracker sends every
+ACT of a table row as an event of its own, so the first event at or above
+``t_x`` makes it due.
+
+A threshold cannot go below 1, so when ``t_h`` is at most
+``META_EARLY_ACTS``, ``t_x`` is 1 and the row's own room of ``t_h - 1`` ACTs
+falls short by ``short = META_EARLY_ACTS + 1 - t_h``. The throttle limit
+then takes the rest, for every row, and the sum after ``a0`` is
+``slack - 1 - short + META_EARLY_ACTS``, of which ``t_h - 1`` come before X
+reaches ``t_h``, which leaves ``slack - 1``. Such a ``t_h`` needs a slack of
+at least 56, so ``L`` stays above 40. For example, at T_RH 128 and slack 60,
+``t_h`` is 4, a table row is due at its first ACT, ``short`` is 5 and ``L``
+is 61 - 3 - 4 - 2 - 5 = 47. Like the slack, ``short`` follows a new ``t_h``
+one cycle after a boundary.
+
+The reference model makes a table row due at ``t_x`` and gives it a slack of
+``slack + t_h - t_x``. The assertion ``table_due_early`` in ``rhm_mitq``
+checks that every table-row event of the current epoch at or above
+``t_h - META_EARLY_ACTS``, and not 0, is taken as due.
 
 Overflow size
 ~~~~~~~~~~~~~
@@ -708,15 +772,8 @@ against the test's limit of 4,000.
 Limitations
 -----------
 
-* Metadata ACTs are not gated. A row-opening request to table row X that
-  was granted before the due query covers X can still reach the device
-  after ``a0``, and the slack derivation does not count it. Up to
-  ``META_CREDITS`` (4) such requests of a rank can be outstanding, for
-  example the cache's write-backs to four lines of one RCT row, so X can
-  take up to 4 ACTs past the slack. Counting them in the slack bound would
-  raise ``SLACK_MIN`` to at least 11 in every build, above the default slack.
-  The overflow keeps room for ``META_SEEDS`` live chains of metadata seeds
-  per bank, which nothing enforces either.
+* Metadata ACTs are not gated. The overflow keeps room for ``META_SEEDS``
+  live chains of metadata seeds per bank, which nothing enforces.
 * A late cache scrub in fail-safe mode drops the seen state at its boundary,
   and the chains then start over from every due row and job in flight. A run
   of such losses, or more live metadata seeds than ``META_SEEDS``, can fill a

@@ -677,27 +677,31 @@ half that rate.
        cycle (not the peak rate), or if act_allow is low on 1% or more of
        the cycles of any bank.
    * - ``top_meta_early_grant``
-     - T_RH 128, slack ``SLACK_MIN`` and T_G 1, so that every group is hot
+     - T_RH 128, the default slack and T_G 1, so that every group is hot
        and each new row misses in the row-count cache. In each of eight
        banks in turn, misses on rows of new lines, one at a time, bring the
-       bank's RCT row (a table row) to t_h - 1. Two more misses then wait at
-       the metadata port until their bank is free of their demand ACTs. The
-       first read is granted while the scheduler holds every metadata ACT,
-       and the release and the second grant are placed so that the second
-       grant comes 0 to 8 cycles before the ACT that makes the row due (a
-       ninth bank, bank 0 again after a boundary, takes offset 8). The
-       requests granted before that ACT follow it. Fails
-       if the row takes more than slack - 1 ACTs after becoming due before
-       its mitigation takes effect (the device's check and the model's late
-       count, and the test's own count per offset), or if no ACT followed
-       the due, so that the case was not built.
+       bank's RCT row (a table row) to one below the count at which the
+       model makes it due, t_h - 8 for a table row. Two more misses then
+       wait at the metadata port until their bank is free of their demand
+       ACTs. The first read is granted while the scheduler holds every
+       metadata ACT, and the release and the second grant are placed so
+       that the second grant comes 0 to 8 cycles before the ACT that makes
+       the row due (a ninth bank, bank 0 again after a boundary, takes
+       offset 8). The requests granted before that ACT follow it. Fails if
+       the row is not mitigated after its due, if it takes more ACTs after
+       its due than the model's slack for it allows before its mitigation
+       takes effect (the device's check and the model's late count, and the
+       test's own count per offset), or if no ACT followed the due, so that
+       the case was not built.
 
 On this tree ``top_meta_early_grant`` passes at every offset. The RCT row
-takes 3 ACTs after its due before its mitigation takes effect, within the 8
-that slack 9 allows: the second read and two more reads of the row, which
-are granted up to 8 cycles after the ACT that made it due, before the due
-query covers the row. With ``META_CREDITS`` of 4 no more reads of the row
-can be outstanding. The other configuration tests fail as
+is due at count 46 (t_h 54) and takes 3 ACTs after its due before its
+mitigation takes effect, the second read and two more requests to the row
+granted up to 8 cycles after the ACT that made it due, before the due query
+covers the row. The model allows 17, which is slack - 1 past t_h, and the
+row never reaches t_h. With the queue's threshold at t_h the block leaves
+the row unmitigated at 46 and the test fails at every offset whose bring-up
+succeeds. The other configuration tests fail as
 ``dv/known_issues.list`` gives, with the figures there.
 
 Running

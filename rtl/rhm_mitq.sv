@@ -105,13 +105,26 @@ module rhm_mitq
   logic boundary_q;
   epoch_t epoch_q;
   logic [3:0] blast_acts;
+  count_t early_short;
 
+  // A table row is due META_EARLY_ACTS below t_h, but not below 1. When t_h
+  // leaves no room for that, the throttle limit takes the rest.
+  function automatic count_t table_threshold(input count_t t_h);
+    if (t_h > count_t'(META_EARLY_ACTS)) begin
+      return t_h - count_t'(META_EARLY_ACTS);
+    end
+    return (t_h != '0) ? count_t'(1) : '0;
+  endfunction
+
+  assign early_short = count_t'(META_EARLY_ACTS) - (thr_i.t_h - table_threshold(thr_i.t_h));
   assign blast_acts = thr_i.blast2 ? 4'd4 : 4'd2;
   assign limit = $signed(
       {3'b000, thr_i.slack}
   ) + LIMIT_W'(1) - LIMIT_W'(WINDOW_ACTS) - $signed(
       {7'b0, blast_acts}
-  ) - LIMIT_W'(MIGRATION_ACTS);
+  ) - LIMIT_W'(MIGRATION_ACTS) - $signed(
+      {{(LIMIT_W - COUNT_W) {1'b0}}, early_short}
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,8 +200,12 @@ module rhm_mitq
 
   always_comb begin
     for (int src = 0; src < NUM_CNT_SRC; src++) begin
-      src_threshold[src] = (cnt_i[src].epoch == epoch_q || cnt_i[src].epoch == epoch_next) ?
-          thr_i.t_h : threshold_prev_q;
+      if (cnt_i[src].epoch == epoch_q || cnt_i[src].epoch == epoch_next) begin
+        src_threshold[src] = cnt_i[src].table_row ? table_threshold(thr_i.t_h) : thr_i.t_h;
+      end else begin
+        src_threshold[src] = cnt_i[src].table_row ? table_threshold(threshold_prev_q) :
+            threshold_prev_q;
+      end
     end
   end
 
@@ -840,6 +857,17 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(bank_no_new_epoch, boundary_q && stage1_at != '0, op_q.epoch != epoch_q)
   `RHM_ASSERT_IMPLY(park_no_new_epoch, epoch_i.boundary && park_valid_q,
                     park_q.epoch != epoch_i.epoch)
+
+`ifndef RHM_NO_ASSERT
+  // A table row of the current epoch is due from META_EARLY_ACTS below t_h
+  logic table_near_due;
+
+  assign table_near_due = intake_any && stage0_free && out_of_reset_q && picked.table_row &&
+      picked.epoch == epoch_q && picked.count != '0 &&
+      32'(picked.count) + META_EARLY_ACTS >= 32'(thr_i.t_h);
+
+  `RHM_ASSERT_IMPLY(table_due_early, table_near_due, intake.count >= intake.threshold)
+`endif
 
   // Only due events are parked, one at a time, and a parked event leaves in
   // no cycle that brings a new removal, whose reduction it would miss

@@ -5,7 +5,7 @@
 // than JOBS_PER_BANK and table jobs than TABLE_JOBS_PER_BANK, and each
 // decrement carries its job's row, epoch and count on the class of its row
 // (the tracker's own counters for exact rows, the cache for the others). The simulation cannot see which events are
-// stale, so a due event here is any event at or above its epoch's threshold
+// stale, so a due event here is any event at or above the threshold of its epoch and row class
 // before the reduction, which makes the first check looser than the proof's.
 module rhm_mitq_sva
   import rhm_cfg_pkg::*;
@@ -65,8 +65,15 @@ module rhm_mitq_sva
     end
   end
 
-  function automatic count_t threshold_of(input epoch_t epoch);
-    return (epoch == epoch_q || epoch == epoch_q + epoch_t'(1)) ? thr_i.t_h : threshold_prev_q;
+  function automatic count_t threshold_of(input epoch_t epoch, input logic table_row);
+    int t_h;
+    t_h = (epoch == epoch_q || epoch == epoch_q + epoch_t'(1)) ? int'(thr_i.t_h) :
+        int'(threshold_prev_q);
+    // Table rows are due META_EARLY_ACTS sooner, from 1 at the lowest
+    if (table_row && t_h > 0) begin
+      t_h = (t_h - int'(META_EARLY_ACTS) < 1) ? 1 : t_h - int'(META_EARLY_ACTS);
+    end
+    return count_t'(t_h);
   endfunction
 
   // New jobs: a job register shows a job from the cycle after its dispatch
@@ -126,7 +133,7 @@ module rhm_mitq_sva
   logic [1:0] recent_due_q;
 
   function automatic logic event_due(input cnt_evt_t evt);
-    return evt.count != '0 && evt.count >= threshold_of(evt.epoch);
+    return evt.count != '0 && evt.count >= threshold_of(evt.epoch, evt.table_row);
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

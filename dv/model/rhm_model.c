@@ -498,6 +498,19 @@ static void make_hot(uint32_t bank, uint32_t group, int value) {
   }
 }
 
+/* A table row is due RHM_MODEL_META_EARLY_ACTS below T_H, and at 1 when T_H
+ * is no higher than that, because the metadata requests granted before its due
+ * reaches the queue still open it afterwards. Its slack is longer by the
+ * difference, so that the row still takes at most slack - 1 ACTs past T_H. */
+#define RHM_MODEL_META_EARLY_ACTS 8
+
+static int due_threshold(uint32_t id) {
+  int threshold;
+  if (!is_table_row(id % m.rows)) return m.active.t_h;
+  threshold = m.active.t_h - RHM_MODEL_META_EARLY_ACTS;
+  return threshold < 1 ? 1 : threshold;
+}
+
 static int tracker_act(uint32_t bank, uint32_t id) {
   uint32_t row = id % m.rows;
   int estimate;
@@ -562,19 +575,19 @@ static int tracker_act(uint32_t bank, uint32_t id) {
     } else if (due->renewed && due->renew_acts < 0xffffu) {
       due->renew_acts++;
     }
-    if (estimate >= m.active.t_h) due->reached = m.epoch;
+    if (estimate >= due_threshold(id)) due->reached = m.epoch;
     due->acts_after++;
     if (due->acts_after >= due->slack && !due->late && !due->soft) {
       due->late = 1;
       m.counter[RHM_MODEL_CNT_LATE]++;
       note("bank %u row %u took %u activations after becoming due", bank, row, due->acts_after);
     }
-  } else if (estimate >= m.active.t_h) {
+  } else if (estimate >= due_threshold(id)) {
     due = map_insert(&m.due, id);
     due->epoch = m.epoch;
     due->reached = m.epoch;
     due->count = (uint16_t)estimate;
-    due->slack = (uint16_t)(m.active.slack > 0 ? m.active.slack : 1);
+    due->slack = (uint16_t)((m.active.slack > 0 ? m.active.slack : 1) + m.active.t_h - due_threshold(id));
     due->soft = (m.row[id].flags & ROW_LOST) != 0;
     m.counter[RHM_MODEL_CNT_DUE]++;
     events |= RHM_MODEL_EV_DUE;
@@ -1137,6 +1150,12 @@ int rhm_model_epoch(void) { return (int)m.counter[RHM_MODEL_CNT_EPOCHS]; }
 int rhm_model_failsafe_active(void) { return m.failsafe; }
 
 int rhm_model_t_h(void) { return m.active.t_h; }
+
+int rhm_model_due_threshold(int rank, int bg, int ba, int row) {
+  uint32_t id;
+  if (row_id(rank, bg, ba, row, &id) < 0) return -1;
+  return due_threshold(id);
+}
 
 int rhm_model_estimate(int rank, int bg, int ba, int row) {
   uint32_t id;

@@ -159,6 +159,8 @@ long long rhm_model_counter(int id);
 int rhm_model_epoch(void);
 int rhm_model_failsafe_active(void);
 int rhm_model_t_h(void);
+/* Count at which the row becomes due: T_H, or lower for a table row */
+int rhm_model_due_threshold(int rank, int bg, int ba, int row);
 int rhm_model_estimate(int rank, int bg, int ba, int row);
 int rhm_model_true_count(int rank, int bg, int ba, int row);
 int rhm_model_is_due(int rank, int bg, int ba, int row);

@@ -155,6 +155,12 @@ package rhm_model_dpi;
   import "DPI-C" function int rhm_model_epoch();
   import "DPI-C" function int rhm_model_failsafe_active();
   import "DPI-C" function int rhm_model_t_h();
+  import "DPI-C" function int rhm_model_due_threshold(
+    input int rank,
+    input int bg,
+    input int ba,
+    input int row
+  );
   import "DPI-C" function int rhm_model_estimate(
     input int rank,
     input int bg,

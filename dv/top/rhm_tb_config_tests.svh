@@ -267,12 +267,14 @@ task automatic test_peak_rate();
 endtask
 
 // Metadata grants to one table row, and its ACTs around its due: the
-// grants in order with their cycles, the ACT that made it due, and the ACTs
-// after that until its mitigation took effect
+// grants in order with their cycles, the ACT that made it due with the
+// model's slack for it, and the ACTs after that until its mitigation took
+// effect
 int unsigned grant_bank;
 int unsigned grant_row;
 longint unsigned grant_cycles[$];
 longint unsigned due_act_cycle;
+int unsigned due_slack;
 int unsigned acts_after_due;
 bit grant_watch_due;
 
@@ -298,6 +300,9 @@ task automatic watch_table_row_grants();
                            int'(ba_of_bank(grant_bank)), int'(grant_row)) != 0) begin
         grant_watch_due = 1'b1;
         due_act_cycle = cycle;
+        due_slack = rhm_model_due_slack(int'(rank_of_bank(grant_bank)),
+                                        int'(bg_of_bank(grant_bank)),
+                                        int'(ba_of_bank(grant_bank)), int'(grant_row));
         acts_after_due = 0;
       end
     end else if (!u_device.mitigated_at.exists(key) ||
@@ -343,18 +348,21 @@ task automatic grant_one(input longint unsigned end_cycle);
 endtask
 
 // The RCT row of a bank is a table row that only metadata ACTs reach. Cache
-// misses on its lines bring it to t_h - 1, one read at a time. Then the
-// scheduler holds every metadata ACT while two more misses are granted, and
-// releases them offset cycles after the second grant, so that the first
-// ACT makes the row due and the second, granted before the due, follows it.
-// The row's ACTs after the due are held to slack - 1 by the device's check
-// and the model, whatever the offset. T_G is 1 so that every group is hot
-// and every new row misses, and the slack is the least the register takes.
+// misses on its lines bring it to one below the count at which the model
+// makes it due (t_h - META_EARLY_ACTS for a table row), one read at a time.
+// Then the scheduler holds every metadata ACT while two more misses are
+// granted, and releases them offset cycles after the second grant, so that
+// the first ACT makes the row due and the second, granted before the due,
+// follows it. The block must then mitigate the row, and the row's ACTs after
+// the due stay within the model's slack for it, which leaves slack - 1 past
+// t_h. T_G is 1 so that every group is hot and every new row misses. The
+// slack is the default, whose throttle limit of 2 lets the second miss's
+// demand ACT pass while the first waits for its read.
 task automatic test_meta_early_grant();
-  int unsigned t_h;
+  int unsigned threshold;
   int unsigned next_row[NUM_BANKS];
   knobs.t_rh = T_RH_MIN;
-  knobs.slack = SLACK_MIN;
+  knobs.slack = SLACK_DEFAULT;
   knobs.t_g = 1;
   knobs.n_pro = 255;
   knobs.refs_per_epoch = 64;
@@ -365,7 +373,6 @@ task automatic test_meta_early_grant();
   watchdog_limit = 1_200_000;
   start_env(1'b1);
   wait_boundaries(1, 2 * knobs.refs_per_epoch * knobs.timing.refi);
-  t_h = rhm_model_t_h();
   grant_watch_due = 1'b1;
   fork
     watch_table_row_grants();
@@ -385,19 +392,21 @@ task automatic test_meta_early_grant();
     grant_bank = bank;
     grant_row = table_base + RCT_ROW_OFFSET;
     next_row[bank] = 64 * offset + 5;
+    threshold = rhm_model_due_threshold(int'(rank), int'(bg_of_bank(bank)),
+                                        int'(ba_of_bank(bank)), int'(grant_row));
     wait_meta_settled();
 
-    // To t_h - 1, one miss at a time, each new row in a line of its own. A
-    // miss that also writes a line back can pass t_h - 1, and then the row
-    // is mitigated and brought up again.
+    // To one below the threshold, one miss at a time, each new row in a line
+    // of its own. A miss that also writes a line back can pass it, and then
+    // the row is mitigated and brought up again.
     end_cycle = cycle + 400_000;
     count = 0;
-    for (int attempt = 0; attempt < 3 && count + 1 != t_h; attempt++) begin
+    for (int attempt = 0; attempt < 3 && count + 1 != threshold; attempt++) begin
       wait_cycles(2_000);
       wait_meta_settled();
       count = rhm_model_estimate(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)),
                                  int'(grant_row));
-      while (count + 1 < t_h && cycle < end_cycle) begin
+      while (count + 1 < threshold && cycle < end_cycle) begin
         rct_miss(bank, next_row[bank]);
         next_row[bank] = (next_row[bank] + RCT_ROWS_PER_LINE + 1) % host_row_limit();
         wait_meta_settled();
@@ -405,9 +414,9 @@ task automatic test_meta_early_grant();
                                    int'(grant_row));
       end
     end
-    if (count + 1 != t_h) begin
-      fail($sformatf("offset %0d: scenario not reached: the RCT row of bank %0d counts %0d, t_h - 1 is %0d",
-                     offset, bank, count, t_h - 1));
+    if (count + 1 != threshold) begin
+      fail($sformatf("offset %0d: scenario not reached: the RCT row of bank %0d counts %0d, not %0d",
+                     offset, bank, count, threshold - 1));
       continue;
     end
 
@@ -462,9 +471,9 @@ task automatic test_meta_early_grant();
       foreach (grant_cycles[g]) begin
         grants = {grants, $sformatf(" %0d", longint'(grant_cycles[g]) - longint'(due_act_cycle))};
       end
-      $display("%s: offset %0d: bank %0d RCT row due at its ACT %0d cycles after the second grant, grants at%s cycles from that ACT, %0d ACTs after it before its mitigation, slack %0d",
-               TEST, offset, bank, longint'(due_act_cycle) - longint'(grant_cycles[1]), grants,
-               acts_after_due, knobs.slack);
+      $display("%s: offset %0d: bank %0d RCT row due at count %0d at its ACT %0d cycles after the second grant, grants at%s cycles from that ACT, %0d ACTs after it before its mitigation, %0d allowed",
+               TEST, offset, bank, threshold, longint'(due_act_cycle) - longint'(grant_cycles[1]),
+               grants, acts_after_due, due_slack - 1);
     end
     if (!grant_watch_due) begin
       fail($sformatf("offset %0d: the RCT row of bank %0d did not become due", offset, bank));
@@ -472,9 +481,14 @@ task automatic test_meta_early_grant();
     if (acts_after_due == 0) begin
       fail($sformatf("offset %0d: scenario not reached: no ACT of the RCT row after its due", offset));
     end
-    if (acts_after_due + 1 > knobs.slack) begin
-      fail($sformatf("offset %0d: the RCT row of bank %0d took %0d ACTs after its due, the slack %0d allows %0d",
-                     offset, bank, acts_after_due, knobs.slack, knobs.slack - 1));
+    if (!u_device.mitigated_at.exists(longint'(bank) * ROWS_PER_BANK + grant_row) ||
+        u_device.mitigated_at[longint'(bank) * ROWS_PER_BANK + grant_row] < due_act_cycle) begin
+      fail($sformatf("offset %0d: the RCT row of bank %0d was not mitigated after its due at count %0d",
+                     offset, bank, threshold));
+    end
+    if (due_slack < knobs.slack || acts_after_due + 1 > due_slack) begin
+      fail($sformatf("offset %0d: the RCT row of bank %0d took %0d ACTs after its due, the model allows %0d",
+                     offset, bank, acts_after_due, due_slack - 1));
     end
   end
 endtask

@@ -256,6 +256,13 @@ package rhm_cfg_pkg;
   localparam int unsigned TABLE_FIFO_WATERMARK = EVT_FIFO_WATERMARK - TABLE_INJ_RESERVE;
   localparam int unsigned EVT_CNT_W = $clog2(EVT_FIFO_DEPTH + 1);
 
+  // Metadata ACTs that a table row can take after its due without the due
+  // query's hold: a request per credit granted before the query covers the
+  // row, and one per client granted on an answer from before that. A table
+  // row is due this many ACTs below t_h. The queue proofs have no metadata
+  // port.
+  localparam int unsigned META_EARLY_ACTS = FORMAL_QUEUE ? 0 : META_CREDITS + NUM_META_CLIENTS;
+
   // Refresh
   localparam int unsigned REFS_PER_EPOCH_DEFAULT = 8192;
   localparam int unsigned REF_CNT_W = 15;

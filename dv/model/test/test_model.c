@@ -641,24 +641,25 @@ static void test_full_geometry(void) {
   int i;
   int events = 0;
 
-  /* 2 ranks, 8 x 4 banks, 128K rows; the table rows at the top count exactly */
+  /* 2 ranks, 8 x 4 banks, 128K rows; the table rows at the top count
+   * exactly, and are due at T_H - 8 */
   CHECK_EQ(rhm_model_init(2, 8, 4, 131072, 128, 8192, 2, 7), 0);
   rhm_model_set_verbose(0);
   rhm_model_set_table(131072 - 256, 256);
-  for (i = 0; i < 241; i++)
+  for (i = 0; i < 233; i++)
     events |= rhm_model_observe(RHM_MODEL_CMD_ACT, 1, 1, 7, 3, 131071);
   CHECK_EQ(events, 0);
-  CHECK_EQ(rhm_model_estimate(1, 7, 3, 131071), 241);
+  CHECK_EQ(rhm_model_estimate(1, 7, 3, 131071), 233);
   CHECK_EQ(rhm_model_estimate(1, 7, 3, 131070), 0);
   CHECK_EQ(rhm_model_observe(RHM_MODEL_CMD_ACT, 1, 1, 7, 3, 131071), RHM_MODEL_EV_DUE);
-  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 242);
-  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131069), 242);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 234);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131069), 234);
   CHECK_EQ(rhm_model_disturbance(0, 7, 3, 131070), 0);
 
   /* 16 rows per REF: the bank's refresh reaches the top row after REF 8191 - offset / 16 */
   rhm_model_set_refresh_offset(1, 7, 3, 0);
   for (i = 0; i < 8191; i++) rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 1, 0, 0, 0);
-  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 242);
+  CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 234);
   rhm_model_observe(RHM_MODEL_CMD_REFAB, 0, 1, 0, 0, 0);
   CHECK_EQ(rhm_model_disturbance(1, 7, 3, 131070), 0);
   CHECK_EQ(rhm_model_epoch(), 0);
@@ -974,6 +975,41 @@ static void test_redue_next_epoch(void) {
   }
 }
 
+/* A table row is due eight ACTs below T_H (242 here, from T_RH 500 and slack
+ * 8) and may then take slack + 7 more, a table neighbour at T_H as any other
+ * row. With T_RH 20 and slack 8, T_H is 2 and a table row is due at its
+ * first ACT, with slack + 1 ACTs left after it. */
+static void test_table_threshold(void) {
+  int i;
+  small_bank(1, 200, 1);
+  rhm_model_set_table(1016, 8);
+  CHECK_EQ(rhm_model_due_threshold(0, 0, 0, 1020), 234);
+  CHECK_EQ(rhm_model_due_threshold(0, 0, 0, 1015), 242);
+  CHECK_EQ(rhm_model_due_threshold(0, 0, 0, 900), 242);
+  for (i = 0; i < 233; i++) CHECK_EQ(ACT(1020) & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(ACT(1020) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_due_slack(0, 0, 0, 1020), 16);
+  for (i = 0; i < 15; i++) ACT(1020);
+  CHECK_EQ(COUNTER(LATE), 0);
+  ACT(1020);
+  CHECK_EQ(COUNTER(LATE), 1);
+  for (i = 0; i < 241; i++) CHECK_EQ(ACT(1015) & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(ACT(1015) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_due_slack(0, 0, 0, 1015), 8);
+  rhm_model_free();
+
+  small_bank(1, 200, 1);
+  rhm_model_set_table(1016, 8);
+  rhm_model_set_reset_thresholds(20, 8, 200, 0, 1);
+  CHECK_EQ(rhm_model_t_h(), 2);
+  CHECK_EQ(rhm_model_due_threshold(0, 0, 0, 1017), 1);
+  CHECK_EQ(ACT(1017) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_due_slack(0, 0, 0, 1017), 9);
+  CHECK_EQ(ACT(900) & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(COUNTER(UNDERESTIMATES), 0);
+  rhm_model_free();
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -988,6 +1024,7 @@ int rhm_model_unit_test(void) {
   test_exact_rows();
   test_failsafe_redue();
   test_redue_next_epoch();
+  test_table_threshold();
   test_remap();
   test_pointer_tables();
   test_full_geometry();

@@ -173,6 +173,13 @@ module tb_rhm_mitq;
     return row >= int'(TABLE_BASE_DEFAULT);
   endfunction
 
+  // Count at which a row is due: t_h, and for a table row META_EARLY_ACTS
+  // less, but at least 1
+  function automatic int due_threshold(int key);
+    if (!is_table(key)) return t_h;
+    return (t_h - int'(META_EARLY_ACTS) < 1) ? 1 : t_h - int'(META_EARLY_ACTS);
+  endfunction
+
   function automatic void push_event(int key, int value, int act_key, job_mask_t ack = '0,
                                      bit ack_only = 0);
     queued_evt_t item;
@@ -354,8 +361,9 @@ module tb_rhm_mitq;
     if (jobs[job.id].active) fail($sformatf("job id %0d reused while in flight", job.id));
     if (job.kind != MIT_VREF) fail("job is not a victim refresh");
     if (job.count == 0) fail("job with count 0");
-    if (!job.proactive && int'(job.count) < t_h && job.epoch == epoch_t'(epoch_now)) begin
-      fail($sformatf("due job for row %0d with count %0d below t_h", row, job.count));
+    if (!job.proactive && int'(job.count) < due_threshold(key_of(bank, row)) &&
+        job.epoch == epoch_t'(epoch_now)) begin
+      fail($sformatf("due job for row %0d with count %0d below its threshold", row, job.count));
     end
     if (job.proactive && int'(job.count) < n_pro) fail("proactive job below n_pro");
     if (job.table_row != is_table(key_of(bank, row))) fail("job table flag");
@@ -809,7 +817,9 @@ module tb_rhm_mitq;
   endfunction
 
   function automatic bit due_rows_left();
-    foreach (count[key]) if (count_epoch[key] == epoch_now && count[key] >= t_h) return 1;
+    foreach (count[key]) begin
+      if (count_epoch[key] == epoch_now && count[key] >= due_threshold(key)) return 1;
+    end
     return 0;
   endfunction
 
