@@ -785,6 +785,10 @@ Limitations
   not the intake.
 * A dispatch waits while the removal of the previous one is pending, so at
   most one dispatch is made every two cycles.
+* The overflow size assumes that the refreshes of a chain, at most
+  ``2 * BLAST_MAX`` per row, do not make a row it has mitigated due again.
+  That needs a threshold above ``2 * BLAST_MAX``, so ``t_h`` above 4, and
+  above 12 for a table row, whose threshold is 8 lower.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
   go in slot order.
 * The throttle is conservative: ``since`` restarts only when the bank has
