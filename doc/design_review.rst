@@ -365,5 +365,7 @@ Decrements and metadata grants
        below ``t_h`` and ``SLACK_MIN`` stays. Where ``t_h`` is at most 8 the
        threshold stops at 1 and the throttle limit is lowered by the rest.
        The model follows the same rule, and ``table_due_early`` checks it
-       in ``rhm_mitq``.
-     - ``top_meta_early_grant``, ``model_unit``
+       in ``rhm_mitq``. Due table rows are dispatched oldest first, so that
+       one due below ``t_h`` does not wait behind a fail-safe chain that
+       makes rows due at ``t_h``.
+     - ``top_meta_early_grant``, ``top_q_warm_fpt_lost``, ``model_unit``

@@ -92,10 +92,14 @@ Dispatch
 --------
 
 Each bank has two registered summaries (``rhm_mitq_summary``), one over its
-table-row slots and one over its other slots. Each names its highest slot by
-the key (due, count, age), where age is the number of due arrivals in the bank
-since the slot became due. So due rows go first, the highest count first, and
-among equal counts the oldest. A summary holds the due flag, slot, row, count,
+table-row slots and one over its other slots. The summary of the other slots
+names its highest slot by the key (due, count, age), where age is the number
+of due arrivals in the bank since the slot became due. So due rows go first,
+the highest count first, and among equal counts the oldest. The table summary
+uses (due, age, count), so due table rows go oldest first. A table row is due
+from ``t_h - META_EARLY_ACTS``, and by count it would wait behind every row
+that a fail-safe chain through the table region makes due at ``t_h`` or
+above, for the whole chain. A summary holds the due flag, slot, row, count,
 epoch and both class flags. Only the bank that the update
 stage has just written is recomputed, from the write register: the best slot
 of each part of 4 is registered, and the best part is written to the summary.
@@ -751,11 +755,12 @@ a few cycles. From then on the bank has a due table row, and
   4,176 cycles: 70,992 cycles (118 us at 600 MHz) at full size and 12,528 in
   the reduced size.
 
-If k due table rows of the bank are served before X (a higher count, or an
-equal count and older), X's job retires within
+If k due table rows of the bank are served before X (older, or as old and
+of a higher count), X's job retires within
 ``t + 3 + 256 + 8 + (k + 1) x TABLE_PROGRESS_CYCLES`` cycles, and the metadata
-requests to X wait no longer. k is at most the due table rows of the bank,
-which the overflow bound above limits, and in one fail-safe chain through the
+requests to X wait no longer. k is at most the due table rows of the bank
+when X becomes due, which the overflow bound above limits, and in one
+fail-safe chain through the
 table region it is at most 2 x ``BLAST_MAX``, because the chain serves inner
 victims first.
 
@@ -790,7 +795,7 @@ Limitations
   That needs a threshold above ``2 * BLAST_MAX``, so ``t_h`` above 4, and
   above 12 for a table row, whose threshold is 8 lower.
 * Ages saturate at 255 due arrivals, after which rows of equal count and age
-  go in slot order.
+  go in slot order, and table rows of equal age by count.
 * The throttle is conservative: ``since`` restarts only when the bank has
   nothing pending, and while a bank has a due row or a job in flight every
   seed counts until the bank is quiet again.

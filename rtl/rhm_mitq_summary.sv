@@ -5,7 +5,9 @@
 // of four, then the best part. The key is (due, count, age), so due
 // slots go first, the highest count first, and among equal counts the oldest.
 // Ties go to the lower slot. One instance looks at the table rows only and
-// feeds their own lane, the other at every other slot.
+// feeds their own lane, the other at every other slot. The table lane's key
+// is (due, age, count): a table row is due below t_h, and by count it would
+// wait behind every row that a fail-safe chain makes due at t_h.
 `include "rhm_assert.svh"
 
 module rhm_mitq_summary
@@ -113,6 +115,10 @@ module rhm_mitq_summary
     return kept;
   endfunction
 
+  function automatic key_t key_of(input logic due, input count_t count, input age_t age);
+    return TABLE_LANE ? {due, age, count} : {due, count, age};
+  endfunction
+
   // Slots of the bank just written, from the write register of the storage
   candidate_t [CAPACITY-1:0] written;
 
@@ -120,7 +126,7 @@ module rhm_mitq_summary
     for (int slot = 0; slot < CAPACITY; slot++) begin
       written[slot] = '{
           valid: slot_i[slot].valid && (slot_i[slot].table_row == TABLE_LANE),
-          key: {slot_i[slot].due, slot_i[slot].count, slot_i[slot].age},
+          key: key_of(slot_i[slot].due, slot_i[slot].count, slot_i[slot].age),
           slot: slot_index_t'(slot),
           row: slot_i[slot].row,
           epoch: slot_i[slot].epoch,
@@ -195,7 +201,7 @@ module rhm_mitq_summary
               due: best.key[KEY_W-1],
               slot: best.slot,
               row: best.row,
-              count: best.key[AGE_W+:COUNT_W],
+              count: TABLE_LANE ? best.key[COUNT_W-1:0] : best.key[AGE_W+:COUNT_W],
               epoch: best.epoch,
               table_row: best.table_row,
               exact: best.exact
