@@ -983,10 +983,10 @@ runs are the longest path.
    * - Mutants
      - each row of ``dv/mutants/mutants.tsv`` on a copy of ``rtl/``, against
        its test, once that test has passed on the unchanged tree; the mutant
-       builds share the tests' compiler cache. The table holds 31 rows. A
+       builds share the tests' compiler cache. The table holds 35 rows. A
        row that its test does not kill and that has an eqy job beside the
-       table (m019) must be proved equivalent by it instead, and m006 and
-       m036 are waived
+       table (m019, m040) must be proved equivalent by it instead, and m006
+       and m036 are waived
    * - Coverage
      - ``make coverage`` (see Coverage above); its status is kept and fails
        ``make ci`` at the end
