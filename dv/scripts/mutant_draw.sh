@@ -52,7 +52,18 @@ my %ops = (
   eq_to_ne => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ == / != / ? $r : undef }) },
   ne_to_eq => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ != / == / ? $r : undef }) },
   lt_to_le => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ < / <= / ? $r : undef }) },
-  le_to_lt => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ <= / < / ? $r : undef }) },
+  # The <= of a statement behind an if is an assignment, so only the
+  # condition's own parentheses are searched when the region starts with one
+  le_to_lt => sub {
+    on_region($_[0], sub {
+      my $r = shift;
+      if ($r =~ /^(\((?:[^()]++|(?1))*\))(.*)$/) {
+        my ($condition, $rest) = ($1, $2);
+        return $condition =~ s/ <= / < / ? $condition . $rest : undef;
+      }
+      $r =~ s/ <= / < / ? $r : undef;
+    });
+  },
   gt_to_ge => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ > / >= / ? $r : undef }) },
   ge_to_gt => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ >= / > / ? $r : undef }) },
   add_to_sub => sub { on_region($_[0], sub { my $r = shift; $r =~ s/ \+ / - / ? $r : undef }) },
