@@ -42,7 +42,25 @@ if [[ ${1:-} == --one ]]; then
   ln -s "$repo/syn" "$dir/syn"
   outcome() { echo "$1" >"$dir/outcome"; }
 
-  # Plant at the recorded line, or at the one line that still holds the text
+  # Follow the recorded line through the edits made since the row was last
+  # committed, because a line that only moved can share its text with others.
+  # An edited line maps to 0, so only its text can place it. A row not yet
+  # committed, or a tree without history, keeps its number.
+  row_at=$(awk -F'\t' -v id="$id" '$1 == id {print NR}' "$table")
+  since=$(git -C "$repo" blame --porcelain -L "$row_at,$row_at" -- dv/mutants/mutants.tsv 2>/dev/null |
+    awk 'NR == 1 {print $1}')
+  if [[ -n $since && $since != 0000000000000000000000000000000000000000 ]]; then
+    line=$(git -C "$repo" diff -U0 "$since" -- "$file" | perl -ne '
+        BEGIN { ($line, $shift, $hit) = (@ARGV, 0, 0); @ARGV = () }
+        next unless /^@@ -(\d+)(?:,(\d+))? \+\d+(?:,(\d+))? @@/;
+        my ($start, $old, $new) = ($1, $2 // 1, $3 // 1);
+        $hit = 1 if $old && $line >= $start && $line < $start + $old;
+        $shift += $new - $old if ($old ? $start : $start + 1) <= $line;
+        END { print $hit ? 0 : $line + $shift }
+      ' "$line")
+  fi
+
+  # Plant at that line, or at the one line that still holds the text
   if ! perl -e '
       my ($path, $line, $old, $new) = @ARGV;
       open(my $fh, "<", $path) or exit 2;
@@ -50,7 +68,7 @@ if [[ ${1:-} == --one ]]; then
       close $fh;
       my $trim = sub { my $t = shift; $t =~ s/^\s+|\s+$//g; $t };
       my $at = $line - 1;
-      if ($at > $#lines || $trim->($lines[$at]) ne $old) {
+      if ($at < 0 || $at > $#lines || $trim->($lines[$at]) ne $old) {
         my @hits = grep { $trim->($lines[$_]) eq $old } 0 .. $#lines;
         exit 2 unless @hits == 1;
         $at = $hits[0];
