@@ -250,6 +250,7 @@ module rhm_vref
   // Refresh ACTs seen: match one issued, unseen victim per ACT
   logic obs_inject_q;
   obs_t obs_q;
+  logic [MATCHES-1:0] address_match_q;
   logic [MATCHES-1:0] match;
   logic match_fire;
   logic [MATCH_W-1:0] match_index;
@@ -263,9 +264,19 @@ module rhm_vref
     end
   end
 
+  // The address compare is registered with the command, so the priority pick
+  // behind it has the cycle. An entry written in the cycle of the compare has
+  // no victim issued yet, so its stale compare is never used.
   always_ff @(posedge clk_i) begin
     if (obs_valid_i) begin
       obs_q <= obs_i;
+      for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
+        for (int victim = 0; victim < VICTIMS; victim++) begin
+          address_match_q[slot*VICTIMS+victim] <= table_q[slot].bank.rank == obs_i.rank &&
+              table_q[slot].bank.bg == obs_i.bg && table_q[slot].bank.ba == obs_i.ba &&
+              table_q[slot].row[victim] == obs_i.row;
+        end
+      end
     end
   end
 
@@ -274,8 +285,7 @@ module rhm_vref
       for (int victim = 0; victim < VICTIMS; victim++) begin
         match[slot*VICTIMS+victim] = obs_inject_q && table_q[slot].valid &&
             table_q[slot].issued[victim] && !table_q[slot].seen[victim] &&
-            table_q[slot].bank.rank == obs_q.rank && table_q[slot].bank.bg == obs_q.bg &&
-            table_q[slot].bank.ba == obs_q.ba && table_q[slot].row[victim] == obs_q.row;
+            address_match_q[slot*VICTIMS+victim];
       end
     end
     match_fire  = |match;
@@ -438,6 +448,12 @@ module rhm_vref
   `RHM_ASSERT_IMPLY(job_lane, job_valid_i && job_ready_o, 32'(job_i.id) < JOB_SLOTS)
   `RHM_ASSERT_IMPLY(table_job_lane, table_job_valid_i && table_job_ready_o,
                     32'(table_job_i.id) >= JOB_SLOTS && table_job_i.table_row)
+  for (genvar slot = 0; slot < ALL_JOB_SLOTS; slot++) begin : g_match_check
+    for (genvar victim = 0; victim < VICTIMS; victim++) begin : g_victim
+      `RHM_ASSERT_IMPLY(address_match_current, obs_inject_q && table_q[slot].issued[victim],
+                        address_match_q[slot*VICTIMS+victim] == (table_q[slot].bank.rank == obs_q.rank && table_q[slot].bank.bg == obs_q.bg && table_q[slot].bank.ba == obs_q.ba && table_q[slot].row[victim] == obs_q.row))
+    end
+  end
   for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_credit_check
     `RHM_ASSERT(credit_bound, inflight_q[0][rank] <= credit_t'(INJ_CREDITS))
     `RHM_ASSERT(table_credit_bound, inflight_q[1][rank] <= credit_t'(TABLE_INJ_CREDITS))
