@@ -141,6 +141,7 @@ module rhm_remap
   row_addr_t s2_row;
   row_addr_t s2_dest;
   logic s3_valid_q;
+  logic s3_free_q;
   req_out_t s3_req_q;
   row_addr_t s3_home_q;
   logic skid_valid_q;
@@ -490,8 +491,13 @@ module rhm_remap
     end
   end
 
+  // S3's load enable is registered from the next state, because its fanout
+  // over S3's fields missed the clock when it was taken from the valid bits
+  logic s3_valid_d;
+  logic skid_valid_d;
+
   assign s3_advance = s3_valid_q && !skid_valid_q;
-  assign s3_free = !s3_valid_q || s3_advance;
+  assign s3_free = s3_free_q;
   assign s2_advance = s2_valid_q && !s2_to_park && (!s3_valid_q || s3_advance);
   assign s2_free = !s2_valid_q || s2_advance || s2_to_park;
   assign s1_leave = s1_valid_q && s1_leave_want && !skid_valid_q && !s3_valid_q;
@@ -501,6 +507,9 @@ module rhm_remap
   // S3 always moves on while the skid register is empty, so a release can
   // follow the previous one in the next cycle
   assign rel_take = rel_valid && !s2_valid_q && !skid_valid_q;
+
+  assign s3_valid_d = s2_advance || rel_take || (s3_valid_q && !s3_advance && !s3_to_park);
+  assign skid_valid_d = to_skid || (skid_valid_q && !req_ready_i);
 
   // Ready from registers and open_i
   logic pipe_blocked;
@@ -517,14 +526,16 @@ module rhm_remap
       s1_bloom_q   <= '0;
       s2_valid_q   <= 1'b0;
       s3_valid_q   <= 1'b0;
+      s3_free_q    <= 1'b1;
       skid_valid_q <= 1'b0;
     end else begin
       s1_valid_q   <= accept || (s1_valid_q && !s1_advance);
       s1_fresh_q   <= accept;
       s1_bloom_q   <= s1_bloom;
       s2_valid_q   <= s1_to_s2 || (s2_valid_q && !s2_advance && !s2_to_park);
-      s3_valid_q   <= s2_advance || rel_take || (s3_valid_q && !s3_advance && !s3_to_park);
-      skid_valid_q <= to_skid || (skid_valid_q && !req_ready_i);
+      s3_valid_q   <= s3_valid_d;
+      s3_free_q    <= !s3_valid_d || !skid_valid_d;
+      skid_valid_q <= skid_valid_d;
     end
   end
 
@@ -689,6 +700,7 @@ module rhm_remap
   `RHM_ASSERT_HANDSHAKE(Clear, clear_valid_i, clear_ready_o, clear_half_i)
   `RHM_ASSERT_IMPLY(AcceptIntoFreeS1, accept, !s1_valid_q || s1_advance)
   `RHM_ASSERT_IMPLY(S1WaitsOnOwnRow, s1_valid_q && s1_park_want && !park_push_ok, s1_parked)
+  `RHM_ASSERT(S3FreeCurrent, s3_free_q == (!s3_valid_q || s3_advance))
   `RHM_ASSERT_IMPLY(FrontNotOffered, s3_to_park, skid_valid_q && !s2_to_park)
   `RHM_ASSERT_IMPLY(HoldRowStable, hold_valid_i && hold_q, hold_row_i == hold_row_q)
   `RHM_ASSERT_IMPLY(NoAcceptClosed, accept, open_q)
@@ -696,9 +708,9 @@ module rhm_remap
   `RHM_ASSERT(RptLostNotCleared, (rpt_lost_q & clearing) == '0)
   `RHM_ASSERT_IMPLY(S2HeldEarly, hold_q && s2_valid_q, s2_hold_eq_q == (s2_row == hold_row_q))
   `RHM_ASSERT_IMPLY(S3HeldEarly, hold_q && s3_valid_q, s3_hold_eq_q == (s3_home_q == hold_row_q))
-  `RHM_ASSERT_IMPLY(S1HeldEarly, s1_valid_q,
-                    s1_held == ((hold_q && (s1_row == hold_row_q)) ||
-                                (inst_hold_q && (s1_row == inst_hold_row_q))))
+  `RHM_ASSERT_IMPLY(
+      S1HeldEarly, s1_valid_q,
+      s1_held == ((hold_q && (s1_row == hold_row_q)) || (inst_hold_q && (s1_row == inst_hold_row_q))))
   `RHM_ASSERT_KNOWN(ReqValidKnown, req_valid_o)
   `RHM_ASSERT(ReqValidSplit,
               req_valid_o == (skid_valid_q || s3_valid_q || (s1_valid_q && s1_leave_want)))
