@@ -533,7 +533,6 @@ module rhm_gct_rank
   seen_line_t seen_current;
   epoch_low_t careful_age;
   logic careful_window;
-  logic line_careful;
   logic line_expired;
 
   assign seen_current = seen_flush ? '0 : seen_line;
@@ -541,162 +540,197 @@ module rhm_gct_rank
   assign stale = entry.epoch_bit != cur_bit;
   assign careful_age = epoch_low - seen_current.careful_epoch;
   assign careful_window = careful_age <= epoch_low_t'(1);
-  assign line_careful = seen_current.careful && careful_window && !seen_word_err;
   assign line_expired = seen_current.careful && !careful_window;
 
-  // Corrected words are written back by every operation. An entry that is
-  // not seen is left out, because its contents are never used and the scrub
-  // rewrites it.
-  logic entry_corrected;
   logic seen_corrected;
 
-  assign entry_corrected = entry_from_ram && entry_rcorr && seen && !seen_word_err;
-  assign seen_corrected  = seen_from_ram && seen_rcorr && !seen_flush;
+  assign seen_corrected = seen_from_ram && seen_rcorr && !seen_flush;
 
-  // Seen line to write back: emptied and careful after an uncorrectable
-  // error, and without an expired careful flag
-  seen_line_t seen_repaired;
+  // The seen bit and the seen word's error flag come last, after the word's
+  // correction, so the result is worked out for each of their three cases
+  // (word lost, entry seen, entry not seen) and only picked by them.
+  result_t [2:0] outcomes;
 
+  for (genvar case_index = 0; case_index < 3; case_index++) begin : g_case
+    localparam logic WORD_ERR = case_index == 0;
+    localparam logic SEEN_BIT = case_index == 1;
+
+    // Corrected words are written back by every operation. An entry that is
+    // not seen is left out, because its contents are never used and the scrub
+    // rewrites it.
+    logic line_careful;
+    logic entry_corrected;
+    seen_line_t seen_repaired;
+    result_t outcome;
+
+    assign line_careful = seen_current.careful && careful_window && !WORD_ERR;
+    assign entry_corrected = entry_from_ram && entry_rcorr && SEEN_BIT && !WORD_ERR;
+
+    // Seen line to write back: emptied and careful after an uncorrectable
+    // error, and without an expired careful flag
+    always_comb begin
+      seen_repaired = seen_current;
+      if (WORD_ERR) begin
+        seen_repaired = '0;
+        seen_repaired.careful = 1'b1;
+        seen_repaired.careful_epoch = epoch_low;
+      end else if (line_expired) begin
+        seen_repaired.careful = 1'b0;
+      end
+    end
+
+    always_comb begin
+      logic careful;
+      logic trusted;
+      logic [COUNT_W:0] trusted_next;
+      logic [COUNT_W:0] careful_next;
+      logic [COUNT_W:0] count_next;
+      logic trusted_reach;
+      logic idle_reach;
+      logic dec_apply;
+      count_t dec_count;
+
+      outcome = '0;
+      outcome.op = update_op_q.op;
+      outcome.exact = update_op_q.exact;
+      outcome.index = update_op_q.index;
+      outcome.src = update_op_q.src;
+      outcome.bank = update_op_q.bank;
+
+      // A seen entry with an uncorrectable error, any entry of a seen line with
+      // one, and an entry that is not seen in fail-safe mode or in a careful
+      // line, is taken as hot at t_h - 1.
+      careful = WORD_ERR || (SEEN_BIT && entry_err) || ((failsafe || line_careful) && !SEEN_BIT);
+      trusted = SEEN_BIT && !entry_err && !WORD_ERR && !stale;
+      trusted_next = {1'b0, entry.count} + 1'b1;
+      careful_next = {1'b0, near_due} + 1'b1;
+      trusted_reach = trusted_next >= {1'b0, count_thr.t_g};
+      idle_reach = (COUNT_W + 1)'(1) >= {1'b0, count_thr.t_g};
+      count_next = trusted ? trusted_next : (COUNT_W + 1)'(1);
+      dec_apply = 1'b0;
+      dec_count = '0;
+
+      outcome.parity_err = WORD_ERR || (SEEN_BIT && entry_err);
+      outcome.corrected = entry_corrected || seen_corrected;
+
+      outcome.rcc_entry.bank = update_op_q.bank;
+      outcome.rcc_entry.row = update_op_q.row;
+      outcome.rcc_entry.epoch_bit = cur_bit;
+      outcome.rcc_entry.src = update_op_q.src;
+      outcome.table_entry.evt.bank = bank_t'({rank_t'(RANK), update_op_q.bank});
+      outcome.table_entry.evt.row = update_op_q.row;
+      outcome.table_entry.evt.epoch = count_epoch;
+      outcome.table_entry.evt.table_row = update_op_q.table_row;
+      outcome.table_entry.evt.exact = 1'b1;
+      outcome.table_entry.src = update_op_q.src;
+
+      case (update_op_q.op)
+        OP_ACT: begin
+          outcome.loss_local = WORD_ERR || (SEEN_BIT && entry_err);
+          outcome.we = 1'b1;
+          outcome.seen_we = 1'b1;
+          outcome.seen_set = 1'b1;
+          outcome.seen_wdata = seen_repaired;
+          outcome.seen_wdata.bits[update_op_q.index[SEEN_SHIFT-1:0]] = 1'b1;
+          outcome.wdata.epoch_bit = cur_bit;
+          if (update_op_q.exact) begin
+            if (careful) begin
+              count_next = careful_next;
+            end
+            if (count_next > (COUNT_W + 1)'(COUNT_MAX)) begin
+              count_next = (COUNT_W + 1)'(COUNT_MAX);
+            end
+            outcome.wdata.count = count_next[COUNT_W-1:0];
+            outcome.table_push = 1'b1;
+            outcome.table_entry.is_act = 1'b1;
+            outcome.table_entry.evt.count = count_next[COUNT_W-1:0];
+          end else if (careful) begin
+            outcome.wdata.hot = 1'b1;
+            outcome.wdata.count = count_thr.t_g;
+            outcome.rcc_push = 1'b1;
+            outcome.rcc_entry.kind = EVT_INIT_INC;
+            outcome.rcc_entry.init_value = near_due;
+          end else if (trusted && entry.hot) begin
+            outcome.wdata.hot = 1'b1;
+            outcome.wdata.count = entry.count;
+            outcome.rcc_push = 1'b1;
+            outcome.rcc_entry.kind = EVT_INC;
+          end else if (trusted ? trusted_reach : idle_reach) begin
+            outcome.wdata.hot = 1'b1;
+            outcome.wdata.count = count_thr.t_g;
+            outcome.rcc_push = 1'b1;
+            outcome.rcc_entry.kind = EVT_INIT;
+            outcome.rcc_entry.init_value = count_thr.t_g;
+          end else begin
+            outcome.wdata.count = count_next[COUNT_W-1:0];
+            outcome.cold_done   = 1'b1;
+          end
+        end
+
+        OP_DEC: begin
+          // Only a counted entry of the same epoch loses the amount. Every
+          // decrement is acknowledged in the table queue, with the new count
+          // when it changes one and alone otherwise.
+          dec_apply = update_op_q.exact && trusted && (update_op_q.dec_epoch == count_epoch);
+          dec_count = (entry.count > update_op_q.amount) ? entry.count - update_op_q.amount : '0;
+          outcome.wdata = entry;
+          outcome.table_push = 1'b1;
+          outcome.table_entry.evt.epoch = update_op_q.dec_epoch;
+          outcome.table_entry.evt.ack = job_mask_t'(1) << update_op_q.dec_id;
+          if (dec_apply && (dec_count != entry.count)) begin
+            outcome.we = 1'b1;
+            outcome.wdata.epoch_bit = cur_bit;
+            outcome.wdata.count = dec_count;
+            outcome.table_entry.evt.count = dec_count;
+          end else begin
+            outcome.we = entry_corrected;
+            outcome.table_entry.evt.ack_only = 1'b1;
+          end
+        end
+
+        default: begin
+          // Scrub: an entry never seen since the last loss, or one of an
+          // earlier epoch, restarts at zero. A seen entry with an uncorrectable
+          // error is left for its next ACT.
+          outcome.wdata = entry;
+          if ((!SEEN_BIT && !WORD_ERR) || (!entry_err && stale)) begin
+            outcome.we = 1'b1;
+            outcome.wdata = '0;
+            outcome.wdata.epoch_bit = cur_bit;
+          end else if (entry_corrected) begin
+            outcome.we = 1'b1;
+          end
+        end
+      endcase
+
+      // A decrement or the scrub writes its seen line only to mend it
+      if ((update_op_q.op != OP_ACT) && seen_from_ram && !seen_flush &&
+          (WORD_ERR || seen_corrected || line_expired)) begin
+        outcome.seen_we = 1'b1;
+        outcome.seen_set = 1'b1;
+        outcome.seen_wdata = seen_repaired;
+        outcome.loss_local = WORD_ERR;
+      end
+    end
+
+    assign outcomes[case_index] = outcome;
+  end
+
+  // The seen line written back does not depend on the seen bit, so it skips
+  // that pick
   always_comb begin
-    seen_repaired = seen_current;
+    result = seen ? outcomes[1] : outcomes[2];
+    result.seen_we = outcomes[1].seen_we;
+    result.seen_set = outcomes[1].seen_set;
+    result.seen_wdata = outcomes[1].seen_wdata;
     if (seen_word_err) begin
-      seen_repaired = '0;
-      seen_repaired.careful = 1'b1;
-      seen_repaired.careful_epoch = epoch_low;
-    end else if (line_expired) begin
-      seen_repaired.careful = 1'b0;
+      result = outcomes[0];
     end
   end
 
-  always_comb begin
-    logic careful;
-    logic trusted;
-    count_t count;
-    logic hot;
-    logic [COUNT_W:0] count_next;
-    logic dec_apply;
-    count_t dec_count;
-
-    result = '0;
-    result.op = update_op_q.op;
-    result.exact = update_op_q.exact;
-    result.index = update_op_q.index;
-    result.src = update_op_q.src;
-    result.bank = update_op_q.bank;
-
-    // A seen entry with an uncorrectable error, any entry of a seen line with
-    // one, and an entry that is not seen in fail-safe mode or in a careful
-    // line, is taken as hot at t_h - 1.
-    careful = seen_word_err || (seen && entry_err) || ((failsafe || line_careful) && !seen);
-    trusted = seen && !entry_err && !seen_word_err && !stale;
-    count = trusted ? entry.count : '0;
-    hot = trusted && entry.hot;
-    count_next = {1'b0, count} + 1'b1;
-    dec_apply = 1'b0;
-    dec_count = '0;
-
-    result.parity_err = seen_word_err || (seen && entry_err);
-    result.corrected = entry_corrected || seen_corrected;
-
-    result.rcc_entry.bank = update_op_q.bank;
-    result.rcc_entry.row = update_op_q.row;
-    result.rcc_entry.epoch_bit = cur_bit;
-    result.rcc_entry.src = update_op_q.src;
-    result.table_entry.evt.bank = bank_t'({rank_t'(RANK), update_op_q.bank});
-    result.table_entry.evt.row = update_op_q.row;
-    result.table_entry.evt.epoch = count_epoch;
-    result.table_entry.evt.table_row = update_op_q.table_row;
-    result.table_entry.evt.exact = 1'b1;
-    result.table_entry.src = update_op_q.src;
-
-    case (update_op_q.op)
-      OP_ACT: begin
-        result.loss_local = seen_word_err || (seen && entry_err);
-        result.we = 1'b1;
-        result.seen_we = 1'b1;
-        result.seen_set = 1'b1;
-        result.seen_wdata = seen_repaired;
-        result.seen_wdata.bits[update_op_q.index[SEEN_SHIFT-1:0]] = 1'b1;
-        result.wdata.epoch_bit = cur_bit;
-        if (update_op_q.exact) begin
-          if (careful) begin
-            count_next = {1'b0, near_due} + 1'b1;
-          end
-          if (count_next > (COUNT_W + 1)'(COUNT_MAX)) begin
-            count_next = (COUNT_W + 1)'(COUNT_MAX);
-          end
-          result.wdata.count = count_next[COUNT_W-1:0];
-          result.table_push = 1'b1;
-          result.table_entry.is_act = 1'b1;
-          result.table_entry.evt.count = count_next[COUNT_W-1:0];
-        end else if (careful) begin
-          result.wdata.hot = 1'b1;
-          result.wdata.count = count_thr.t_g;
-          result.rcc_push = 1'b1;
-          result.rcc_entry.kind = EVT_INIT_INC;
-          result.rcc_entry.init_value = near_due;
-        end else if (hot) begin
-          result.wdata.hot = 1'b1;
-          result.wdata.count = count;
-          result.rcc_push = 1'b1;
-          result.rcc_entry.kind = EVT_INC;
-        end else if (count_next >= {1'b0, count_thr.t_g}) begin
-          result.wdata.hot = 1'b1;
-          result.wdata.count = count_thr.t_g;
-          result.rcc_push = 1'b1;
-          result.rcc_entry.kind = EVT_INIT;
-          result.rcc_entry.init_value = count_thr.t_g;
-        end else begin
-          result.wdata.count = count_next[COUNT_W-1:0];
-          result.cold_done   = 1'b1;
-        end
-      end
-
-      OP_DEC: begin
-        // Only a counted entry of the same epoch loses the amount. Every
-        // decrement is acknowledged in the table queue, with the new count
-        // when it changes one and alone otherwise.
-        dec_apply = update_op_q.exact && trusted && (update_op_q.dec_epoch == count_epoch);
-        dec_count = (count > update_op_q.amount) ? count - update_op_q.amount : '0;
-        result.wdata = entry;
-        result.table_push = 1'b1;
-        result.table_entry.evt.epoch = update_op_q.dec_epoch;
-        result.table_entry.evt.ack = job_mask_t'(1) << update_op_q.dec_id;
-        if (dec_apply && (dec_count != count)) begin
-          result.we = 1'b1;
-          result.wdata.epoch_bit = cur_bit;
-          result.wdata.count = dec_count;
-          result.table_entry.evt.count = dec_count;
-        end else begin
-          result.we = entry_corrected;
-          result.table_entry.evt.ack_only = 1'b1;
-        end
-      end
-
-      default: begin
-        // Scrub: an entry never seen since the last loss, or one of an
-        // earlier epoch, restarts at zero. A seen entry with an uncorrectable
-        // error is left for its next ACT.
-        result.wdata = entry;
-        if ((!seen && !seen_word_err) || (!entry_err && stale)) begin
-          result.we = 1'b1;
-          result.wdata = '0;
-          result.wdata.epoch_bit = cur_bit;
-        end else if (entry_corrected) begin
-          result.we = 1'b1;
-        end
-      end
-    endcase
-
-    // A decrement or the scrub writes its seen line only to mend it
-    if ((update_op_q.op != OP_ACT) && seen_from_ram && !seen_flush &&
-        (seen_word_err || seen_corrected || line_expired)) begin
-      result.seen_we = 1'b1;
-      result.seen_set = 1'b1;
-      result.seen_wdata = seen_repaired;
-      result.loss_local = seen_word_err;
-    end
-  end
+  `RHM_ASSERT_IMPLY(
+      SeenLineSameCases, update_valid_q,
+      outcomes[1].seen_we == outcomes[2].seen_we && outcomes[1].seen_set == outcomes[2].seen_set && outcomes[1].seen_wdata == outcomes[2].seen_wdata)
 
   // Write stage
 
