@@ -290,6 +290,19 @@ module rhm_rcc
     end
   end
 
+  // RCT row of each source's line, worked out beside the pick rather than
+  // behind it
+  row_t [NUM_SRC-1:0] src_row;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      src_row[2*r] = cfg_i.table_base + row_t'(RCT_ROW_OFFSET) +
+          row_t'(32'(rd_line[r].lrow) >> RCT_COL_SHIFT);
+      src_row[2*r+1] = cfg_i.table_base + row_t'(RCT_ROW_OFFSET) +
+          row_t'(32'(wr_line[r].lrow) >> RCT_COL_SHIFT);
+    end
+  end
+
   assign req_load   = pick_valid && req_room;
   assign pick_rank  = rank_t'(32'(pick) >> 1);
   assign pick_write = pick[0];
@@ -308,8 +321,7 @@ module rhm_rcc
     pick_req.addr.rank = pick_rank;
     pick_req.addr.bg = pick_line.bank[RBANK_W-1-:BG_W];
     pick_req.addr.ba = pick_line.bank[BA_W-1:0];
-    pick_req.addr.row = cfg_i.table_base + row_t'(RCT_ROW_OFFSET) +
-        row_t'(32'(pick_line.lrow) >> RCT_COL_SHIFT);
+    pick_req.addr.row = src_row[pick];
     pick_req.addr.col = col_t'(pick_line.lrow);
     pick_req.data = pick_write ? wr_data[pick_rank] : '0;
     pick_req.mask = pick_write ? wr_mask[pick_rank] : '0;

@@ -105,6 +105,8 @@ module rhm_rcc_miss
 
   miss_state_e state_q[RANK_MISS];
   miss_state_e state_d[RANK_MISS];
+  miss_state_e state_rest[RANK_MISS];
+  logic [RANK_MISS-1:0] read_taken;
   rbank_t bank_q[RANK_MISS];
   rbank_t bank_d[RANK_MISS];
   row_t row_q[RANK_MISS];
@@ -280,6 +282,8 @@ module rhm_rcc_miss
   end
 
   // Read candidate
+  assign read_taken = read_take_i ? (read_req & (~read_req + 1'b1)) : '0;
+
   always_comb begin
     read_valid_o = |read_req;
     read_idx_o   = '0;
@@ -331,10 +335,15 @@ module rhm_rcc_miss
   // not taken, or takes its byte from the response now, and stays in this
   // epoch. This is state_d, written out so that it skips the other updates.
   logic [RANK_MISS-1:0] filled_now;
+  logic [RANK_MISS-1:0] sharer;
 
+  // The entry that takes the byte is kept one-hot: the lowest sharer, else
+  // the owner, which is then the only waiter
   always_comb begin
-    filled_now = '0;
-    filled_now[waiter_idx] = rsp_valid_i && !rsp_zombie && waiter_any;
+    filled_now = (sharer != '0) ? lowest(sharer) : waiter;
+    if (!rsp_valid_i || rsp_zombie) begin
+      filled_now = '0;
+    end
     for (int i = 0; i < RANK_MISS; i++) begin
       fill_next[i] = (ebit_q[i] == ebit_i) &&
           (((state_q[i] == MS_FILL_READY) && !fill_taken_hot_q[i]) || filled_now[i]);
@@ -356,17 +365,45 @@ module rhm_rcc_miss
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Fields of the picked entries, selected one-hot. Neither kind of entry is
+  // allocated, so only the count can change.
+  rbank_t [1:0] fill_bank_d;
+  row_t   [1:0] fill_row_d;
+  logic   [1:0] fill_ebit_d;
+  rbank_t [1:0] late_bank_d;
+  row_t   [1:0] late_row_d;
+  logic   [1:0] late_ebit_d;
+  count_t [1:0] late_incs_d;
+
+  always_comb begin
+    fill_bank_d = '0;
+    fill_row_d  = '0;
+    fill_ebit_d = '0;
+    late_bank_d = '0;
+    late_row_d  = '0;
+    late_ebit_d = '0;
+    late_incs_d = '0;
     for (int k = 0; k < 2; k++) begin
-      // Neither kind of entry is allocated, so only the count can change
-      fill_bank_q[k] <= bank_q[index_of(fill_pick_d[k])];
-      fill_row_q[k]  <= row_q[index_of(fill_pick_d[k])];
-      fill_ebit_q[k] <= ebit_q[index_of(fill_pick_d[k])];
-      late_bank_q[k] <= bank_q[index_of(late_pick_d[k])];
-      late_row_q[k]  <= row_q[index_of(late_pick_d[k])];
-      late_ebit_q[k] <= ebit_q[index_of(late_pick_d[k])];
-      late_incs_q[k] <= incs_d[index_of(late_pick_d[k])];
+      for (int i = 0; i < RANK_MISS; i++) begin
+        fill_bank_d[k] |= fill_pick_d[k][i] ? bank_q[i] : '0;
+        fill_row_d[k] |= fill_pick_d[k][i] ? row_q[i] : '0;
+        fill_ebit_d[k] |= fill_pick_d[k][i] && ebit_q[i];
+        late_bank_d[k] |= late_pick_d[k][i] ? bank_q[i] : '0;
+        late_row_d[k] |= late_pick_d[k][i] ? row_q[i] : '0;
+        late_ebit_d[k] |= late_pick_d[k][i] && ebit_q[i];
+        late_incs_d[k] |= late_pick_d[k][i] ? incs_d[i] : '0;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_bank_q <= fill_bank_d;
+    fill_row_q  <= fill_row_d;
+    fill_ebit_q <= fill_ebit_d;
+    late_bank_q <= late_bank_d;
+    late_row_q  <= late_row_d;
+    late_ebit_q <= late_ebit_d;
+    late_incs_q <= late_incs_d;
   end
 
   assign fill_second = (fill_pick_q[0] & fill_taken_hot_q) != '0;
@@ -391,7 +428,6 @@ module rhm_rcc_miss
   // Response waiters, one per cycle. The owner is served last: once it fills
   // it can be freed and allocated again, and its tag must not be reused while
   // sharers still wait on the held response.
-  logic [RANK_MISS-1:0] sharer;
 
   always_comb begin
     sharer = waiter;
@@ -458,7 +494,7 @@ module rhm_rcc_miss
   // Next state
   always_comb begin
     for (int i = 0; i < RANK_MISS; i++) begin
-      state_d[i] = state_q[i];
+      state_rest[i] = state_q[i];
       bank_d[i] = bank_q[i];
       row_d[i] = row_q[i];
       ebit_d[i] = ebit_q[i];
@@ -475,9 +511,9 @@ module rhm_rcc_miss
 
     // Response
     if (rsp_valid_i && rsp_zombie) begin
-      state_d[rsp_idx_i] = MS_DROP;
+      state_rest[rsp_idx_i] = MS_DROP;
     end else if (rsp_valid_i && waiter_any) begin
-      state_d[waiter_idx] = MS_FILL_READY;
+      state_rest[waiter_idx] = MS_FILL_READY;
       base_d[waiter_idx] = rsp_bad_i ? rsp_bad_value_i : waiter_byte;
       lost_base_d[waiter_idx] = rsp_bad_i;
     end
@@ -488,21 +524,18 @@ module rhm_rcc_miss
       repair_d[rsp_idx_i] = 1'b1;
     end
     if (repair_taken_q) begin
-      state_d[repair_taken_idx_q] = MS_FREE;
+      state_rest[repair_taken_idx_q] = MS_FREE;
     end
 
-    // Candidates taken
-    if (read_take_i) begin
-      state_d[read_idx_o] = MS_WAIT_RSP;
-    end
+    // Candidates taken. The read taken is applied last, below.
     if (fill_taken_q) begin
-      state_d[fill_taken_idx_q] = MS_FILL_BUSY;
+      state_rest[fill_taken_idx_q] = MS_FILL_BUSY;
     end
 
     // Writes acknowledged
     for (int i = 0; i < RANK_MISS; i++) begin
       if (state_q[i] == MS_WAIT_LINE && wait_d[i] == '0) begin
-        state_d[i] = MS_READ_REQ;
+        state_rest[i] = MS_READ_REQ;
       end
     end
 
@@ -518,8 +551,8 @@ module rhm_rcc_miss
       end
     end
     if (done_valid_i) begin
-      state_d[done_idx_i] = repair_q[done_idx_i] ? MS_REPAIR : MS_FREE;
-      incs_d[done_idx_i]  = '0;
+      state_rest[done_idx_i] = repair_q[done_idx_i] ? MS_REPAIR : MS_FREE;
+      incs_d[done_idx_i] = '0;
     end
     if (alloc_valid_i) begin
       bank_d[alloc_idx] = alloc_bank_i;
@@ -533,39 +566,51 @@ module rhm_rcc_miss
       repair_d[alloc_idx] = 1'b0;
       owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
       if (share_ok) begin
-        state_d[alloc_idx] = MS_WAIT_RSP;
+        state_rest[alloc_idx] = MS_WAIT_RSP;
       end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i & ~slot_free_i) != '0)
           begin
-        state_d[alloc_idx] = MS_WAIT_LINE;
+        state_rest[alloc_idx] = MS_WAIT_LINE;
       end else begin
-        state_d[alloc_idx] = MS_READ_REQ;
+        state_rest[alloc_idx] = MS_READ_REQ;
       end
     end
 
     // Entries of an earlier epoch: an owner whose read is out waits for it
     for (int i = 0; i < RANK_MISS; i++) begin
       if (state_q[i] == MS_REPAIR && ebit_q[i] != ebit_i) begin
-        state_d[i] = MS_DROP;
+        state_rest[i] = MS_DROP;
       end
       if (active[i] && ebit_q[i] != ebit_i) begin
         // Increments of the ended epoch are reported, never dropped
         late_d[i] = late_q[i] || (incs_q[i] != '0);
-        if ((state_q[i] == MS_WAIT_RSP && owner_q[i] == miss_idx_t'(i)) ||
-            (read_take_i && read_idx_o == miss_idx_t'(i))) begin
-          state_d[i] = MS_ZOMBIE;
+        if (state_q[i] == MS_WAIT_RSP && owner_q[i] == miss_idx_t'(i)) begin
+          state_rest[i] = MS_ZOMBIE;
         end else begin
-          state_d[i] = MS_DROP;
+          state_rest[i] = MS_DROP;
         end
       end
     end
     if (drop_any) begin
-      state_d[drop_idx] = MS_FREE;
+      state_rest[drop_idx] = MS_FREE;
     end
 
     // A late report sent: its ACTs now leave with its count event
     if (late_taken_q) begin
       late_d[late_taken_idx_q] = 1'b0;
       incs_d[late_taken_idx_q] = '0;
+    end
+  end
+
+  // The read take comes from the request arbiter late in the cycle, so it
+  // only picks between the next state without it and the state of the entry
+  // it takes. Nothing else updates an entry whose read is taken, and one of
+  // an ended epoch waits for that read as a zombie.
+  always_comb begin
+    for (int i = 0; i < RANK_MISS; i++) begin
+      state_d[i] = state_rest[i];
+      if (read_taken[i]) begin
+        state_d[i] = (active[i] && ebit_q[i] != ebit_i) ? MS_ZOMBIE : MS_WAIT_RSP;
+      end
     end
   end
 
@@ -624,6 +669,9 @@ module rhm_rcc_miss
   `RHM_ASSERT_IMPLY(DoneIsFilling, done_valid_i, state_q[done_idx_i] == MS_FILL_BUSY)
   `RHM_ASSERT_IMPLY(FillTakeValid, fill_take_i, fill_valid_o)
   `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
+  `RHM_ASSERT_IMPLY(
+      ReadTakenAlone, read_take_i,
+      read_taken == (RANK_MISS'(1) << read_idx_o) && !(done_valid_i && done_idx_i == read_idx_o))
   `RHM_ASSERT_IMPLY(RepairTakeValid, repair_take_i, repair_valid_o)
   `RHM_ASSERT_IMPLY(LateTakeValid, late_take_i, late_valid_o)
   `RHM_ASSERT(FillTakenDecoded,
@@ -634,12 +682,12 @@ module rhm_rcc_miss
   `RHM_ASSERT(FillPickLowest, fill_first == lowest(fill_ready))
   `RHM_ASSERT(FillNextIsState, fill_next == fill_state_next)
   `RHM_ASSERT(LatePickLowest, late_first == lowest(late_ready))
-  `RHM_ASSERT_IMPLY(FillFields, fill_valid_o,
-                    {fill_bank_o, fill_row_o, fill_ebit_o} ==
-                    {bank_q[fill_idx_o], row_q[fill_idx_o], ebit_q[fill_idx_o]})
-  `RHM_ASSERT_IMPLY(LateFields, late_valid_o,
-                    {late_bank_o, late_row_o, late_ebit_o, late_incs_o} ==
-                    {bank_q[late_idx_o], row_q[late_idx_o], ebit_q[late_idx_o], incs_q[late_idx_o]})
+  `RHM_ASSERT_IMPLY(
+      FillFields, fill_valid_o,
+      {fill_bank_o, fill_row_o, fill_ebit_o} == {bank_q[fill_idx_o], row_q[fill_idx_o], ebit_q[fill_idx_o]})
+  `RHM_ASSERT_IMPLY(
+      LateFields, late_valid_o,
+      {late_bank_o, late_row_o, late_ebit_o, late_incs_o} == {bank_q[late_idx_o], row_q[late_idx_o], ebit_q[late_idx_o], incs_q[late_idx_o]})
   `RHM_ASSERT_IMPLY(
       ResponseHasOwner, rsp_valid_i,
       state_q[rsp_idx_i] inside {MS_WAIT_RSP, MS_FILL_READY, MS_FILL_BUSY, MS_ZOMBIE, MS_DROP, MS_FREE})

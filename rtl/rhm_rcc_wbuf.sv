@@ -72,6 +72,7 @@ module rhm_rcc_wbuf
 
   slot_state_e state_q[WB_SLOTS];
   slot_state_e state_d[WB_SLOTS];
+  slot_state_e state_kept[WB_SLOTS];
   logic [WB_SLOTS-1:0] single_q;
   logic [WB_SLOTS-1:0] single_d;
   rcc_line_t line_q[WB_SLOTS];
@@ -211,7 +212,7 @@ module rhm_rcc_wbuf
   slot_idx_t next_free_now;
 
   assign free_count_o = free_count_q;
-  assign next_free_o  = next_free_q;
+  assign next_free_o = next_free_q;
 
   // S2 has the free slot first
   assign repair_ready_o = repair_valid_i && !create_valid_i && (free_count_o > repair_reserve_i);
@@ -232,14 +233,18 @@ module rhm_rcc_wbuf
     end
   end
 
-  // Issue the oldest unblocked write of each line
+  // Issue the oldest unblocked write of each line. The unblocked writes are
+  // registered from the next state, because the arbiter and the miss entries
+  // behind issue_valid_o left no time for the line blocking.
+  slot_vec_t issuable_q;
+  slot_vec_t issuable_d;
+
   always_comb begin
-    issue_valid_o = 1'b0;
+    issue_valid_o = issuable_q != '0;
     issue_idx_o   = '0;
     for (int i = WB_SLOTS - 1; i >= 0; i--) begin
-      if (queued[i] && !blocked[i]) begin
-        issue_valid_o = 1'b1;
-        issue_idx_o   = slot_idx_t'(i);
+      if (issuable_q[i]) begin
+        issue_idx_o = slot_idx_t'(i);
       end
     end
     issue_line_o = line_q[issue_idx_o];
@@ -251,49 +256,49 @@ module rhm_rcc_wbuf
   // then holds counts we no longer know. Until it lands its value serves the
   // misses of the line like any repair.
   assign ack_repair = ack_requeue != '0;
-  assign ack_value = (value_q[ack_idx_q] > bad_value_i) ? value_q[ack_idx_q] : bad_value_i;
+  assign ack_value  = (value_q[ack_idx_q] > bad_value_i) ? value_q[ack_idx_q] : bad_value_i;
   assign failed_o   = ack_repair;
 
   // Next state
   always_comb begin
     free_o = '0;
     for (int i = 0; i < WB_SLOTS; i++) begin
-      state_d[i]  = state_q[i];
+      state_kept[i] = state_q[i];
       single_d[i] = single_q[i];
-      line_d[i]   = line_q[i];
-      byte_d[i]   = byte_q[i];
-      value_d[i]  = value_q[i];
-      mask_d[i]   = mask_q[i];
-      ebit_d[i]   = ebit_q[i];
-      older_d[i]  = older_q[i];
-      same_d[i]   = same_q[i];
+      line_d[i] = line_q[i];
+      byte_d[i] = byte_q[i];
+      value_d[i] = value_q[i];
+      mask_d[i] = mask_q[i];
+      ebit_d[i] = ebit_q[i];
+      older_d[i] = older_q[i];
+      same_d[i] = same_q[i];
     end
 
     if (issue_take_i) begin
-      state_d[issue_idx_o] = WS_ISSUED;
+      state_kept[issue_idx_o] = WS_ISSUED;
     end
 
     // Queued writes of an earlier epoch
     for (int i = 0; i < WB_SLOTS; i++) begin
       if (queued[i] && ebit_q[i] != ebit_i && !(issue_take_i && issue_idx_o == slot_idx_t'(i)))
           begin
-        state_d[i] = WS_FREE;
-        free_o[i]  = 1'b1;
+        state_kept[i] = WS_FREE;
+        free_o[i] = 1'b1;
       end
     end
 
     // Acknowledgement, or a repair created now in the same slot
     for (int i = 0; i < WB_SLOTS; i++) begin
       if (ack_requeue[i]) begin
-        state_d[i]  = WS_QUEUED;
+        state_kept[i] = WS_QUEUED;
         single_d[i] = 1'b0;
-        value_d[i]  = ack_value;
-        mask_d[i]   = ~ack_other_bytes;
-        older_d[i]  = busy & ~ack_hot_q;
+        value_d[i] = ack_value;
+        mask_d[i] = ~ack_other_bytes;
+        older_d[i] = busy & ~ack_hot_q;
       end
       if (ack_free[i]) begin
-        state_d[i] = WS_FREE;
-        free_o[i]  = 1'b1;
+        state_kept[i] = WS_FREE;
+        free_o[i] = 1'b1;
       end
       if (ack_repair) begin
         older_d[i] = older_d[i] & ~ack_hot_q;
@@ -307,7 +312,6 @@ module rhm_rcc_wbuf
 
     // New write from S2
     if (create_valid_i) begin
-      state_d[next_free_o]  = WS_QUEUED;
       single_d[next_free_o] = create_single_i;
       line_d[next_free_o]   = create_line_i;
       byte_d[next_free_o]   = create_byte_i;
@@ -325,7 +329,6 @@ module rhm_rcc_wbuf
 
     // Repair of a failed read
     if (repair_go) begin
-      state_d[repair_idx]  = WS_QUEUED;
       single_d[repair_idx] = 1'b0;
       line_d[repair_idx]   = repair_line_i;
       byte_d[repair_idx]   = '0;
@@ -341,22 +344,68 @@ module rhm_rcc_wbuf
     end
   end
 
+  // A new write and a repair both take the first free slot, which nothing
+  // else changes in that cycle. The free slots are counted without them, and
+  // the slot they take comes off the count and the first free slot last.
+  logic place;
+  slot_vec_t free_kept;
+  slot_vec_t free_rest;
+  logic [WB_CNT_W-1:0] free_count_kept;
+  slot_idx_t next_free_kept;
+  slot_idx_t next_free_rest;
+
+  assign place = create_valid_i || repair_go;
+
   always_comb begin
-    free_count_d = '0;
-    free_count_now = '0;
     for (int i = 0; i < WB_SLOTS; i++) begin
-      free_count_d = free_count_d + WB_CNT_W'(state_d[i] == WS_FREE);
-      free_count_now = free_count_now + WB_CNT_W'(!busy[i]);
+      state_d[i]   = (place && next_free_o == slot_idx_t'(i)) ? WS_QUEUED : state_kept[i];
+      free_kept[i] = state_kept[i] == WS_FREE;
     end
-    next_free_d = '0;
-    next_free_now = '0;
+    free_rest = free_kept;
+    free_rest[next_free_o] = 1'b0;
+  end
+
+  always_comb begin
+    free_count_kept = '0;
+    free_count_now  = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      free_count_kept = free_count_kept + WB_CNT_W'(free_kept[i]);
+      free_count_now  = free_count_now + WB_CNT_W'(!busy[i]);
+    end
+    next_free_kept = '0;
+    next_free_rest = '0;
+    next_free_now  = '0;
     for (int i = WB_SLOTS - 1; i >= 0; i--) begin
-      if (state_d[i] == WS_FREE) begin
-        next_free_d = slot_idx_t'(i);
+      if (free_kept[i]) begin
+        next_free_kept = slot_idx_t'(i);
+      end
+      if (free_rest[i]) begin
+        next_free_rest = slot_idx_t'(i);
       end
       if (!busy[i]) begin
         next_free_now = slot_idx_t'(i);
       end
+    end
+    free_count_d = place ? free_count_kept - 1'b1 : free_count_kept;
+    next_free_d  = place ? next_free_rest : next_free_kept;
+  end
+
+  // Unblocked writes of the next state
+  always_comb begin
+    slot_vec_t busy_next;
+    slot_vec_t queued_next;
+    slot_vec_t issued_next;
+    slot_vec_t unfinished_next;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      busy_next[i]   = state_d[i] != WS_FREE;
+      queued_next[i] = state_d[i] == WS_QUEUED;
+      issued_next[i] = state_d[i] == WS_ISSUED;
+    end
+    unfinished_next = '0;
+    unfinished_next[repair_idx] = repair_go;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      issuable_d[i] = queued_next[i] && !unfinished_next[i] &&
+          (same_d[i] & busy_next & (issued_next | (queued_next & older_d[i]))) == '0;
     end
   end
 
@@ -367,12 +416,14 @@ module rhm_rcc_wbuf
       end
       free_count_q <= WB_CNT_W'(WB_SLOTS);
       next_free_q  <= '0;
+      issuable_q   <= '0;
     end else begin
       for (int i = 0; i < WB_SLOTS; i++) begin
         state_q[i] <= state_d[i];
       end
       free_count_q <= free_count_d;
       next_free_q  <= next_free_d;
+      issuable_q   <= issuable_d;
     end
   end
 
@@ -403,6 +454,8 @@ module rhm_rcc_wbuf
   `RHM_ASSERT(OneWritePerLine, one_per_line)
   `RHM_ASSERT(FreeCountExact, free_count_q == free_count_now)
   `RHM_ASSERT(NextFreeExact, next_free_q == next_free_now)
+  `RHM_ASSERT(IssuableExact, issuable_q == (queued & ~blocked))
+  `RHM_ASSERT_IMPLY(PlaceOne, place, !(create_valid_i && repair_go) && free_kept[next_free_o])
   `RHM_ASSERT_IMPLY(NewRepairQueued, repair_new_q, queued[repair_new_idx_q])
   `RHM_ASSERT_IMPLY(CreateHasFree, create_valid_i, !busy[next_free_o])
   `RHM_ASSERT_IMPLY(AckIssued, ack_q, issued[ack_idx_q])
