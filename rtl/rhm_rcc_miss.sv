@@ -282,8 +282,6 @@ module rhm_rcc_miss
   end
 
   // Read candidate
-  assign read_taken = read_take_i ? (read_req & (~read_req + 1'b1)) : '0;
-
   always_comb begin
     read_valid_o = |read_req;
     read_idx_o   = '0;
@@ -301,8 +299,14 @@ module rhm_rcc_miss
   // fields, and take the second when S0 has just taken the first. This gives
   // exactly the lowest entry that is ready and not just taken.
   function automatic logic [RANK_MISS-1:0] lowest(input logic [RANK_MISS-1:0] entries);
-    return entries & (~entries + 1'b1);
+    logic [RANK_MISS-1:0] first;
+    for (int i = 0; i < RANK_MISS; i++) begin
+      first[i] = entries[i] && ((entries & ((RANK_MISS'(1) << i) - 1'b1)) == '0);
+    end
+    return first;
   endfunction
+
+  assign read_taken = read_take_i ? lowest(read_req) : '0;
 
   function automatic miss_idx_t index_of(input logic [RANK_MISS-1:0] onehot);
     miss_idx_t index;
@@ -337,20 +341,34 @@ module rhm_rcc_miss
   logic [RANK_MISS-1:0] filled_now;
   logic [RANK_MISS-1:0] sharer;
 
-  // The entry that takes the byte is kept one-hot: the lowest sharer, else
-  // the owner, which is then the only waiter
+  // The entry that takes the byte comes from the response register late in
+  // the cycle, so the two lowest entries that stay ready are found first,
+  // and that entry is only placed among them. It is kept one-hot: the lowest
+  // sharer, else the owner, which is then the only waiter. It is never an
+  // entry that is ready already.
+  logic [RANK_MISS-1:0] fill_stay;
+  logic [1:0][RANK_MISS-1:0] stay_pick;
+  logic [RANK_MISS-1:0] filled_next;
+  logic filled_first;
+  logic filled_second;
+
   always_comb begin
     filled_now = (sharer != '0) ? lowest(sharer) : waiter;
     if (!rsp_valid_i || rsp_zombie) begin
       filled_now = '0;
     end
     for (int i = 0; i < RANK_MISS; i++) begin
-      fill_next[i] = (ebit_q[i] == ebit_i) &&
-          (((state_q[i] == MS_FILL_READY) && !fill_taken_hot_q[i]) || filled_now[i]);
+      fill_stay[i] = (ebit_q[i] == ebit_i) && (state_q[i] == MS_FILL_READY) && !fill_taken_hot_q[i];
+      filled_next[i] = (ebit_q[i] == ebit_i) && filled_now[i];
     end
+    fill_next = fill_stay | filled_next;
+    stay_pick[0] = lowest(fill_stay);
+    stay_pick[1] = lowest(fill_stay & ~stay_pick[0]);
+    filled_first = (filled_next & (stay_pick[0] - 1'b1)) != '0;
+    filled_second = (filled_next & (stay_pick[1] - 1'b1)) != '0;
+    fill_pick_d[0] = filled_first ? filled_next : stay_pick[0];
+    fill_pick_d[1] = filled_first ? stay_pick[0] : (filled_second ? filled_next : stay_pick[1]);
     late_next = late_d;
-    fill_pick_d[0] = lowest(fill_next);
-    fill_pick_d[1] = lowest(fill_next & ~fill_pick_d[0]);
     late_pick_d[0] = lowest(late_next);
     late_pick_d[1] = lowest(late_next & ~late_pick_d[0]);
   end
@@ -368,32 +386,52 @@ module rhm_rcc_miss
   // Fields of the picked entries, selected one-hot. Neither kind of entry is
   // allocated, so only the count can change.
   rbank_t [1:0] fill_bank_d;
-  row_t   [1:0] fill_row_d;
-  logic   [1:0] fill_ebit_d;
+  row_t [1:0] fill_row_d;
+  logic [1:0] fill_ebit_d;
   rbank_t [1:0] late_bank_d;
-  row_t   [1:0] late_row_d;
-  logic   [1:0] late_ebit_d;
+  row_t [1:0] late_row_d;
+  logic [1:0] late_ebit_d;
   count_t [1:0] late_incs_d;
+  rbank_t [1:0] stay_bank;
+  row_t [1:0] stay_row;
+  logic [1:0] stay_ebit;
+  rbank_t filled_bank;
+  row_t filled_row;
+  logic filled_ebit;
 
   always_comb begin
-    fill_bank_d = '0;
-    fill_row_d  = '0;
-    fill_ebit_d = '0;
     late_bank_d = '0;
-    late_row_d  = '0;
+    late_row_d = '0;
     late_ebit_d = '0;
     late_incs_d = '0;
+    stay_bank = '0;
+    stay_row = '0;
+    stay_ebit = '0;
+    filled_bank = '0;
+    filled_row = '0;
+    filled_ebit = 1'b0;
+    for (int i = 0; i < RANK_MISS; i++) begin
+      filled_bank |= filled_next[i] ? bank_q[i] : '0;
+      filled_row |= filled_next[i] ? row_q[i] : '0;
+      filled_ebit |= filled_next[i] && ebit_q[i];
+    end
     for (int k = 0; k < 2; k++) begin
       for (int i = 0; i < RANK_MISS; i++) begin
-        fill_bank_d[k] |= fill_pick_d[k][i] ? bank_q[i] : '0;
-        fill_row_d[k] |= fill_pick_d[k][i] ? row_q[i] : '0;
-        fill_ebit_d[k] |= fill_pick_d[k][i] && ebit_q[i];
+        stay_bank[k] |= stay_pick[k][i] ? bank_q[i] : '0;
+        stay_row[k] |= stay_pick[k][i] ? row_q[i] : '0;
+        stay_ebit[k] |= stay_pick[k][i] && ebit_q[i];
         late_bank_d[k] |= late_pick_d[k][i] ? bank_q[i] : '0;
         late_row_d[k] |= late_pick_d[k][i] ? row_q[i] : '0;
         late_ebit_d[k] |= late_pick_d[k][i] && ebit_q[i];
         late_incs_d[k] |= late_pick_d[k][i] ? incs_d[i] : '0;
       end
     end
+    fill_bank_d[0] = filled_first ? filled_bank : stay_bank[0];
+    fill_row_d[0]  = filled_first ? filled_row : stay_row[0];
+    fill_ebit_d[0] = filled_first ? filled_ebit : stay_ebit[0];
+    fill_bank_d[1] = filled_first ? stay_bank[0] : (filled_second ? filled_bank : stay_bank[1]);
+    fill_row_d[1]  = filled_first ? stay_row[0] : (filled_second ? filled_row : stay_row[1]);
+    fill_ebit_d[1] = filled_first ? stay_ebit[0] : (filled_second ? filled_ebit : stay_ebit[1]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -669,6 +707,9 @@ module rhm_rcc_miss
   `RHM_ASSERT_IMPLY(DoneIsFilling, done_valid_i, state_q[done_idx_i] == MS_FILL_BUSY)
   `RHM_ASSERT_IMPLY(FillTakeValid, fill_take_i, fill_valid_o)
   `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
+  `RHM_ASSERT(FillPickNext, fill_pick_d[0] == lowest(fill_next) && fill_pick_d[1] == lowest(
+              fill_next & ~lowest(fill_next)))
+  `RHM_ASSERT(FilledNotReady, (filled_next & fill_stay) == '0)
   `RHM_ASSERT_IMPLY(
       ReadTakenAlone, read_take_i,
       read_taken == (RANK_MISS'(1) << read_idx_o) && !(done_valid_i && done_idx_i == read_idx_o))
