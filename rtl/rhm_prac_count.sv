@@ -99,19 +99,67 @@ module rhm_prac_count
   raa_t stop_level_q;
   raa_t pro_level_q;
 
+  // Each level is also kept as the bounds that the current count must reach
+  // for the new count to reach the level, one per kind of update, so that
+  // every bank compares its current count while the new one is added up
+  typedef struct packed {
+    logic           raised_any;
+    raa_t           raised_min;
+    logic [RAA_W:0] credit_min;
+    logic           zero;
+    raa_t           act_min;
+  } bound_t;
+
+  function automatic bound_t bound_of(input raa_t level, input raa_t raaimt, input raa_t excess);
+    bound_t bound;
+    bound.raised_any = level <= excess;
+    bound.raised_min = level - excess;
+    bound.credit_min = {1'b0, level} + {1'b0, raaimt};
+    bound.zero = level == '0;
+    bound.act_min = level - 1'b1;
+    return bound;
+  endfunction
+
+  raa_t   excess_in;
+  bound_t imt_bound_q;
+  bound_t stop_bound_q;
+  bound_t pro_bound_q;
+
+  assign excess_in = (raammt_i > raaimt_i) ? raammt_i - raaimt_i : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raaimt_q     <= '0;
       excess_q     <= '0;
       stop_level_q <= '1;
       pro_level_q  <= '0;
+      imt_bound_q  <= bound_of('0, '0, '0);
+      stop_bound_q <= bound_of('1, '0, '0);
+      pro_bound_q  <= bound_of('0, '0, '0);
     end else begin
       raaimt_q     <= raaimt_i;
-      excess_q     <= (raammt_i > raaimt_i) ? raammt_i - raaimt_i : '0;
+      excess_q     <= excess_in;
       stop_level_q <= stop_level_i;
       pro_level_q  <= pro_level_i;
+      imt_bound_q  <= bound_of(raaimt_i, raaimt_i, excess_in);
+      stop_bound_q <= bound_of(stop_level_i, raaimt_i, excess_in);
+      pro_bound_q  <= bound_of(pro_level_i, raaimt_i, excess_in);
     end
   end
+
+  // New count at or above a level: by the kind of update, from the current
+  // count
+  function automatic logic reaches(input bound_t bound, input raa_t level, input raa_t raa,
+                                   input logic raise, input logic credit, input logic act);
+    if (raise) begin
+      return bound.raised_any || (raa >= bound.raised_min);
+    end else if (credit) begin
+      return bound.zero || ({1'b0, raa} >= bound.credit_min);
+    end else if (act) begin
+      return bound.zero || (raa >= bound.act_min);
+    end
+    return raa >= level;
+  endfunction
 
   // Rolling counts. ACTs count from reset release, enabled or not, and a
   // credit is taken only while the block is enabled, because only then are
@@ -135,9 +183,18 @@ module rhm_prac_count
         raa_t raa_d;
         logic known_d;
         logic [RAA_W:0] raised;
+        logic raise;
+        logic credit;
+        logic act;
+        logic imt_reached;
+        logic stop_reached;
+        logic pro_reached;
         raa_d   = raa_q[bank];
         known_d = known_q[bank];
         raised  = {1'b0, raa_q[bank]} + {1'b0, excess_q};
+        raise   = cover_q[bank] && credit_en_i && !known_q[bank];
+        credit  = cover_q[bank] && credit_en_i && known_q[bank];
+        act     = !(cover_q[bank] && credit_en_i) && act_q[bank] && (raa_q[bank] != '1);
 
         // An unknown bank stood at RAAMMT before the ACTs it has counted, so
         // its first credit leaves RAAMMT - RAAIMT more than those ACTs
@@ -152,12 +209,15 @@ module rhm_prac_count
           raa_d = raa_q[bank] + 1'b1;
         end
 
+        imt_reached  = reaches(imt_bound_q, raaimt_q, raa_q[bank], raise, credit, act);
+        stop_reached = reaches(stop_bound_q, stop_level_q, raa_q[bank], raise, credit, act);
+        pro_reached  = reaches(pro_bound_q, pro_level_q, raa_q[bank], raise, credit, act);
+
         raa_q[bank] <= raa_d;
         known_q[bank] <= known_d;
-        stop_q[bank]  <= (raa_en_i && (!known_d || (raa_d >= stop_level_q))) ||
-            hold_rank_i[bank/BANKS_PER_RANK];
-        req_q[bank] <= raa_en_i && (!known_d || (raa_d >= raaimt_q) || (raa_d >= stop_level_q));
-        pro_q[bank] <= pro_en_i && (!known_d || (raa_d >= pro_level_q));
+        stop_q[bank] <= (raa_en_i && (!known_d || stop_reached)) || hold_rank_i[bank/BANKS_PER_RANK];
+        req_q[bank] <= raa_en_i && (!known_d || imt_reached || stop_reached);
+        pro_q[bank] <= pro_en_i && (!known_d || pro_reached);
       end
     end
   end
@@ -228,5 +288,9 @@ module rhm_prac_count
   `RHM_ASSERT_IMPLY(KnownOnlyByCredit, (known_q & ~$past(known_q)) != '0, $past(credit_en_i))
   `RHM_ASSERT_IMPLY(StopNeedsMode, stop_q != '0, $past(raa_en_i) || ($past(hold_rank_i) != '0))
   `RHM_ASSERT_KNOWN(StopKnown, stop_o)
+
+  `RHM_ASSERT(ImtBoundCurrent, imt_bound_q == bound_of(raaimt_q, raaimt_q, excess_q))
+  `RHM_ASSERT(StopBoundCurrent, stop_bound_q == bound_of(stop_level_q, raaimt_q, excess_q))
+  `RHM_ASSERT(ProBoundCurrent, pro_bound_q == bound_of(pro_level_q, raaimt_q, excess_q))
 
 endmodule
