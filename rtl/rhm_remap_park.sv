@@ -525,13 +525,16 @@ module rhm_remap_park
     end
   end
 
-  // Translations and queued requests, not reset
+  // Translations and queued requests, not reset. The request at the push
+  // target's tail is written whenever that place is free, pushed or not,
+  // because push_i comes late and would otherwise enable every place of the
+  // store. Only the tail and count follow push_i.
   always_ff @(posedge clk_i) begin
     dest_q <= dest_d;
-    if (push_i) begin
-      store_q[push_idx][tail_q[push_idx]] <= push_req_i;
-    end else if (front_i) begin
+    if (front_i) begin
       store_q[front_idx][head_q[front_idx]-ptr_t'(1)] <= front_req_i;
+    end else if (cmp_valid_i && push_ok_o) begin
+      store_q[push_idx][tail_q[push_idx]] <= push_req_i;
     end
   end
 
@@ -619,6 +622,7 @@ module rhm_remap_park
   `RHM_ASSERT_IMPLY(RspRowKept, rsp_valid_q, rsp_row_q == row_q[rsp_idx_q])
   `RHM_ASSERT_IMPLY(RspToBusyEntry, walk_rsp_valid_i, busy_q[capture_idx] && valid_q[capture_idx])
   `RHM_ASSERT_IMPLY(ReleaseReady, rel_take_i, rel_valid_o)
+  `RHM_ASSERT_IMPLY(PushStored, push_i, cmp_valid_i && push_ok_o && !front_i)
   `RHM_ASSERT_ONEHOT0(OneEntryPerRow, match)
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_check
     `RHM_ASSERT_IMPLY(EmptyQueuePointers, count_q[entry] == '0, head_q[entry] == tail_q[entry])
