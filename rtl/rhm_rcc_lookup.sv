@@ -63,6 +63,7 @@ module rhm_rcc_lookup
     output logic                      careful_o,
     output rcc_entry_t                victim_o,
     output row_t                      victim_row_o,
+    output logic       [RCC_WAYS-1:0] victim_way_o,
     output pipe_act_e                 act_o,
     output count_t                    base_o,
     output logic                      lost_o,
@@ -202,6 +203,7 @@ module rhm_rcc_lookup
   end
 
   assign way_o = (act_o == ACT_HIT) ? hit_way : victim_way;
+  assign victim_way_o = victim_way;
 
   // An idle cycle or an INIT still compares the words of the always-on read,
   // whose errors are masked, so only an op that read the ways has one hit

@@ -404,12 +404,13 @@ module rhm_rcc_rank
   logic s1_careful;
   rcc_entry_t s1_victim;
   row_t s1_victim_row;
+  logic [RCC_WAYS-1:0] s1_victim_way;
   pipe_act_e s1_act;
   count_t s1_base;
   logic s1_lost;
   logic unused_victim;
 
-  assign unused_victim = s1_victim.careful;
+  assign unused_victim = ^{s1_victim.careful, s1_victim.valid, s1_victim.ebit, s1_victim.dirty};
   slot_vec_t s1_wait;
 
   // The rotating way moves when S2 replaces it, and S1 sees the move at once
@@ -461,11 +462,38 @@ module rhm_rcc_rank
       .careful_o         (s1_careful),
       .victim_o          (s1_victim),
       .victim_row_o      (s1_victim_row),
+      .victim_way_o      (s1_victim_way),
       .act_o             (s1_act),
       .base_o            (s1_base),
       .lost_o            (s1_lost),
       .wait_o            (s1_wait)
   );
+
+  // The victim's write-back flag, line and byte are formed for every way and
+  // only then selected, because the victim way is decided late in S1
+  logic [RCC_WAYS-1:0] s1_way_wb;
+  rcc_line_t s1_victim_line;
+  byte_idx_t s1_victim_byte;
+
+  always_comb begin
+    s1_victim_line = '0;
+    s1_victim_byte = '0;
+    for (int w = 0; w < RCC_WAYS; w++) begin
+      row_t way_row;
+      way_row = row_of(s1_q.set, s1_ent[w].tag);
+      s1_way_wb[w] = s1_ent[w].valid && (s1_ent[w].ebit == s1_q.ebit) && s1_ent[w].dirty;
+      s1_victim_line |= s1_victim_way[w] ? line_of(s1_ent[w].tag[TAG_W-1-:RBANK_W], way_row) : '0;
+      s1_victim_byte |= s1_victim_way[w] ? byte_of(way_row) : '0;
+    end
+  end
+
+  `RHM_ASSERT_IMPLY(VictimWayOneHot, s1_valid_q, $onehot(s1_victim_way))
+  `RHM_ASSERT_IMPLY(
+      VictimWriteBack, s1_valid_q,
+      ((s1_victim_way & s1_way_wb) != '0) == (s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty))
+  `RHM_ASSERT_IMPLY(VictimLine, s1_valid_q, s1_victim_line == line_of(
+                    s1_victim.tag[TAG_W-1-:RBANK_W], s1_victim_row))
+  `RHM_ASSERT_IMPLY(VictimByte, s1_valid_q, s1_victim_byte == byte_of(s1_victim_row))
 
   // ---------------------------------------------------------------------------
   // S0: pick an op
@@ -602,10 +630,9 @@ module rhm_rcc_rank
     s2_lost_q <= s1_lost;
     s2_incs_q <= miss_fill_incs;
     s2_ack_q <= (s1_q.kind == PK_FILL) ? miss_fill_ack : s1_q.ack;
-    s2_victim_wb_q <= s1_victim.valid && (s1_victim.ebit == s1_q.ebit) && s1_victim.dirty &&
-        (s1_act != ACT_HIT);
-    s2_victim_line_q <= line_of(s1_victim.tag[TAG_W-1-:RBANK_W], s1_victim_row);
-    s2_victim_byte_q <= byte_of(s1_victim_row);
+    s2_victim_wb_q <= ((s1_victim_way & s1_way_wb) != '0) && (s1_act != ACT_HIT);
+    s2_victim_line_q <= s1_victim_line;
+    s2_victim_byte_q <= s1_victim_byte;
     s2_victim_count_q <= s1_victim.count;
     s2_midx_q <= (s1_act == ACT_MERGE) ? miss_row_idx : miss_line_owner;
     s2_wait_q <= s1_wait;
