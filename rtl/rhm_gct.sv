@@ -269,13 +269,16 @@ module rhm_gct
     );
   end
 
-  // Unresolved ACTs per bank. The cache's done follows its ready, which
-  // comes late, so both sums are formed without it and it only picks one.
-  // They are kept apart, or synthesis folds the pick back into the adder.
+  // Unresolved ACTs per bank. The cache's done follows its ready, and the
+  // table's done follows the queue's ready, which both come late, so the sums
+  // are formed without them and they only pick one. The sums are kept apart,
+  // or synthesis folds the pick back into the adder.
   unres_t [NUM_BANKS-1:0] unres_q;
   (* keep *)unres_t [NUM_BANKS-1:0] unres_stay;
   (* keep *)unres_t [NUM_BANKS-1:0] unres_less;
+  (* keep *)unres_t [NUM_BANKS-1:0] unres_two_less;
   logic   [NUM_BANKS-1:0] rcc_bank_done;
+  logic   [NUM_BANKS-1:0] table_bank_done;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -286,11 +289,12 @@ module rhm_gct
       local_bank = rbank_t'(bank % BANKS_PER_RANK);
       base = unres_q[bank] +
           unres_t'(act_rank[rank] && (rbank_t'({obs_i.bg, obs_i.ba}) == local_bank)) -
-          unres_t'(cold_done[rank] && (cold_bank[rank] == local_bank)) -
-          unres_t'(table_done[rank] && (table_bank[rank] == local_bank));
+          unres_t'(cold_done[rank] && (cold_bank[rank] == local_bank));
       unres_stay[bank] = base;
       unres_less[bank] = base - unres_t'(1);
+      unres_two_less[bank] = base - unres_t'(2);
       rcc_bank_done[bank] = rcc_done[rank] && (rcc_bank[rank] == local_bank);
+      table_bank_done[bank] = table_done[rank] && (table_bank[rank] == local_bank);
     end
   end
 
@@ -299,7 +303,13 @@ module rhm_gct
       unres_q <= '0;
     end else begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        unres_q[bank] <= rcc_bank_done[bank] ? unres_less[bank] : unres_stay[bank];
+        if (rcc_bank_done[bank] && table_bank_done[bank]) begin
+          unres_q[bank] <= unres_two_less[bank];
+        end else if (rcc_bank_done[bank] || table_bank_done[bank]) begin
+          unres_q[bank] <= unres_less[bank];
+        end else begin
+          unres_q[bank] <= unres_stay[bank];
+        end
       end
     end
   end
