@@ -171,6 +171,23 @@ module rhm_prac_count
   logic [NUM_BANKS-1:0] req_q;
   logic [NUM_BANKS-1:0] pro_q;
 
+  // Counts after each kind of update, formed ahead of the pick by the enable
+  // and the decoded command. They are kept apart, or synthesis folds the pick
+  // into the adders' operands.
+  (* keep *)raa_t [NUM_BANKS-1:0] raa_raised;
+  (* keep *)raa_t [NUM_BANKS-1:0] raa_credited;
+  (* keep *)raa_t [NUM_BANKS-1:0] raa_stepped;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [RAA_W:0] raised;
+      raised = {1'b0, raa_q[bank]} + {1'b0, excess_q};
+      raa_raised[bank] = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
+      raa_credited[bank] = (raa_q[bank] > raaimt_q) ? raa_q[bank] - raaimt_q : '0;
+      raa_stepped[bank] = raa_q[bank] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raa_q   <= '0;
@@ -182,7 +199,6 @@ module rhm_prac_count
       for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
         raa_t raa_d;
         logic known_d;
-        logic [RAA_W:0] raised;
         logic raise;
         logic credit;
         logic act;
@@ -191,7 +207,6 @@ module rhm_prac_count
         logic pro_reached;
         raa_d   = raa_q[bank];
         known_d = known_q[bank];
-        raised  = {1'b0, raa_q[bank]} + {1'b0, excess_q};
         raise   = cover_q[bank] && credit_en_i && !known_q[bank];
         credit  = cover_q[bank] && credit_en_i && known_q[bank];
         act     = !(cover_q[bank] && credit_en_i) && act_q[bank] && (raa_q[bank] != '1);
@@ -200,13 +215,9 @@ module rhm_prac_count
         // its first credit leaves RAAMMT - RAAIMT more than those ACTs
         if (cover_q[bank] && credit_en_i) begin
           known_d = 1'b1;
-          if (!known_q[bank]) begin
-            raa_d = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
-          end else begin
-            raa_d = (raa_q[bank] > raaimt_q) ? raa_q[bank] - raaimt_q : '0;
-          end
+          raa_d   = known_q[bank] ? raa_credited[bank] : raa_raised[bank];
         end else if (act_q[bank] && (raa_q[bank] != '1)) begin
-          raa_d = raa_q[bank] + 1'b1;
+          raa_d = raa_stepped[bank];
         end
 
         imt_reached  = reaches(imt_bound_q, raaimt_q, raa_q[bank], raise, credit, act);
