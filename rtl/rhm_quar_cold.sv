@@ -137,6 +137,19 @@ module rhm_quar_cold
     pick_busy = node_busy[0];
   end
 
+  // The line picked is also cleared from todo_q as a one-hot mask from a
+  // prefix of the lines below, which is shorter than decoding pick
+  lines_t todo_below;
+  lines_t todo_first;
+
+  always_comb begin
+    todo_below = todo_q << 1;
+    for (int span = 1; span < LINES_PER_ROW; span = span * 2) begin
+      todo_below = todo_below | (todo_below << span);
+    end
+    todo_first = todo_q & ~todo_below;
+  end
+
   // The request's valid and address leave rhm_quar from flops, because
   // rhm_meta loads its head register straight from them. The address is
   // formed when the request loads, and the valid from the next state of the
@@ -294,11 +307,11 @@ module rhm_quar_cold
 
       // Request register, filled in column order
       if (load) begin
-        req_full_q   <= 1'b1;
-        req_first_q  <= first_q;
-        req_col_q    <= pick;
-        first_q      <= 1'b0;
-        todo_q[pick] <= 1'b0;
+        req_full_q  <= 1'b1;
+        req_first_q <= first_q;
+        req_col_q   <= pick;
+        first_q     <= 1'b0;
+        todo_q      <= todo_q & ~todo_first;
       end else if (send) begin
         req_full_q <= 1'b0;
       end
@@ -347,6 +360,7 @@ module rhm_quar_cold
   `RHM_ASSERT_IMPLY(start_idle, start_i, !running_q)
   `RHM_ASSERT_IMPLY(send_in_burst, send, burst_q)
   `RHM_ASSERT(outstanding_in_ctags, 32'(out_q[0]) + 32'(out_q[1]) <= CTAGS)
+  `RHM_ASSERT_IMPLY(todo_first_picked, load, todo_first == (lines_t'(1) << pick))
   `RHM_ASSERT(req_valid_current, req_valid_q == (req_full_q && !busy_q[ctag_t'(req_col_q)]))
   `RHM_ASSERT_IMPLY(
       req_addr_current, req_full_q,
