@@ -318,6 +318,8 @@ the unresolved counts (``rhm_rcc_count``).
   write waits while another write to its line is outstanding or an older one
   is queued. Reads are not held by writes created after the miss, so a read
   and a write-back of another byte of the line can be outstanding together.
+  The write slots register which of their writes may leave, from their next
+  state, so the request arbiter starts from flops on that side.
   Reads and writes of the two ranks take turns for a two-entry request queue,
   whose ready comes from a flop so that ``meta_req_ready_i`` does not reach the
   miss entries and write slots.
