@@ -445,7 +445,19 @@ module rhm_rcc_miss
   end
 
   assign fill_second = (fill_pick_q[0] & fill_taken_hot_q) != '0;
-  assign late_second = (late_pick_q[0] & late_taken_hot_q) != '0;
+  // The late report's choice of its second entry is registered as well,
+  // because its fanout over the report's fields sat ahead of S0's pick
+  logic late_second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_second_q <= 1'b0;
+    end else begin
+      late_second_q <= late_take_i && ((late_pick_d[0] & late_first) != '0);
+    end
+  end
+
+  assign late_second = late_second_q;
 
   always_comb begin
     fill_first   = fill_pick_q[fill_second];
@@ -707,6 +719,7 @@ module rhm_rcc_miss
   `RHM_ASSERT_IMPLY(DoneIsFilling, done_valid_i, state_q[done_idx_i] == MS_FILL_BUSY)
   `RHM_ASSERT_IMPLY(FillTakeValid, fill_take_i, fill_valid_o)
   `RHM_ASSERT_IMPLY(ReadTakeValid, read_take_i, read_valid_o)
+  `RHM_ASSERT(LateSecondCurrent, late_second_q == ((late_pick_q[0] & late_taken_hot_q) != '0))
   `RHM_ASSERT(FillPickNext, fill_pick_d[0] == lowest(fill_next) && fill_pick_d[1] == lowest(
               fill_next & ~lowest(fill_next)))
   `RHM_ASSERT(FilledNotReady, (filled_next & fill_stay) == '0)
