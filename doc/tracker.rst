@@ -146,37 +146,33 @@ limit.
      - Banks 0 and 2 to 7
      - Bank 1
    * - Rows mitigated
-     - 597 to 621 each
-     - 1,426
+     - 662 to 726 each
+     - 1,512
    * - Last injected ACT, cycles after reset
-     - 149,951 to 150,219 (first boundary)
-     - 300,016 (second boundary)
-   * - act_allow low, of 297,786 cycles watched
-     - 127,729 to 127,997
-     - 277,767
+     - 149,970 to 150,206 (first boundary)
+     - 300,043 (second boundary)
+   * - act_allow low, of 295,423 cycles watched
+     - 125,358 to 125,594
+     - 275,405
 
-In all, 5,688 rows were mitigated with 22,844 injected ACTs (4.02 per row),
-and the chains of bank 1 took 210.4 cycles per row from reset. Every bank was
+In all, 6,356 rows were mitigated with 25,548 injected ACTs (4.02 per row),
+and the chains of bank 1 took 198.4 cycles per row from reset. Every bank was
 seeded by the cold start, so no bank was idle. After the chains, demand at
-0.123 ACTs per cycle saw act_allow low on no cycle.
+0.127 ACTs per cycle saw act_allow low on no cycle.
 
 Bank 1 chains twice. Its cold start seeds a chain from the table rows, as in
 every bank, and that chain holds act_allow low on the bank until the first
 boundary, so the demand request to row 4,000 waits until then. Its ACT
 comes in the second epoch, still in fail-safe mode, to a group not yet seen.
 It takes the careful case and starts a second chain, which runs through
-groups 28 to 34 until the second boundary. In the hot-row log of seed 1 the
-first chain's last job (row 7,576) is dispatched 149,880 cycles after reset
-and the second chain's first (row 4,000) at 150,042. The table row 8,064 is
-mitigated five more times in the second epoch, each time at a count of 240
-from the metadata ACTs that the second chain causes.
+groups 28 to 34 until the second boundary.
 
 An earlier form of the test, on the build without both and with epochs of
 768 REFs, let one chain cross the whole of bank 1 alone: 8,192 rows, 4.03
 injected ACTs and 192.5 cycles per row.
 
-At full size the 64 banks chain at once. At 210 cycles and 4.02 injected
-ACTs per row they would need 1.2 injected ACTs per cycle, but every refresh
+At full size the 64 banks chain at once. At 198 cycles and 4.02 injected
+ACTs per row they would need 1.3 injected ACTs per cycle, but every refresh
 takes an ACT and a PRE on a command bus of one command per cycle, so the
 subchannel gives the chains at most 0.5. A bank then covers a row in about
 515 cycles, which is about 37,000 of its 131,072 rows by the first boundary,
