@@ -42,6 +42,14 @@ module rhm_ram_ecc
     end
   endfunction
 
+  // Stored positions that a bit position of the injection lands on
+  function automatic logic [255:0] same_bit_mask(input int unsigned bit_index);
+    same_bit_mask = '0;
+    for (int unsigned value = 0; value < 256; value++) begin
+      same_bit_mask[value] = (value % WORD_W) == bit_index;
+    end
+  endfunction
+
   // Injection, held until a write stores it
   ram_err_inject_t inject_pending_q;
   ram_err_inject_t inject;
@@ -69,20 +77,15 @@ module rhm_ram_ecc
     logic [CHECK_W-1:0] check_hit;
 
     // Position taken modulo the stored width by matching every value it can
-    // hold, so no divider is built. The two halves are decoded first to keep
-    // the load on each position bit small.
-    logic [15:0] position_high;
-    logic [15:0] position_low;
+    // hold, so no divider is built
+    logic [255:0] position;
 
-    always_comb begin
-      position_high = '0;
-      position_low = '0;
-      position_high[inject.bit_pos[7:4]] = 1'b1;
-      position_low[inject.bit_pos[3:0]] = 1'b1;
-      flip_single = '0;
-      for (int unsigned value = 0; value < 256; value++) begin
-        flip_single[value%WORD_W] |= position_high[value/16] && position_low[value%16];
-      end
+    assign position = 256'(1) << inject.bit_pos;
+
+    for (genvar bit_index = 0; bit_index < WORD_W; bit_index++) begin : gen_flip
+      localparam logic [255:0] SAME_BIT = same_bit_mask(bit_index);
+
+      assign flip_single[bit_index] = |(position & SAME_BIT);
     end
 
     assign flip = ({WORD_W{inject.single || inject.multi}} & flip_single) |
@@ -99,7 +102,9 @@ module rhm_ram_ecc
 
     // Correction
     for (genvar index = 0; index < WIDTH; index++) begin : gen_data_hit
-      assign data_hit[index] = syndrome == check_t'(secded_column(CHECK_W, index));
+      localparam check_t COLUMN = check_t'(secded_column(CHECK_W, index));
+
+      assign data_hit[index] = syndrome == COLUMN;
     end
 
     for (genvar row = 0; row < CHECK_W; row++) begin : gen_check_hit
