@@ -56,9 +56,14 @@ mkdir -p "$model"
 compile() {
   local obj=$1 unoptimized header=V${top}__pch.h jobs=${VERILATOR_JOBS:-2} parallel fast=-O1
   local coverage_args=()
+  # A unit model is built without logic deduplication, which took nine
+  # tenths of the three minutes that Verilator spent on the mitigation
+  # queue's testbench. It saves nothing on the top level.
+  local unit_args=(-fno-dedup)
   if [[ $top == rhm_tb ]]; then
     jobs=${TOP_MODEL_JOBS:-$jobs}
     fast=-O2
+    unit_args=()
   fi
   ((coverage)) && coverage_args=(--coverage-line --coverage-user)
   parallel=(-j "$jobs")
@@ -66,7 +71,7 @@ compile() {
     parallel=()
   fi
   verilator --cc --exe --main --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
-    "${coverage_args[@]}" --output-split 5000 --output-split-cfuncs 500 \
+    "${unit_args[@]}" "${coverage_args[@]}" --output-split 5000 --output-split-cfuncs 500 \
     --top-module "$top" -f "$flist" "${define_args[@]}" -Mdir "$obj" -o sim || return 1
   unoptimized=$({
     grep -l '___eval_initial__TOP__Vtiming' "$obj"/*.cpp
