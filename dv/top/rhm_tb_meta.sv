@@ -410,7 +410,7 @@ module rhm_tb_meta
       pick = -1;
       ready_count = 0;
       foreach (held[i]) begin
-        if (meta_act_done.exists(held[i].act_id) && now >= held[i].earliest &&
+        if (now >= held[i].earliest && meta_act_done.exists(held[i].act_id) &&
             now >= meta_act_done[held[i].act_id] + 4 &&
             !hold_line.exists(line_key(held[i].req.addr))) begin
           ready_count++;

@@ -540,12 +540,13 @@ module rhm_tb_sched
   // allows, and the rest of its hold waits for a new ACT of the same row. The
   // lines not yet answered wait for that ACT too.
   function automatic void suspend_meta_bursts(input longint unsigned now);
+    if (act_stop_i == '0) return;
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       longint unsigned close_at;
+      if (!open[b] || auto_pre[b] || open_src[b] != SRC_META || act_stop_i[b] !== 1'b1) continue;
       close_at = open_at[b] + knobs.timing.ras;
       if (close_at < now) close_at = now;
-      if (open[b] && !auto_pre[b] && open_src[b] == SRC_META && act_stop_i[b] &&
-          pre_at[b] > close_at) begin
+      if (pre_at[b] > close_at) begin
         meta_act_t resume;
         resume.id = open_id[b];
         resume.bank = b;
