@@ -507,13 +507,13 @@ RFMs in time, and no ACT of any source after the alert's window or at
        an FPT entry of each move, in turn. Fails if fewer than 4 alerts came
        before their move's FPT entry landed, or fewer than 6 rows moved.
    * - ``top_qp_stop_walk``
-     - Sixteen rows of two banks moved, then the block alone is reset and
-       warm-started, so that requests to the rows still away walk FPT and
-       the occupied half is drained by returns. Meanwhile other rows of the
-       same banks are hammered with RAAIMT 16 and RAAMMT 20. Fails if no walk
-       was counted (``STAT_WALK``), no row returned, or ``act_stop_o`` never
-       rose on a bank with a copy burst open or while a walk was
-       outstanding.
+     - Four pairs of rows in each of two banks moved, the two rows of a pair
+       colliding in the pointer cache, so that requests taking turns between
+       them miss and walk FPT. Meanwhile six other rows of the same banks are
+       hammered past T_H, so that they move, with RAAIMT and RAAMMT both 16.
+       Fails if fewer than 20 walks were counted (``STAT_WALK``), fewer than
+       three rows moved in the window, or ``act_stop_o`` never rose on a bank
+       with a copy burst open or while a walk was outstanding.
    * - ``top_qp_fixed_drain``
      - Ten rows of one bank moved in one epoch, then the whole next epoch,
        in which the drain returns them, watched with fixed-interval RFMs
@@ -587,6 +587,43 @@ also pass in Verilator. A coverage run of the three alone
 (``dv/scripts/coverage.sh top_cov_loss_gct top_cov_loss_rcc
 top_cov_loss_mitq``) hit ``cg_failsafe.cp_cause`` 11 times for the tracker, 9
 for the cache and once for the queue, and ``cp_on.during_failsafe`` 18 times.
+
+Repeated losses
+---------------
+
+These tests drive losses again and again under hot traffic and check that
+the block comes out of them. Short epochs are made by cutting the
+scheduler's tREFI and tRFC for a burst, as in ``top_cov_loss_rcc``. A burst
+starts only when no rank is inside a REF of normal length, and REFs still
+owed at its end are dropped, so that no injection waits longer than the
+scheduler's bound of the mitigation specification (Bound on a due table
+row).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and what it checks
+   * - ``top_loss_repeat``, ``top_loss_repeat_base``
+     - Hot traffic through three rounds of epochs of two REFs that the
+       tracker's scrub overruns. Fails if act_allow is not back on every
+       bank once the losses stop and fail-safe mode ends.
+   * - ``top_seed_room``
+     - Hot groups of bank 5 whose RCT lines all lie in the bank's RCT row,
+       and hammered ordinary rows of the bank, through epochs that the
+       tracker's and the cache's scrubs overrun, so that metadata ACTs to
+       the table row seed chains in fail-safe mode. Fails on a flip, a row
+       past the slack, a due row left undispatched, fewer than two dispatches
+       of the RCT row in fail-safe mode, or a bank not allowed and idle
+       within ``CAPACITY`` x ``TABLE_PROGRESS_CYCLES`` of the fail-safe end.
+   * - ``top_loss_storm``, ``top_loss_storm_base``
+     - Three rounds, each of a pointer loss (default build only), one-REF
+       epochs that the tracker's scrub overruns, two bursts of cache scrub
+       overruns and a slot parity flip, under 60% hot traffic in random
+       banks, on two seeds. Fails if fail-safe mode does not end within two
+       boundaries of the last loss, or if a bank is not allowed, a request
+       not out or a row still due in the model within the same drain bound.
 
 Register tests of the builds
 ----------------------------
