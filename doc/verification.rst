@@ -1059,20 +1059,16 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-The latest ``.ci/run``, on a clean clone of commit 1fcb754 (the tree that
-landed, less a README change and one line of ``dv/known_issues.list``), on
-8 cores with no other work on the machine, took 28 minutes, with 196
-CPU-minutes of user and 6 of system time. It failed only on
-``top_dr11_base``, which is now listed: 254 tests passed, 6 known failures
-failed as listed, all six proof targets passed (the longest, the tracker
-proof, in 372 seconds), 25 mutants were killed, m019 was proved
-equivalent, 2 were waived and 3 rows left the table because their lines are
-gone, and the coverage run hit all 114 cover points. On 2 cores that CPU
-time is at least 101 minutes, more than the 100 minutes that CI must stay
-under there, and the 2-core time was not measured. A second run, on the
-landed commit 6e27235, passed in 31 minutes with 228 CPU-minutes of user and
-7 of system time (254 passed, 7 known failures), which is at least 117
-minutes on 2 cores.
+The latest ``.ci/run``, on a clean clone of commit c5569d6 (the tree that
+landed, less a README update and one line of ``dv/known_issues.list``), on 8
+cores with no other work on the machine, took 32 minutes, with 236
+CPU-minutes of user and 8 of system time: 259 tests passed, 7 known failures
+failed as listed, all six proof targets passed (the tracker proof in 542
+seconds and the queue proof in 408), 30 mutants were killed, m019 and m040
+were proved equivalent, 2 were waived and m001 left the table because its
+line is gone, and the coverage run hit all 114 cover points. On 2 cores that
+CPU time is at least 122 minutes, more than the 100 minutes that CI must stay
+under there, and the 2-core time was not measured.
 
 The earlier record follows. ``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
 with no other work on the machine. It took 45 minutes (2,705 wall-clock
