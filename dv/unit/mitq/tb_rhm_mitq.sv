@@ -1217,6 +1217,20 @@ module tb_rhm_mitq;
     end
   endtask
 
+  // Every row of the full bank, rows 100, 110 and on of bank 0, dispatched
+  // exactly once; seen counts the dispatches of each bank and row
+  task automatic check_full_bank_once(input int rows, ref int seen[int]);
+    foreach (dispatch_list[i]) begin
+      int key = int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row);
+      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+    end
+    for (int row = 0; row < rows; row++) begin
+      if (!seen.exists(100 + 10 * row) || seen[100+10*row] != 1) begin
+        fail($sformatf("row %0d of the full bank not dispatched exactly once", 100 + 10 * row));
+      end
+    end
+  endtask
+
   // More due rows in bank 0 than it has slots, while its job is held in
   // flight. The event that finds the bank full waits in the park, a row of
   // another rank follows it, and once the job retires everything drains with
@@ -1243,15 +1257,7 @@ module tb_rhm_mitq;
     if (!parked) fail("no event was parked");
     done_hold = 0;
     drain(20000);
-    foreach (dispatch_list[i]) begin
-      int key = int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row);
-      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
-    end
-    for (int row = 0; row < rows; row++) begin
-      if (!seen.exists(100 + 10 * row) || seen[100+10*row] != 1) begin
-        fail($sformatf("row %0d of the full bank not dispatched exactly once", 100 + 10 * row));
-      end
-    end
+    check_full_bank_once(rows, seen);
     if (!seen.exists(5 * 10000 + 60)) fail("the row of the other rank was not dispatched");
     $asserton(0, dut.u_update.overflow_never_full);
   endtask
@@ -1304,15 +1310,7 @@ module tb_rhm_mitq;
     while (credit_wait && cycle < 20000) settle(1);
     if (credit_wait) fail("the event behind the park was not taken");
     drain(20000);
-    foreach (dispatch_list[i]) begin
-      int key = int'(dispatch_list[i].bank) * 10000 + int'(dispatch_list[i].row);
-      seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
-    end
-    for (int row = 0; row < rows; row++) begin
-      if (!seen.exists(100 + 10 * row) || seen[100+10*row] != 1) begin
-        fail($sformatf("row %0d of the full bank not dispatched exactly once", 100 + 10 * row));
-      end
-    end
+    check_full_bank_once(rows, seen);
     foreach (dispatch_list[i]) begin
       if (dispatch_list[i].bank == 0 && int'(dispatch_list[i].row) == parked_row &&
           int'(dispatch_list[i].count) != merged_count) begin
