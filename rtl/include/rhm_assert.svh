@@ -7,6 +7,17 @@
 `define RHM_NO_ASSERT
 `endif
 
+// Flag that is low until the first clock edge, in simulation only, for checks
+// that must skip that edge
+`ifndef SYNTHESIS
+`define RHM_FIRST_EDGE(name, clk = clk_i) \
+  logic name; \
+  initial name = 1'b0; \
+  always @(posedge clk) name <= 1'b1;
+`else
+`define RHM_FIRST_EDGE(name, clk = clk_i)
+`endif
+
 `ifndef RHM_NO_ASSERT
 
 // Property holds on every cycle outside reset

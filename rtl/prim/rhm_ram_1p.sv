@@ -225,14 +225,10 @@ module rhm_ram_1p
   // Parameter and address checks
   `RHM_ASSERT_INIT(WidthCheck, WIDTH >= 1)
   `RHM_ASSERT_INIT(DepthCheck, DEPTH >= 2)
-`ifndef SYNTHESIS
   // The address checks skip the first clock edge. The callers' registers
   // are cleared by that edge when the block's reset release starts low, which
   // gives them no reset edge to act on before it.
-  logic edge_seen;
-  initial edge_seen = 1'b0;
-  always @(posedge clk_i) edge_seen <= 1'b1;
-`endif
+  `RHM_FIRST_EDGE(edge_seen)
   `RHM_ASSERT_IMPLY(AddrRange, req_i, 32'(addr_i) < DEPTH, clk_i, edge_seen)
 
 endmodule

@@ -44,14 +44,10 @@ module rhm_ram_macro_read #(
 
   assign read_word_o = read_fresh_q ? fresh_word : held_word_q;
 
-`ifndef SYNTHESIS
   // The address checks skip the first clock edge. The callers' registers
   // are cleared by that edge when the block's reset release starts low, which
   // gives them no reset edge to act on before it.
-  logic edge_seen;
-  initial edge_seen = 1'b0;
-  always @(posedge clk_i) edge_seen <= 1'b1;
-`endif
+  `RHM_FIRST_EDGE(edge_seen)
   `RHM_ASSERT_IMPLY(BankOneHot, read_i, $onehot(bank_hit_i), clk_i, edge_seen)
 
 endmodule
