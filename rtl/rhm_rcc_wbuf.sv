@@ -400,35 +400,35 @@ module rhm_rcc_wbuf
     end
   end
 
-  always_comb begin
-    free_count_now = '0;
+  function automatic logic [WB_CNT_W-1:0] count_free(input slot_vec_t free);
+    count_free = '0;
     for (int i = 0; i < WB_SLOTS; i++) begin
-      free_count_now = free_count_now + WB_CNT_W'(!busy[i]);
+      count_free = count_free + WB_CNT_W'(free[i]);
     end
-    next_free_now = '0;
+  endfunction
+
+  function automatic slot_idx_t first_free(input slot_vec_t free);
+    first_free = '0;
     for (int i = WB_SLOTS - 1; i >= 0; i--) begin
-      if (!busy[i]) begin
-        next_free_now = slot_idx_t'(i);
+      if (free[i]) begin
+        first_free = slot_idx_t'(i);
       end
     end
+  endfunction
+
+  always_comb begin
+    free_count_now = count_free(~busy);
+    next_free_now  = first_free(~busy);
     for (int t = 0; t < 2; t++) begin
       for (int p = 0; p < 2; p++) begin
         slot_vec_t left;
         left = free_next[t] & ~(p == 1 ? place_hot : '0);
-        free_count_next[t][p] = '0;
-        next_free_next[t][p] = '0;
-        for (int i = 0; i < WB_SLOTS; i++) begin
-          free_count_next[t][p] = free_count_next[t][p] + WB_CNT_W'(left[i]);
-        end
-        for (int i = WB_SLOTS - 1; i >= 0; i--) begin
-          if (left[i]) begin
-            next_free_next[t][p] = slot_idx_t'(i);
-          end
-        end
+        free_count_next[t][p] = count_free(left);
+        next_free_next[t][p] = first_free(left);
       end
     end
     free_count_d = free_count_next[issue_take_i][place];
-    next_free_d = next_free_next[issue_take_i][place];
+    next_free_d  = next_free_next[issue_take_i][place];
   end
 
   // Unblocked writes of the next state. A repair placed now finishes its mask
