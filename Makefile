@@ -71,13 +71,18 @@ check-tools:
 # side by side
 BUILD_NAMES := $(basename $(notdir $(SHIPPED_BUILDS)))
 
-lint: $(BUILD_NAMES:%=lint-%)
+lint: $(BUILD_NAMES:%=lint-%) lint-layout
 
 lint-%: FORCE
 	@mkdir -p $(BUILD)/lint
 	@echo "lint rtl/$*.f"
 	@verilator --lint-only --quiet -Wall --top-module $(TOP) dv/lint/verilator.vlt -f rtl/$*.f
 	@slang -q -f dv/lint/slang.f --top $(TOP) -f rtl/$*.f
+
+# The layout size, by slang alone
+lint-layout: FORCE
+	@echo "lint $(PNR_LIST)"
+	@slang -q -f dv/lint/slang.f --top $(TOP) -f $(PNR_LIST)
 
 # A read that can pass the end of an array fails the build, because its value
 # in the netlist is left free

@@ -380,7 +380,7 @@ module rhm_mitq_dispatch
 
       if (dispatch) begin
         // Every group after the pick; none after the last wraps to all
-        global_mask_q <= pick_above << 1;
+        global_mask_q <= GROUPS'({pick_above, 1'b0});
         for (int group = 0; group < GROUPS; group++) begin
           if (pick_hot[group]) begin
             group_mask_q[group] <= {GROUP_BANKS{1'b1}} << (32'(group_member_q[group]) + 1);
