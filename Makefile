@@ -156,15 +156,20 @@ coverage:
 	@BUILD=$(BUILD) COVERAGE_JOBS=$(COVERAGE_JOBS) VERILATOR_JOBS=$${VERILATOR_JOBS:-$(JOBS)} \
 	  dv/scripts/coverage.sh
 
-# Full-size synthesis and timing at the slow corner, outside CI
+# Full-size synthesis and timing at the slow corner, outside CI. A unit
+# synthesized alone (TOP=<unit> SYNTH_SDC=) is timed on the block clock only,
+# taken from the top's constraints, because its ports are not the block's.
 SYNTH_BUILD ?= rtl/rhm.f
 SYNTH_SDC ?= syn/rhm_top.sdc
+SYNTH_CLOCK_SDC = $(BUILD)/synth/clock.sdc
 
 synth:
 	@mkdir -p $(BUILD)/synth
-	@rm -f $(BUILD)/synth/*.rpt
+	@rm -f $(BUILD)/synth/*.rpt $(SYNTH_CLOCK_SDC)
 	@echo "synth $(SYNTH_BUILD)"
-	@$(call synth_cmd,$(SYNTH_BUILD),$(TOP),$(SYNTH_SDC),$(BUILD)/synth) || \
+	@$(if $(SYNTH_SDC),:,$(call clock_sdc_cmd,syn/rhm_top.sdc,$(SYNTH_CLOCK_SDC)) || \
+	  { echo "error: the block clock was not found in syn/rhm_top.sdc"; exit 1; })
+	@$(call synth_cmd,$(SYNTH_BUILD),$(TOP),$(or $(SYNTH_SDC),$(SYNTH_CLOCK_SDC)),$(BUILD)/synth) || \
 	  { tail -n 20 $(BUILD)/synth/synth.log; echo "error: synthesis failed"; exit 1; }
 	@syn/timing_report.py $(BUILD)/synth $(TOP)
 

@@ -16,6 +16,14 @@ elab_overrun_pattern := ^Warning: \[SV-276\]
 SYNTH_THREADS ?= 8
 synth_cmd = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) >$(4)/synth.log 2>&1
 
+# The block clock and its uncertainty out of the top's constraints $(1), into
+# $(2), for a unit synthesized alone. Fails unless all three lines are found.
+clock_sdc_cmd = awk '/^set clock_period / || /^create_clock -name clk / {print} \
+	  /^set_clock_uncertainty / {sub(/\[get_clocks \{clk clk_ports\}\]/, "[get_clocks clk]"); print}' \
+	  $(1) >$(2) && \
+	[[ $$(grep -c -e '^set clock_period ' -e '^create_clock -name clk ' \
+	  -e '^set_clock_uncertainty .* \[get_clocks clk\]$$' $(2)) == 3 ]]
+
 # Layout: the synthesis of synth_cmd with its stages kept in $(5) for the
 # equivalence check; the stock OpenROAD flow on config $(1) in folder $(2) from
 # netlist $(3); eqcheck of routed netlist $(3) against file list $(1) with top
