@@ -241,10 +241,6 @@ module rhm_mitq
     intake.floor = src_floor[intake_src];
   end
 
-  acc_t stage0_floor;
-
-  assign stage0_floor = stage0_q.floor;
-
   // Reduction against jobs in flight, and against retired jobs of the current
   // epoch whose decrement the tracker has not acknowledged. An event that
   // acknowledges a retired job's decrement already counts without it. Every
@@ -555,7 +551,7 @@ module rhm_mitq
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      first_floor[bank] = (stage0_valid_q && stage0_hot_q[bank]) ? stage0_floor : '0;
+      first_floor[bank] = (stage0_valid_q && stage0_hot_q[bank]) ? stage0_q.floor : '0;
       parked_floor[bank] = (park_valid_q && park_q.bank == bank_t'(bank)) ? park_q.floor : '0;
     end
   end
@@ -730,7 +726,7 @@ module rhm_mitq
       if (reduced.epoch == park_q.epoch) begin
         park_valid_d = merge_due;
         park_d.count = reduced.count;
-        park_d.floor = (stage0_floor > park_q.floor) ? stage0_floor : park_q.floor;
+        park_d.floor = (stage0_q.floor > park_q.floor) ? stage0_q.floor : park_q.floor;
       end else if (merge_newer && merge_due) begin
         park_d = reduced;
       end
@@ -930,7 +926,7 @@ module rhm_mitq
       due_hit_d = due_hit_d || (job_q[slot].valid && job_q[slot].bank == query_bank &&
           job_q[slot].row == due_query_i.row);
     end
-    due_hit_d = due_hit_d || (stage0_valid_q && stage0_floor != '0 &&
+    due_hit_d = due_hit_d || (stage0_valid_q && stage0_q.floor != '0 &&
         stage0_q.bank == query_bank && stage0_q.row == due_query_i.row);
     due_hit_d = due_hit_d || (stage1_at != '0 && op_q.floor != '0 &&
         op_q.bank == query_bank && op_q.row == due_query_i.row);
