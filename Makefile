@@ -82,6 +82,7 @@ lint-%: FORCE
 # The layout size, by slang alone
 lint-layout: FORCE
 	@echo "lint $(PNR_LIST)"
+	@verilator --lint-only --quiet -Wall --top-module $(TOP) dv/lint/verilator.vlt -f $(PNR_LIST)
 	@slang -q -f dv/lint/slang.f --top $(TOP) -f $(PNR_LIST)
 
 # A read that can pass the end of an array fails the build, because its value

@@ -1064,8 +1064,8 @@ runs are the longest path.
    * - Step
      - What runs
    * - ``make lint``, ``make elab``
-     - Verilator ``-Wall`` and slang on the four shipped builds, and the
-       elaboration check on the same builds (a read that can pass the end
+     - Verilator ``-Wall`` and slang on the four shipped builds and on the
+       layout's size (``syn/pnr/rhm_top.f``), and the elaboration check on the same builds (a read that can pass the end
        of an array fails it)
    * - Tests
      - every line of every ``tests.list`` on its seeds, in the simulators it

@@ -489,7 +489,7 @@ package rhm_pkg;
   // Location of a quarantine slot
   function automatic row_addr_t slot_location(input slot_t slot, input row_t quar_base);
     row_t row;
-    row = quar_base + row_t'(slot >> BANK_W);
+    row = quar_base + row_t'(slot_row_t'(slot >> BANK_W));
     return row_addr_t'({bank_t'(slot), row});
   endfunction
 
