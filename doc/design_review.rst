@@ -253,9 +253,13 @@ written.
        sends their ACTs to the cache. Table rows have their own summary,
        dispatch lane, job ids and injection credits, their decrements are
        refused only by the table queue's own level, and the time from due to
-       retirement is bounded and asserted (``table_lane_progress``).
+       retirement is bounded and asserted (``table_lane_progress``). In
+       PRAC builds ``rhm_prac`` loads a waiting refresh-row injection after
+       every RFM, so at most one RFM goes ahead of it, and the bound counts
+       that wait.
      - ``top_dr08_rcc``, ``top_ecc_chain``, ``top_q_ptr_errors``,
-       ``gct_table``, ``mitq_*``, ``regs_random``
+       ``gct_table``, ``mitq_*``, ``regs_random``, ``top_sched_late``,
+       ``top_sched_rfm``
 
 .. list-table::
    :header-rows: 1
@@ -362,11 +366,15 @@ Decrements and metadata grants
      - A row-opening request of the walk, the copy engine or the table
        initializer waits while its bank lacks room for one more chain, from
        a registered per-bank room of the queue. The cache is exempt, because
-       every injection credit waits on it. Events that need no new slot in
+       every injection credit waits on it. It starts at most
+       ``RCT_DRAM_ROWS`` chains in a bank per drop of the seen state, which
+       the overflow size does not count (1 reduced, up to 16 at full size,
+       open). Events that need no new slot in
        a full bank pass the park, and later events of the parked row merge
        into it, so a full bank stops the intake only for a due row that
        has no slot there.
-     - ``meta_room``, ``mitq_park_credit``, ``mitq_park``
+     - ``meta_room``, ``mitq_park_credit``, ``mitq_park``,
+       ``top_meta_seed_room``
    * - DR-18
      - A metadata request granted to a table row before the row becomes due
        reaches the device after it, and its ACT is not in the slack bound.

@@ -179,19 +179,34 @@ Injection port
 --------------
 
 The output register takes a new injection when it is empty or its content is
-accepted. RFMs have priority over the refresh-row injection of ``rhm_vref``
-that waits at ``vref_inj_*``. Among RFMs, the ranks take turns, and within a
-rank the order is alert, fixed interval, rolling count, proactive. An
-injection that is in the register stays there until ``inj_ready_i``, so a
-waiting RFM never displaces a refresh-row injection already offered.
+accepted. An RFM has priority over the refresh-row injection of ``rhm_vref``
+that waits at ``vref_inj_*``, except when the last injection loaded was an
+RFM, so RFMs and refresh-row injections alternate while both wait. Among
+RFMs, the ranks take turns, and within a rank the order is alert, fixed
+interval, rolling count, proactive. An injection that is in the register
+stays there until ``inj_ready_i``, so a waiting RFM never displaces a
+refresh-row injection already offered.
 
-Neither source can starve. RFMs always win, and they are bounded: at most
-``n`` per rank per alert, one per rank per interval, and one rolling-count or
-proactive RFM per rank per round trip through the scheduler, because the next
-waits for the previous to be observed. Between them the port is free for
-refresh-row injections. ``rhm_vref`` counts an injection against its credits
-from the cycle it loads it, so a refresh-row injection that waits here is
-already counted.
+Neither source can starve. A refresh-row injection waits for the injection
+in the register and at most one RFM (asserted by ``OneRfmAhead``), and each
+of them leaves once the scheduler takes it, at the latest when it shows the
+RFM or the ACT. Without the turn, RFMs at a short ``FIXED_INTERVAL`` with a
+scheduler that takes each late would hold a refresh-row injection for as
+long as they keep coming. ``top_sched_rfm`` runs that case, with an interval
+of 1,000 cycles and every RFM taken 800 cycles after its valid. An RFM waits
+for at most one refresh-row injection, and the injections are bounded by the
+credits of ``rhm_vref``. ``rhm_vref`` counts an injection against its
+credits from the cycle it loads it, so a refresh-row injection that waits
+here is already counted, and the mitigation specification (Bound on a due
+table row) counts the wait in the table lane's bound.
+
+The turn can delay an alert's RFMs by one refresh-row injection each, so a
+back-off lasts longer by the time the scheduler takes to accept them. The
+scheduler must therefore accept a refresh-row injection whose bank is
+stopped, which it already must for one injected before the stop (see the
+interface specification, ``act_stop_o``). The stops themselves do not depend
+on when an RFM comes, so ``RAAMMT`` and the alert's ACT window hold as
+before.
 
 All-bank RFMs
 -------------

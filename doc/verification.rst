@@ -672,8 +672,17 @@ The scheduler's worst case
        comes later than the scheduler's bound, if no ACT comes within 512
        cycles of it, if a bank has fewer than four table rows dispatched,
        or on ``ERR_REF_POSTPONE``. On seed 1 the longest count of a bank was
-       30,725 cycles against ``TABLE_PROGRESS_CYCLES`` (58,920), and the
+       30,725 cycles against ``TABLE_PROGRESS_CYCLES`` (269,160), and the
        longest injection 1,841 cycles from its valid to its ACT.
+   * - ``top_sched_rfm``
+     - The case of ``top_sched_late`` with fixed-interval RFMab every 1,000
+       cycles to both ranks, each of which the scheduler takes 800 cycles
+       after its valid, so an RFM is due on every load of the injection
+       port. Fails also if a refresh-row injection waits at ``rhm_prac``
+       longer than two holds of the port, if none waits as long as one RFM,
+       or if fewer than 20 RFMab are offered. On seed 1 the longest wait at
+       ``rhm_prac`` was 803 cycles and the longest count of a bank 40,149
+       cycles.
 
 Register tests of the builds
 ----------------------------

@@ -34,12 +34,21 @@ package rhm_mitq_pkg;
   localparam int unsigned SCHED_INJ_CYCLES =
       SCHED_CLOSE_CYCLES + SCHED_REF_CYCLES + SCHED_RFM_CYCLES + SCHED_AHEAD_CYCLES;
 
-  // Bound on the table lane, derived in the mitigation specification. Each
-  // victim of a table job holds one of its rank's table credits for at most
-  // the scheduler's time, the drain of the table queue (one take in
+  // Bound on the table lane, derived in the mitigation specification. An
+  // injection holds the port register for at most the scheduler's time. In
+  // PRAC builds an injection in rhm_vref's register waits in rhm_prac for the
+  // injection in its register and at most one RFM. After a table credit is
+  // freed, its next victim waits for the holds of the injection in
+  // rhm_vref's register and, in PRAC builds, of the one in rhm_prac's
+  // register and one RFM ahead of each. It then holds the credit for its own
+  // scheduler's time, the drain of the table queue (one take in
   // 2 NUM_CNT_SRC cycles) and the pipelines.
+  localparam int unsigned PORT_HOLD_CYCLES = SCHED_INJ_CYCLES + 1;
+  localparam int unsigned PRAC_AHEAD_INJ = HAS_PRAC ? 2 : 0;
+  localparam int unsigned TABLE_AHEAD_INJ = HAS_PRAC ? 2 * PRAC_AHEAD_INJ : 1;
   localparam int unsigned TABLE_DRAIN_CYCLES = 2 * NUM_CNT_SRC * EVT_FIFO_DEPTH;
-  localparam int unsigned TABLE_VICTIM_CYCLES = SCHED_INJ_CYCLES + TABLE_DRAIN_CYCLES + 8;
+  localparam int unsigned TABLE_VICTIM_CYCLES =
+      TABLE_AHEAD_INJ * PORT_HOLD_CYCLES + SCHED_INJ_CYCLES + TABLE_DRAIN_CYCLES + 8;
   localparam int unsigned TABLE_JOB_CYCLES =
       16 + (TABLE_JOB_SLOTS * 2 * BLAST_MAX / TABLE_INJ_CREDITS) * TABLE_VICTIM_CYCLES;
   localparam int unsigned TABLE_PROGRESS_CYCLES =

@@ -5,7 +5,8 @@
 // a rank once that many RFMab of it have been seen. rhm_prac_count keeps the
 // rolling per-bank counts that request RFMs at RAAIMT, stop a bank near RAAMMT
 // and ask for proactive RFMs. RFMs of every reason and the refresh-row
-// injections of rhm_vref leave through one output register, RFMs first.
+// injections of rhm_vref leave through one output register, RFMs first, but
+// never two RFMs in a row while a refresh-row injection waits.
 `include "rhm_assert.svh"
 
 module rhm_prac
@@ -361,17 +362,21 @@ module rhm_prac
     end
   end
 
-  // Output register. Ranks take turns, and an RFM goes ahead of a waiting
-  // refresh-row injection.
+  // Output register. Ranks take turns. An RFM goes ahead of a waiting
+  // refresh-row injection unless the last load was an RFM, so a run of RFMs
+  // (fixed-interval ones at a short interval, say) cannot hold it for long.
   logic inj_valid_q;
   inj_t inj_q;
   logic load;
   logic rfm_load;
+  logic rfm_yields;
+  logic rfm_last_q;
   rank_t rfm_rank;
   rank_t turn_q;
   reason_e rfm_reason;
 
   assign load = !inj_valid_q || inj_ready_i;
+  assign rfm_yields = rfm_last_q && vref_inj_valid_i;
 
   always_comb begin
     rfm_load = 1'b0;
@@ -383,7 +388,7 @@ module rhm_prac
         candidate = candidate - (RANK_W + 1)'(NUM_RANKS);
       end
       if (rank_wants[candidate[RANK_W-1:0]]) begin
-        rfm_load = load;
+        rfm_load = load && !rfm_yields;
         rfm_rank = candidate[RANK_W-1:0];
       end
     end
@@ -405,8 +410,10 @@ module rhm_prac
     if (!rst_ni) begin
       inj_valid_q <= 1'b0;
       turn_q <= '0;
+      rfm_last_q <= 1'b0;
     end else if (load) begin
       inj_valid_q <= rfm_load || vref_inj_valid_i;
+      if (rfm_load || vref_inj_valid_i) rfm_last_q <= rfm_load;
       if (rfm_load) begin
         turn_q <= (rfm_rank == rank_t'(NUM_RANKS - 1)) ? '0 : rfm_rank + 1'b1;
       end
@@ -466,6 +473,20 @@ module rhm_prac
     `RHM_ASSERT(OwnRfmBounded, own_rfm_q[rank] != '1)
     `RHM_ASSERT_IMPLY(InjectNoMoreThanOwed, alert_stop_q[rank], to_inject_q[rank] <= owed_q[rank])
   end
+  // At most one RFM is loaded while a refresh-row injection waits
+  logic rfm_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rfm_ahead_q <= 1'b0;
+    end else if (!vref_inj_valid_i || vref_inj_ready_o) begin
+      rfm_ahead_q <= 1'b0;
+    end else if (rfm_load) begin
+      rfm_ahead_q <= 1'b1;
+    end
+  end
+
+  `RHM_ASSERT(OneRfmAhead, rfm_ahead_q && vref_inj_valid_i |-> !rfm_load)
   `RHM_ASSERT_INIT(StopMarginFits, STOP_MARGIN < RAAMMT_DEFAULT)
 
 endmodule

@@ -75,6 +75,10 @@ module rhm_tb_sched
   // holds the bank, for those ACTs and for tRRD.
   localparam int unsigned LATE_GUARD = 512;
   bit late_mode = 1'b0;
+  // An RFM offer is taken only after it has been valid for this many cycles
+  // (0: at once). Ready then waits for a valid offer that is not just taken,
+  // so no RFM is taken in the first cycle of its valid.
+  int unsigned rfm_hold = 0;
   int unsigned ref_burst_left[NUM_RANKS];
   bit inj_offered = 1'b0;
   longint unsigned inj_offered_cycle;
@@ -629,7 +633,12 @@ module rhm_tb_sched
       obs_valid_o <= issued;
       obs_o <= o;
       req_ready_o <= pending < knobs.pending_max && !chance(knobs.req_bp_percent);
-      inj_ready_o <= !chance(knobs.inj_bp_percent);
+      if (rfm_hold == 0) begin
+        inj_ready_o <= !chance(knobs.inj_bp_percent);
+      end else begin
+        inj_ready_o <= inj_valid_i && !inj_ready_o &&
+            (inj_i.kind == INJ_REF_ROW || cycle + 1 - inj_offered_cycle >= rfm_hold);
+      end
     end
   end
 
