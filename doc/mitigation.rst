@@ -580,10 +580,30 @@ are dispatched when the job of their lane has retired and an id is free:
   engine and the table initializer are not on this path, except for the
   quarantine's own job, whose bank counts as having room.
 
-The cache opens only RCT rows. Its requests to a due RCT row wait for the
-row's job through the due query, and after that job the row's group is seen
-until the seen state is dropped again, so each RCT row is a seed of the cache
-at most once per drop of the seen state.
+The cache opens only RCT rows, and the counts of a bank's rows lie in that
+bank's own ``RCT_DRAM_ROWS`` rows from ``table_base + RCT_ROW_OFFSET`` (the
+row-count cache specification, RCT address): 1 row in the reduced size and
+16 at full size. They are table rows, each with its exact counter and seen
+bit. The cache's requests to a due RCT row wait for the row's job through
+the due query, and after that job the row is seen until the seen state is
+dropped again. So each RCT row is a seed of the cache at most once per drop,
+and the cache starts at most ``RCT_DRAM_ROWS`` chains in a bank per drop.
+
+The overflow size does not count these chains. In the reduced size they
+are one per bank and drop. At full size the swizzle may spread the 16 RCT
+rows of a bank over the table's physical block (only the block is fixed, not
+the order of the rows in it), for example 16 rows apart. Their chains then
+do not meet, and 16 cache seeds in one fail-safe period can keep about
+16 x 2 x ``BLAST_MAX`` = 64 rows of the bank due, more than its 41 slots.
+Counting them would make ``CAPACITY`` = (``SEED_MAX`` + ``META_SEEDS`` +
+``RCT_DRAM_ROWS``) x ``CHAIN_ROWS`` + ``JOBS_PER_BANK``, 121 at full size and
+46 in the reduced size. A full-size synthesis with that size (``make
+synth``) gave 225,582 um2 and 899,662 cells, against 154,680 um2 and 499,060
+cells with 41 slots, and ``rhm_mitq`` alone grew from 42,056 to 113,146 um2.
+The size is therefore left at 41 (see Limitations).
+``top_meta_seed_room`` opens the one RCT row of a bank in fail-safe mode
+while the bank chains, and checks that the model never has more rows of the
+bank due than it has slots.
 
 For example, after a loss the copy engine returns quarantined rows home while
 bank 3 runs a fail-safe chain with 37 due rows. The next copy write to a home
@@ -828,19 +848,40 @@ at most 32 events and the intake takes one of them at least every
 2 x ``NUM_CNT_SRC`` cycles. The update and the table summary follow within
 a few cycles. From then on the bank has a due table row, and
 
-* a table job holds a table credit of its rank for at most
-  ``TABLE_VICTIM_CYCLES`` = 2,189 + 256 + 8 = 2,453 cycles per victim: the
-  scheduler, the drain of the table queue and the pipelines,
+* a table credit is free again within ``TABLE_VICTIM_CYCLES`` = 4 x 2,190 +
+  2,189 + 256 + 8 = 11,213 cycles of its last release: the injections ahead
+  of its next victim (below), the scheduler, the drain of the table queue and
+  the pipelines,
 * a rank has at most ``TABLE_JOB_SLOTS`` x 2 x ``BLAST_MAX`` = 16 table
   victims to issue and ``TABLE_INJ_CREDITS`` = 2 credits, so a table job
-  retires within ``TABLE_JOB_CYCLES`` = 16 + 8 x 2,453 = 19,640 cycles of its
-  dispatch,
+  retires within ``TABLE_JOB_CYCLES`` = 16 + 8 x 11,213 = 89,720 cycles of
+  its dispatch,
 * a bank whose table summary is due waits for a table id behind at most
   every other bank once, ``TABLE_JOB_SLOTS`` at a time, so a bank with a due
   table row or a table job retires a table job within
   ``TABLE_PROGRESS_CYCLES`` = (``NUM_BANKS`` / ``TABLE_JOB_SLOTS`` + 1) x
-  19,640 cycles: 333,880 cycles (556 us at 600 MHz) at full size and 58,920
-  in the reduced size.
+  89,720 cycles: 1,525,240 cycles (2.5 ms at 600 MHz) at full size and
+  269,160 in the reduced size.
+
+The injections ahead of a victim are the ones whose time in the port
+register comes between the release of a credit and the valid of the next
+victim on the port. The scheduler takes an injection at the latest when it
+shows its ACT or RFM, so each of them holds the register for at most
+``PORT_HOLD_CYCLES`` = ``SCHED_INJ_CYCLES`` + 1 = 2,190 cycles, the extra
+cycle being the load. ``rhm_vref`` takes the credit when it loads the victim
+into its own register. Without PRAC that register drives the port, and the
+victim waits only for the injection that holds it (``TABLE_AHEAD_INJ`` = 1).
+With PRAC the output register of ``rhm_prac`` drives the port. An injection
+in the register of ``rhm_vref`` waits there for the one in ``rhm_prac`` and
+for at most one RFM, because ``rhm_prac`` loads a waiting refresh-row
+injection next after every RFM (``PRAC_AHEAD_INJ`` = 2, a wait of 4,380 cycles).
+The victim thus waits for the injection in the register of ``rhm_vref``, the
+one in ``rhm_prac`` and an RFM behind each (``TABLE_AHEAD_INJ`` = 4). For
+example, with both registers full when a credit is freed, the order can be:
+the injection in ``rhm_prac``, an RFM, the injection of ``rhm_vref``, a
+second RFM, and then the victim. Without PRAC the figures are 4,643, 37,160,
+631,720 and 111,480 cycles. The assertion ``OneRfmAhead`` in ``rhm_prac``
+checks that no second RFM is loaded while a refresh-row injection waits.
 
 If k due table rows of the bank are served before X (older, or as old and
 of a higher count), X's job retires within
@@ -873,7 +914,11 @@ the bank, and must stay within ``TABLE_PROGRESS_CYCLES``. In
 ``top_sched_late`` (``make test``) the scheduler shows every injection close
 to its obligation and works off postponed REFs back to back while table-row
 chains run in every bank, and the longest count of a bank was 30,725 cycles
-(reduced size). In ``top_dr08_rcc`` (``make test``) the longest wait
+(reduced size). ``top_sched_rfm`` (``make test``) runs the same chains with
+fixed-interval RFMs every 1,000 cycles, each taken 800 cycles after its
+valid, so an RFM waits on every load of the port. The longest wait of a
+refresh-row injection at ``rhm_prac`` was 803 cycles and the longest count
+of a bank 40,149 cycles, against 269,160. In ``top_dr08_rcc`` (``make test``) the longest wait
 of a tracker operation at the cache, which includes the hold of the cache's
 requests to a due RCT row after each of four block resets, was 482 cycles,
 against the test's limit of 4,000.
@@ -921,9 +966,14 @@ Limitations
 -----------
 
 * The row-count cache's metadata requests are exempt from the room rule,
-  because every injection credit waits on the cache. Its seeds are the RCT
-  rows, each at most once per drop of the seen state, which is argued but
-  not proved against ``META_SEEDS``.
+  because every injection credit waits on the cache. It starts at most
+  ``RCT_DRAM_ROWS`` chains in a bank per drop of the seen state (Room for
+  metadata seeds), and the overflow size does not count them. That is one
+  chain in the reduced size, and the sizing has no proof that it fits.
+  At full size up to 16 chains can run at once in one bank when the swizzle
+  spreads its RCT rows, which can need more slots than the bank has. A full
+  bank then behaves as in the case below. Sizing for these chains would cost
+  about 46% more area at full size.
 * A late cache scrub in fail-safe mode drops the seen state at its boundary,
   and the chains then start over from every due row and job in flight. This
   needs epochs shorter than the documented minimum. A run of such losses can
@@ -935,10 +985,12 @@ Limitations
   the case of a chain's outer victim. If the bank's job in flight then needs
   a credit held by an ACT whose event is behind that event, the bank stays
   full.
-* ``TABLE_VICTIM_CYCLES`` counts the scheduler's time from the injection's
-  valid on the port. In PRAC builds a refresh-row injection can first wait
-  in ``rhm_prac`` behind the block's own RFMs, which take the output register
-  first, and the bound does not count that wait.
+* The bound on a due table row counts the scheduler's time for the
+  injections ahead of a table victim (the one in ``rhm_prac``'s register and
+  one RFM) outside self-refresh and power-down of the victim's rank only. An
+  injection of the other rank can hold the register while that rank is in
+  self-refresh or power-down, because the interface bounds only when its ACT
+  or RFM is shown, and ``table_lane_progress`` would then count the wait.
 * A table neighbor of the other lane can take one refresh ACT past the
   slack for each further mitigation of a table row beside it while it waits
   (Wait on the other lane). Nothing bounds the metadata ACTs that the table

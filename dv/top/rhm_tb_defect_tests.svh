@@ -467,6 +467,7 @@ endtask
 int unsigned seed_bank;
 int unsigned seed_due_peak = 0;
 bit seed_table_rows[int unsigned];
+bit seed_rct_rows[int unsigned];
 
 task automatic watch_seed_bank();
   forever begin
@@ -477,6 +478,10 @@ task automatic watch_seed_bank();
     if (obs_valid && obs.cmd == CMD_ACT && obs.src == SRC_META &&
         bank_index(obs.rank, obs.bg, obs.ba) == seed_bank && is_table_row(obs.row)) begin
       seed_table_rows[obs.row] = 1'b1;
+      if (obs.row >= table_base + RCT_ROW_OFFSET &&
+          obs.row < table_base + RCT_ROW_OFFSET + RCT_DRAM_ROWS && rhm_model_failsafe_active()) begin
+        seed_rct_rows[obs.row] = 1'b1;
+      end
     end
   end
 endtask
@@ -486,8 +491,11 @@ endtask
 // After a reset of the block alone and a warm start (no cold-boot exit), the
 // moved rows are walked with an empty pointer cache and the hot groups miss
 // in the row-count cache, so that metadata ACTs open the bank's table rows
-// while its chain runs. Every due row must be mitigated, no row may flip, and
-// the bank's act_allow must come back once the work is done.
+// while its chain runs. Every RCT row of the bank must be opened in fail-safe
+// mode, the model must never have more rows of the bank due than the bank has
+// slots, every due row must be mitigated, no count may be below the true one,
+// no row may flip, and the bank's act_allow must come back once the work is
+// done.
 task automatic test_meta_seed_room();
   int unsigned bank;
   int unsigned rows[$];
@@ -536,8 +544,17 @@ task automatic test_meta_seed_room();
   $display("%s: %0d metadata requests in the fail-safe mode after the reset, model fail-safe %0d",
            TEST, stat_meta_req - meta_start, rhm_model_failsafe_active());
   wait_failsafe_end();
-  $display("%s: bank %0d: at most %0d rows due at once in the model, %0d table rows opened by metadata ACTs since the reset",
-           TEST, bank, seed_due_peak, seed_table_rows.size());
+  $display("%s: bank %0d: at most %0d rows due at once in the model (CAPACITY %0d), %0d table rows opened by metadata ACTs since the reset, %0d of its %0d RCT rows in fail-safe mode",
+           TEST, bank, seed_due_peak, rhm_mitq_pkg::CAPACITY, seed_table_rows.size(),
+           seed_rct_rows.size(), RCT_DRAM_ROWS);
+  if (seed_rct_rows.size() < RCT_DRAM_ROWS) begin
+    fail($sformatf("scenario not reached: %0d of the %0d RCT rows of bank %0d opened in fail-safe mode",
+                   seed_rct_rows.size(), RCT_DRAM_ROWS, bank));
+  end
+  if (seed_due_peak > rhm_mitq_pkg::CAPACITY) begin
+    fail($sformatf("bank %0d: %0d rows due at once in the model, more than its %0d slots",
+                   bank, seed_due_peak, rhm_mitq_pkg::CAPACITY));
+  end
 
   // The work drains and act_allow of the bank comes back
   knobs.traffic = TRAFFIC_NONE;
