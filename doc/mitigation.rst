@@ -874,8 +874,8 @@ victim waits only for the injection that holds it (``TABLE_AHEAD_INJ`` = 1).
 With PRAC the output register of ``rhm_prac`` drives the port. An injection
 in the register of ``rhm_vref`` waits there for the one in ``rhm_prac`` and
 for at most one RFM, because ``rhm_prac`` loads a waiting refresh-row
-injection next after every RFM (``PRAC_AHEAD_INJ`` = 2, a wait of 4,380 cycles).
-The victim thus waits for the injection in the register of ``rhm_vref``, the
+injection next after every RFM (``PRAC_AHEAD_INJ`` = 2, a wait of 4,380
+cycles). The victim thus waits for the injection in the register of ``rhm_vref``, the
 one in ``rhm_prac`` and an RFM behind each (``TABLE_AHEAD_INJ`` = 4). For
 example, with both registers full when a credit is freed, the order can be:
 the injection in ``rhm_prac``, an RFM, the injection of ``rhm_vref``, a
@@ -918,10 +918,10 @@ chains run in every bank, and the longest count of a bank was 30,725 cycles
 fixed-interval RFMs every 1,000 cycles, each taken 800 cycles after its
 valid, so an RFM waits on every load of the port. The longest wait of a
 refresh-row injection at ``rhm_prac`` was 803 cycles and the longest count
-of a bank 40,149 cycles, against 269,160. In ``top_dr08_rcc`` (``make test``) the longest wait
-of a tracker operation at the cache, which includes the hold of the cache's
-requests to a due RCT row after each of four block resets, was 482 cycles,
-against the test's limit of 4,000.
+of a bank 40,149 cycles, against 269,160. In ``top_dr08_rcc`` (``make
+test``) the longest wait of a tracker operation at the cache, which includes
+the hold of the cache's requests to a due RCT row after each of four block
+resets, was 482 cycles, against the test's limit of 4,000.
 
 Wait on the other lane
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -985,12 +985,12 @@ Limitations
   the case of a chain's outer victim. If the bank's job in flight then needs
   a credit held by an ACT whose event is behind that event, the bank stays
   full.
-* The bound on a due table row counts the scheduler's time for the
-  injections ahead of a table victim (the one in ``rhm_prac``'s register and
-  one RFM) outside self-refresh and power-down of the victim's rank only. An
-  injection of the other rank can hold the register while that rank is in
-  self-refresh or power-down, because the interface bounds only when its ACT
-  or RFM is shown, and ``table_lane_progress`` would then count the wait.
+* The bound on a due table row takes every injection ahead of a table
+  victim to leave the port register within ``SCHED_INJ_CYCLES``. An
+  injection of the other rank can stay there while that rank is in
+  self-refresh or power-down, because the interface does not count those
+  cycles, and ``table_lane_progress``, which pauses only for the victim's
+  own rank, would then count the wait.
 * A table neighbor of the other lane can take one refresh ACT past the
   slack for each further mitigation of a table row beside it while it waits
   (Wait on the other lane). Nothing bounds the metadata ACTs that the table
