@@ -413,7 +413,9 @@ module rhm_prac
       rfm_last_q <= 1'b0;
     end else if (load) begin
       inj_valid_q <= rfm_load || vref_inj_valid_i;
-      if (rfm_load || vref_inj_valid_i) rfm_last_q <= rfm_load;
+      if (rfm_load || vref_inj_valid_i) begin
+        rfm_last_q <= rfm_load;
+      end
       if (rfm_load) begin
         turn_q <= (rfm_rank == rank_t'(NUM_RANKS - 1)) ? '0 : rfm_rank + 1'b1;
       end
@@ -473,6 +475,7 @@ module rhm_prac
     `RHM_ASSERT(OwnRfmBounded, own_rfm_q[rank] != '1)
     `RHM_ASSERT_IMPLY(InjectNoMoreThanOwed, alert_stop_q[rank], to_inject_q[rank] <= owed_q[rank])
   end
+
   // At most one RFM is loaded while a refresh-row injection waits
   logic rfm_ahead_q;
 
