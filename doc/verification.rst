@@ -675,6 +675,76 @@ The scheduler's worst case
        30,725 cycles against ``TABLE_PROGRESS_CYCLES`` (58,920), and the
        longest injection 1,841 cycles from its valid to its ACT.
 
+Limitations of the mitigation queue
+-----------------------------------
+
+These tests in ``dv/top/rhm_tb_limit_tests.svh`` build cases that the
+mitigation specification lists under Limitations. They judge the block by
+the specification's rules alone, so they hold for a design that closes the
+case in any way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and what it checks
+   * - ``top_lane_wait``
+     - ``SWZ_XOR`` 0x0F80 on rank 0 puts the table rows at physical rows
+       4,096 to 4,223, so logical row 127 of bank 1 (X) is a table
+       neighbour one row from the RCT row and two from the first FPT row.
+       T_RH 128 and slack 51 give t_h 13 and t_x 5 for a table row. Eight
+       pairs of rows of bank 1 are moved, the two rows of a pair on one
+       pointer-cache entry. Three rows in banks 0, 2 and 3, each at
+       t_h - 1 in a hot group whose victims the cache does not hold, are
+       made due while the scheduler refuses injections and the front end
+       holds their RCT lines (time-outs off), so that their refreshes take
+       the eight miss entries of rank 0 and the tracker holds four more,
+       every injection credit of the rank. X is then brought to t_h, and for
+       120,000 cycles requests alternate between the rows of each pair, so
+       that each one walks FPT and opens table row 1 or 3 of the bank. Fails when X takes more than slack - 1 ACTs after its due
+       before its mitigation takes effect (the device's count and the
+       model's late count), on a missing mitigation or a flip, or if fewer
+       than ``slack`` metadata ACTs reached the table rows beside X while
+       the lines were held. A mitigation that the model does not owe is
+       tolerated, because a row that waits takes more than t_h ACTs.
+   * - ``top_prac_table_bound``
+     - ``top_sched_late`` with a device alert every 1,500 cycles, each
+       answered with two RFMab per rank, so that the block's RFMs take its
+       injection register ahead of refresh-row injections while the table
+       rows of every bank are chained. Fails when a table job has a victim
+       with no refresh ACT since its dispatch ``TABLE_JOB_CYCLES`` (19,640)
+       cycles after it, when a due table row is not mitigated within
+       3 + 256 + 8 + (k + 1) x ``TABLE_PROGRESS_CYCLES`` of its due, with k
+       the table rows of its bank already due, on a row past its slack, if
+       the scheduler shows an injection later than its bound, or if fewer
+       than 32 table jobs, fewer than 4 alerts or no injection near the
+       bound were seen. A refresh ACT counts for every open table job that
+       has the victim, so the check takes the earliest time that a job can
+       have retired.
+   * - ``top_cache_seeds``
+     - Four rows of bank 2 over its FPT rows move, then a reset of the block
+       alone and a warm start enter fail-safe mode. Hot traffic (40%) over
+       every host group of bank 2, whose lines fill the bank's one RCT row
+       in the reduced size, walks and returns of the moved rows and
+       hammered rows of the bank run until fail-safe mode ends. Fails on a
+       flip, a missing or late mitigation, an assertion, if the RCT row and
+       another table row of the bank were not opened in fail-safe mode, or
+       if a bank is not allowed and idle within ``CAPACITY`` x
+       ``TABLE_PROGRESS_CYCLES`` of the fail-safe end.
+
+On this tree ``top_lane_wait`` fails as ``dv/known_issues.list`` gives: X
+took its 51st ACT after its due about 10,800 cycles after it, and 108 before
+its mitigation took effect once the lines were released, 117,000 cycles
+after its dispatch. ``top_prac_table_bound`` passes on seed 1, with 100
+alerts and 397 RFMab, the longest table job 13,706 cycles by the check's
+measure and the longest due table row 47,218 cycles. ``top_cache_seeds``
+passes, with at most 21 valid slots in bank 2 against ``CAPACITY`` (41)
+and every bank idle 8,931 cycles after the fail-safe end. With the job
+bound cut to a quarter, ``top_prac_table_bound`` fails at its first table
+job, and with the drain bound cut to 1,000 cycles ``top_cache_seeds``
+fails at the fail-safe end.
+
 Register tests of the builds
 ----------------------------
 

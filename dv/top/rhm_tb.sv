@@ -293,6 +293,7 @@ module rhm_tb
   `include "rhm_tb_config_tests.svh"
   `include "rhm_tb_storm_tests.svh"
   `include "rhm_tb_sched_tests.svh"
+  `include "rhm_tb_limit_tests.svh"
 
   // Test selection. Each test file has a dispatch task that runs the sequence
   // of a name it knows and sets found, so a new file of tests adds its
@@ -312,6 +313,7 @@ module rhm_tb
     if (!found) run_config_tests(TEST, found);
     if (!found) run_storm_tests(TEST, found);
     if (!found) run_sched_tests(TEST, found);
+    if (!found) run_limit_tests(TEST, found);
     if (!found) $fatal(1, "%s: no test file has a test of this name", TEST);
   endtask
 
