@@ -722,6 +722,10 @@ case in any way.
        bound were seen. A refresh ACT counts for every open table job that
        has the victim, so the check takes the earliest time that a job can
        have retired.
+   * - ``top_table_job_bound``
+     - ``top_prac_table_bound`` without PRAC, the scheduler in its late mode
+       as in ``top_sched_late``, with the same bounds and without the
+       alert count.
    * - ``top_cache_seeds``
      - Four rows of bank 2 over its FPT rows move, then a reset of the block
        alone and a warm start enter fail-safe mode. Hot traffic (40%) over
@@ -736,9 +740,13 @@ case in any way.
 On this tree ``top_lane_wait`` fails as ``dv/known_issues.list`` gives: X
 took its 51st ACT after its due about 10,800 cycles after it, and 108 before
 its mitigation took effect once the lines were released, 117,000 cycles
-after its dispatch. ``top_prac_table_bound`` passes on seed 1, with 100
-alerts and 397 RFMab, the longest table job 13,706 cycles by the check's
-measure and the longest due table row 47,218 cycles. ``top_cache_seeds``
+after its dispatch (seed 2 fails the same way). ``top_prac_table_bound``
+passes on seed 1, with 100 alerts and 397 RFMab, the longest table job
+13,706 cycles by the check's measure and the longest due table row 47,218
+cycles. ``top_table_job_bound`` fails on seed 1: a table job of bank 2 still
+had a victim with no refresh ACT 19,641 cycles after its dispatch, and the
+longest table job had its last victim refreshed after 19,931 cycles, while no injection took more
+than 1,841 cycles from its valid to its ACT. ``top_cache_seeds``
 passes, with at most 21 valid slots in bank 2 against ``CAPACITY`` (41)
 and every bank idle 8,931 cycles after the fail-safe end. With the job
 bound cut to a quarter, ``top_prac_table_bound`` fails at its first table

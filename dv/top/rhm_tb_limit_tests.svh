@@ -4,6 +4,8 @@
 localparam int unsigned LIMIT_KEY_ROWS = ROWS_PER_BANK;
 int unsigned limit_dispatches[longint unsigned];
 longint unsigned limit_dispatch_at[longint unsigned];
+longint unsigned limit_last_dispatch = 0;
+longint unsigned limit_dispatch_total = 0;
 
 function automatic longint unsigned limit_key(input int unsigned bank, input int unsigned row);
   return longint'(bank) * LIMIT_KEY_ROWS + row;
@@ -25,6 +27,8 @@ task automatic watch_limit_dispatches();
       if (!limit_dispatches.exists(key)) limit_dispatches[key] = 0;
       limit_dispatches[key]++;
       limit_dispatch_at[key] = cycle;
+      limit_last_dispatch = cycle;
+      limit_dispatch_total++;
     end
   end
 endtask
@@ -265,6 +269,26 @@ task automatic test_lane_wait();
            limit_dispatch_count(bank, tables[1]) - t_jobs_before[1]);
   $display("%s: X took at most %0d ACTs after its due before its mitigation, the slack allows %0d",
            TEST, lane_peak_acts, lane_peak_allowed);
+  // The refreshes of the table rows' jobs make their neighbours due in
+  // turn. At t_x 5 each job gives at most four table rows one ACT, so the
+  // chains die out once the walks stop, and the end of the test waits for
+  // that.
+  begin
+    longint unsigned quiet_from;
+    longint unsigned total;
+    wait_host_empty(100_000);
+    quiet_from = cycle;
+    total = limit_dispatch_total;
+    end_cycle = cycle + 300_000;
+    while (cycle < end_cycle && (cycle < limit_last_dispatch + 20_000 || cycle < quiet_from + 20_000)) begin
+      @(posedge clk);
+    end
+    $display("%s: cycle %0d: %0d dispatches after the requests were served, the last in cycle %0d",
+             TEST, cycle, limit_dispatch_total - total, limit_last_dispatch);
+    if (cycle >= end_cycle) begin
+      fail("dispatches went on for 300,000 cycles after the requests were served");
+    end
+  end
   if (lane_peak_acts > lane_peak_allowed) begin
     fail($sformatf("X took %0d ACTs after its due before its mitigation took effect, the slack allows %0d",
                    lane_peak_acts, lane_peak_allowed));
@@ -284,6 +308,8 @@ endtask
 // within 3 + 256 + 8 + (k + 1) x TABLE_PROGRESS_CYCLES of its due, where k
 // counts the table rows of its bank already due then (mitigation
 // specification, Bound on a due table row). The slack is checked as always.
+// top_table_job_bound runs the same checks without PRAC, as top_sched_late
+// runs.
 longint unsigned ptable_job_longest = 0;
 longint unsigned ptable_due_longest = 0;
 int unsigned ptable_jobs = 0;
@@ -398,7 +424,7 @@ task automatic pulse_alerts(input int unsigned interval);
   end
 endtask
 
-task automatic test_prac_table_bound();
+task automatic test_prac_table_bound(input bit alerts);
   knobs.refs_per_epoch = 16;
   knobs.postpone_max = 4;
   knobs.traffic = TRAFFIC_HOT;
@@ -406,19 +432,21 @@ task automatic test_prac_table_bound();
   quar_start_limit = 1_000_000;
   watchdog_limit = 2_000_000;
   add_hot_groups(2, 20);
-  prac.enables = PRAC_ALERT_EN;
-  prac.alert_level = 0;
-  prac.rfm_per_alert = 2;
-  prac.window = 102;
+  if (alerts) begin
+    prac.enables = PRAC_ALERT_EN;
+    prac.alert_level = 0;
+    prac.rfm_per_alert = 2;
+    prac.window = 102;
+  end
   u_sched.late_mode = 1'b1;
   fork
     watch_table_bounds();
-    pulse_alerts(1_500);
+    if (alerts) pulse_alerts(1_500);
   join_none
   start_env(1'b0);
   wait_failsafe_end();
   wait_boundaries(1, 200_000);
-  $display("%s: %0d table jobs, longest %0d cycles from dispatch to mitigation (TABLE_JOB_CYCLES %0d); %0d table rows due, longest %0d cycles from due to mitigation (TABLE_PROGRESS_CYCLES %0d)",
+  $display("%s: %0d table jobs, longest %0d cycles from dispatch until each victim had a refresh ACT (TABLE_JOB_CYCLES %0d); %0d table rows due, longest %0d cycles from due to mitigation (TABLE_PROGRESS_CYCLES %0d)",
            TEST, ptable_jobs, ptable_job_longest, rhm_mitq_pkg::TABLE_JOB_CYCLES, ptable_dues,
            ptable_due_longest, rhm_mitq_pkg::TABLE_PROGRESS_CYCLES);
   $display("%s: %0d alerts, %0d RFMab, longest injection %0d cycles from its valid to its ACT (bound %0d), %0d within %0d of it",
@@ -427,7 +455,7 @@ task automatic test_prac_table_bound();
   if (ptable_jobs < 4 * NUM_BANKS) begin
     fail($sformatf("scenario not reached: %0d table jobs", ptable_jobs));
   end
-  if (u_device.alert_edges < 4) begin
+  if (alerts && u_device.alert_edges < 4) begin
     fail($sformatf("scenario not reached: %0d alerts", u_device.alert_edges));
   end
   if (u_sched.inj_late_acts == 0) fail("scenario not reached: no injection shown near the bound");
@@ -536,7 +564,8 @@ task automatic run_limit_tests(input string name, output bit found);
   found = 1'b1;
   case (name)
     "top_lane_wait": test_lane_wait();
-    "top_prac_table_bound": test_prac_table_bound();
+    "top_prac_table_bound": test_prac_table_bound(1'b1);
+    "top_table_job_bound": test_prac_table_bound(1'b0);
     "top_cache_seeds": test_cache_seeds();
     default: found = 1'b0;
   endcase
