@@ -63,6 +63,8 @@ typedef struct {
    * since made it due again (see tracker_act) */
   uint8_t dispatched;
   uint8_t renewed;
+  /* Due rows only: renewed, and the slot of the renewal was dropped with its bank */
+  uint8_t slot_lost;
   uint16_t renew_count;
   uint16_t renew_acts;
   uint32_t renew_epoch;
@@ -85,6 +87,14 @@ typedef struct {
 } recent_act_t;
 
 #define RECENT_ACTS 4
+
+/* A boundary, by the cycle its completing REF was shown */
+typedef struct {
+  int64_t cycle;
+  uint16_t tag;
+} recent_boundary_t;
+
+#define RECENT_BOUNDARIES 4
 
 typedef struct {
   int ready;
@@ -138,6 +148,7 @@ typedef struct {
   int failsafe;
   int failsafe_left;
   int64_t failsafe_ended;
+  int failsafe_by_boundary;
   int lenient;
   long long tolerated;
 
@@ -160,6 +171,17 @@ typedef struct {
   map_t slot_epoch;
   map_t careful;
   map_t doubtful;
+  map_t dropped;
+  int slot_fault_bank;
+
+  /* Tracker scrub passes cut short, by the tag of the epoch they started in,
+   * the epoch of each exact row's last ACT, and the rows whose last ACT may
+   * have met an entry of an earlier epoch */
+  map_t late_pass;
+  map_t exact_act;
+  map_t aliased;
+  recent_boundary_t boundaries[RECENT_BOUNDARIES];
+  int boundary_next;
 
   uint32_t *flips;
   uint32_t flip_head;
@@ -389,6 +411,7 @@ static void failsafe_clear_seen(void) {
 }
 
 static void cancel_due(void) {
+  map_clear(&m.dropped);
   m.counter[RHM_MODEL_CNT_CANCELLED] += m.due.used;
   map_clear(&m.due);
   map_clear(&m.doubtful);
@@ -396,7 +419,11 @@ static void cancel_due(void) {
 
 static int boundary(void) {
   int events = RHM_MODEL_EV_BOUNDARY;
+  recent_boundary_t *recent = &m.boundaries[m.boundary_next];
   next_epoch();
+  recent->cycle = m.cycle;
+  recent->tag = tag_now();
+  m.boundary_next = (m.boundary_next + 1) % RECENT_BOUNDARIES;
   m.prev_t_rh = m.active.t_rh;
   if (m.shadow_pending) {
     m.active = m.shadow;
@@ -409,6 +436,7 @@ static int boundary(void) {
   if (m.failsafe && --m.failsafe_left <= 0) {
     m.failsafe = 0;
     m.failsafe_ended = m.cycle;
+    m.failsafe_by_boundary = 1;
     events |= RHM_MODEL_EV_FAILSAFE_END;
   }
   return events;
@@ -536,7 +564,10 @@ static int check_estimate(uint32_t bank, uint32_t id, int estimate) {
 }
 
 static entry_t *insert_due(uint32_t id, int estimate) {
-  entry_t *due = map_insert(&m.due, id);
+  entry_t *dropped = map_find(&m.dropped, id);
+  entry_t *due;
+  if (dropped) map_remove(&m.dropped, dropped);
+  due = map_insert(&m.due, id);
   due->epoch = m.epoch;
   due->reached = m.epoch;
   due->count = (uint16_t)estimate;
@@ -563,6 +594,45 @@ static int counts_failsafe(void) {
   return m.failsafe || (m.cycle > m.failsafe_ended && m.cycle - m.failsafe_ended <= 2);
 }
 
+/* Aliasing. A tracker scrub pass cut short by the next boundary (LOSS_GCT) in
+ * fail-safe mode leaves the seen state, so an entry that no pass has reached
+ * since its last ACT two or more epochs ago, in an epoch of the same parity,
+ * reads its old count and hot flag (tracker specification, Epoch bit and
+ * scrub). That can only raise the block's estimate above ours, so we owe
+ * nothing for it, but the row's next mitigation is accepted. Which entries a
+ * pass reached is not known here, nor which rank's pass was late. */
+static void note_alias(uint32_t id, uint16_t last, int seen) {
+  uint16_t gap = (uint16_t)(tag_now() - last);
+  entry_t *mark;
+  if (!seen || last == 0 || gap < 2 || (gap & 1u)) return;
+  mark = map_insert(&m.aliased, id);
+  mark->epoch = last;
+  mark->count = gap;
+}
+
+/* Every pass between the entry's last ACT and the aliasing one was late */
+static int alias_possible(uint32_t id) {
+  entry_t *mark = map_find(&m.aliased, id);
+  uint16_t k;
+  if (!mark) return 0;
+  for (k = 1; k < mark->count; k++) {
+    if (!map_find(&m.late_pass, (uint16_t)(mark->epoch + k))) return 0;
+  }
+  return 1;
+}
+
+/* LOSS_GCT for a pass comes four cycles after the REF that completed its
+ * epoch is shown (the stream's input register, two cycles to the boundary,
+ * and the report in the next cycle) */
+static void mark_late_pass(void) {
+  int i;
+  for (i = 0; i < RECENT_BOUNDARIES; i++) {
+    const recent_boundary_t *recent = &m.boundaries[i];
+    if (recent->tag != 0 && recent->cycle < m.cycle && recent->cycle >= m.cycle - 5)
+      map_insert(&m.late_pass, (uint16_t)(recent->tag - 1));
+  }
+}
+
 static int tracker_act(uint32_t bank, uint32_t id) {
   uint32_t row = id % m.rows;
   int estimate;
@@ -582,18 +652,25 @@ static int tracker_act(uint32_t bank, uint32_t id) {
      * decrement of a job already dispatched went to the old count, so the
      * row is due again once that job is reported. */
     int careful = take_careful(id);
+    entry_t *last = map_insert(&m.exact_act, id);
     if (careful || (counts_failsafe() && !(m.row[id].flags & ROW_SEEN))) {
       m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
       if (due && due->dispatched && !due->renewed) renewing = 1;
+    } else {
+      note_alias(id, (uint16_t)last->epoch, (m.row[id].flags & ROW_SEEN) != 0);
     }
+    last->epoch = tag_now();
     m.row[id].flags |= ROW_SEEN;
     m.row[id].estimate++;
   } else {
     uint32_t group = bank * m.groups_per_bank + (row >> m.group_shift);
+    uint16_t last = m.group_tag[group];
     group_touch(group);
     int careful = take_careful(careful_group_key(group));
     if (careful || (counts_failsafe() && !(m.group_flags[group] & GROUP_SEEN)))
       make_hot(bank, group, m.active.t_h - 1);
+    else
+      note_alias(id, last, (m.group_flags[group] & GROUP_SEEN) != 0);
     m.group_flags[group] |= GROUP_SEEN;
     if (m.group_flags[group] & GROUP_HOT) {
       if (m.row[id].estimate < 0xffffu) m.row[id].estimate++;
@@ -648,6 +725,8 @@ static void recount_careful(const recent_act_t *act) {
   int estimate;
   int renewing = 0;
   entry_t *due = map_find(&m.due, id);
+  entry_t *alias = map_find(&m.aliased, id);
+  if (alias) map_remove(&m.aliased, alias);
 
   if (act->epoch != m.epoch) {
     if (is_exact_id(id)) {
@@ -812,6 +891,10 @@ void rhm_model_free(void) {
   free(m.slot_epoch.slots);
   free(m.careful.slots);
   free(m.doubtful.slots);
+  free(m.dropped.slots);
+  free(m.late_pass.slots);
+  free(m.exact_act.slots);
+  free(m.aliased.slots);
   free(m.flips);
   memset(&m, 0, sizeof(m));
 }
@@ -877,9 +960,14 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   map_init(&m.slot_epoch, 1024);
   map_init(&m.careful, 1024);
   map_init(&m.doubtful, 1024);
+  map_init(&m.dropped, 1024);
+  map_init(&m.late_pass, 1024);
+  map_init(&m.exact_act, 1024);
+  map_init(&m.aliased, 1024);
   if (!m.row || !m.group_count || !m.group_tag || !m.group_flags || !m.pair || !m.bank_refs ||
       !m.refresh_offset || !m.refresh_index || rank < ranks || !m.due.slots || !m.remap.slots ||
-      !m.reverse.slots || !m.slot_epoch.slots || !m.careful.slots || !m.doubtful.slots) {
+      !m.reverse.slots || !m.slot_epoch.slots || !m.careful.slots || !m.doubtful.slots ||
+      !m.dropped.slots || !m.late_pass.slots || !m.exact_act.slots || !m.aliased.slots) {
     printf("rhm_model: out of memory\n");
     rhm_model_free();
     return -1;
@@ -901,6 +989,7 @@ int rhm_model_init(int ranks, int bank_groups, int banks_per_group, int rows_per
   m.enabled_since_reset = 1;
   m.completed_cycle = -2;
   m.failsafe_ended = -16;
+  m.slot_fault_bank = -1;
   m.ready = 1;
   rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
   return 0;
@@ -992,6 +1081,8 @@ void rhm_model_reset(int asserted) {
   if (!m.in_reset) cancel_due();
   m.in_reset = 0;
   memset(m.recent, 0, sizeof(m.recent));
+  memset(m.boundaries, 0, sizeof(m.boundaries));
+  map_clear(&m.aliased);
 
   /* Everything the design held is gone, so a new epoch starts from zero */
   next_epoch();
@@ -1008,25 +1099,88 @@ void rhm_model_reset(int asserted) {
   enter_failsafe();
 }
 
+/* A slot word with bad parity drops the due rows of its bank (mitigation
+ * specification, Slot parity), and a job already dispatched goes on. The
+ * counts stay in the tracker, so the next ACT of a dropped row makes it due
+ * again. A due event can reach the queue after the bank is cleared and keep
+ * its slot, so a later mitigation of a dropped row is accepted. */
+static void drop_bank_slots(uint32_t bank) {
+  uint32_t *keys;
+  uint32_t count = 0;
+  uint32_t i;
+  keys = (uint32_t *)malloc((m.due.used + 1) * sizeof(uint32_t));
+  if (!keys) {
+    fprintf(stderr, "rhm_model: out of memory\n");
+    exit(2);
+  }
+  for (i = 0; i < m.due.size; i++) {
+    entry_t *due = &m.due.slots[i];
+    if (!due->used || due->key / m.rows != bank) continue;
+    if (due->dispatched) {
+      if (due->renewed) due->slot_lost = 1;
+      continue;
+    }
+    keys[count++] = due->key;
+  }
+  for (i = 0; i < count; i++) {
+    entry_t *due = map_find(&m.due, keys[i]);
+    entry_t saved = *due;
+    map_remove(&m.due, due);
+    *map_insert(&m.dropped, keys[i]) = saved;
+    m.counter[RHM_MODEL_CNT_CANCELLED]++;
+  }
+  free(keys);
+}
+
+/* The block counts the two boundaries of a loss from its report in cycle l,
+ * and a boundary in cycle l does not count (tracker specification, Fail-safe
+ * state). A boundary comes three cycles after its completing REF is shown,
+ * so one whose REF was shown in cycle l - 2 or l - 1, which the model has
+ * already taken, is the first after the loss. The level falls in the cycle
+ * after the boundary, so a mode that the model ended at a REF shown in
+ * cycle l - 3 or later is still on in the block in cycle l. */
+static int failsafe_on_at_report(void) {
+  return m.failsafe || (m.failsafe_by_boundary && m.cycle - m.failsafe_ended <= 3);
+}
+
+static int failsafe_boundaries_left(void) { return m.cycle - m.completed_cycle <= 2 ? 1 : 2; }
+
+void rhm_model_slot_fault(int rank, int bg, int ba) {
+  int bank = m.ready ? bank_of(rank, bg, ba) : -1;
+  if (bank >= 0) m.slot_fault_bank = bank;
+}
+
 void rhm_model_failsafe(int cause) {
   if (!m.ready) return;
-  if (cause == RHM_MODEL_LOSS_MITQ) cancel_due();
+  if (cause == RHM_MODEL_LOSS_GCT) mark_late_pass();
+  if (cause == RHM_MODEL_LOSS_MITQ) {
+    if (m.slot_fault_bank >= 0)
+      drop_bank_slots((uint32_t)m.slot_fault_bank);
+    else
+      cancel_due();
+    m.slot_fault_bank = -1;
+  }
   if (cause == RHM_MODEL_LOSS_EPOCH) {
     memset(m.bank_refs, 0, (size_t)m.banks * sizeof(uint32_t));
     m.banks_done = 0;
   }
   /* A loss while fail-safe is on only extends it, except a cache loss, which
    * drops the seen state again */
-  if (m.failsafe && cause != RHM_MODEL_LOSS_RCC) {
-    m.failsafe_left = 2;
+  if (failsafe_on_at_report() && cause != RHM_MODEL_LOSS_RCC) {
+    m.failsafe = 1;
+    m.failsafe_left = failsafe_boundaries_left();
     m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
     return;
   }
   enter_failsafe();
+  m.failsafe_left = failsafe_boundaries_left();
   recount_after_drop();
 }
 
-void rhm_model_end_failsafe(void) { m.failsafe = 0; }
+void rhm_model_end_failsafe(void) {
+  m.failsafe = 0;
+  m.failsafe_by_boundary = 0;
+}
 
 void rhm_model_careful_for(int rank, int bg, int ba, int row, int boundaries) {
   uint32_t id;
@@ -1146,6 +1300,9 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   int bank = row_id(rank, bg, ba, row, &id);
   entry_t *due;
   entry_t *doubt;
+  entry_t *dropped;
+  entry_t *alias;
+  int aliased = 0;
   int estimate;
   int decrement = 0;
   int outcome;
@@ -1174,7 +1331,13 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
   /* Classify, and mirror the design's decrement where its epoch is known. Without
    * the dispatched count we take off the whole estimate: that can only make the
    * model owe a mitigation later than the design, never raise a false miss. */
-  if (due && due->renewed) {
+  if (due && due->renewed && due->slot_lost) {
+    /* The renewal's slot went with its bank. The job of the old count has
+     * taken effect and the row's next ACT makes it due again. */
+    outcome = RHM_MODEL_MIT_MATCHED;
+    m.counter[RHM_MODEL_CNT_MATCHED]++;
+    map_remove(&m.due, due);
+  } else if (due && due->renewed) {
     /* The row stays due for the careful ACT after the dispatch, with no
      * decrement, and its slack counts from that ACT */
     outcome = RHM_MODEL_MIT_MATCHED;
@@ -1205,11 +1368,29 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
       doubt->count = (uint16_t)(count < estimate ? count : estimate);
     }
     map_remove(&m.due, due);
+  } else if ((dropped = map_find(&m.dropped, id)) != NULL) {
+    outcome = RHM_MODEL_MIT_PROACTIVE;
+    m.counter[RHM_MODEL_CNT_PROACTIVE]++;
+    if (dropped->epoch == m.epoch)
+      decrement = count >= 0 ? count : estimate;
+    else if (dropped->reached == m.epoch && count > 0)
+      decrement = count;
+    map_remove(&m.dropped, dropped);
   } else {
-    if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u ||
-        (m.row[id].hot_tag != 0 && (uint16_t)(tag_now() - m.row[id].hot_tag) == 1u)) {
+    if ((uint16_t)(tag_now() - m.row[id].pro_tag) <= 1u) {
       outcome = RHM_MODEL_MIT_PROACTIVE;
       m.counter[RHM_MODEL_CNT_PROACTIVE]++;
+    } else if (m.row[id].hot_tag != 0 && m.row[id].hot_tag != tag_now()) {
+      /* The cache's late report of a hot ACT is due in the ACT's epoch and
+       * can wait in the queue for any number of boundaries, so it accounts
+       * for one report in any later epoch */
+      outcome = RHM_MODEL_MIT_PROACTIVE;
+      m.counter[RHM_MODEL_CNT_PROACTIVE]++;
+      m.row[id].hot_tag = 0;
+    } else if (alias_possible(id)) {
+      outcome = RHM_MODEL_MIT_PROACTIVE;
+      m.counter[RHM_MODEL_CNT_PROACTIVE]++;
+      aliased = 1;
     } else if (m.lenient) {
       outcome = RHM_MODEL_MIT_PROACTIVE;
       m.tolerated++;
@@ -1222,11 +1403,13 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
      * decrement the design drops. A lost row, or any row while lenient, may
      * hold more in the design than here (an RCT line read out of range counts
      * 255), and then the design takes off more than we hold, so we go to zero. */
-    if (count < 0 || (count > estimate && ((m.row[id].flags & ROW_LOST) || m.lenient)))
+    if (count < 0 || (count > estimate && ((m.row[id].flags & ROW_LOST) || aliased || m.lenient)))
       decrement = estimate;
     else
       decrement = count <= estimate ? count : 0;
   }
+  alias = map_find(&m.aliased, id);
+  if (alias) map_remove(&m.aliased, alias);
   if (decrement > estimate) decrement = estimate;
   if (decrement > 0 && row_valid(id)) m.row[id].estimate = (uint16_t)(m.row[id].estimate - decrement);
   row_touch(id);

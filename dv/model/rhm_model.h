@@ -110,6 +110,10 @@ void rhm_model_set_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast
  * A loss that drops the seen state then counts the ACTs of the two cycles
  * before the report as the block does, in the careful case after the drop. */
 void rhm_model_reset(int asserted);
+/* The slot word of this bank was made bad: the next LOSS_MITQ drops the due
+ * rows of this bank alone, less those with a job dispatched. Without it a
+ * LOSS_MITQ cancels every due row. */
+void rhm_model_slot_fault(int rank, int bg, int ba);
 void rhm_model_failsafe(int cause);
 void rhm_model_end_failsafe(void);
 

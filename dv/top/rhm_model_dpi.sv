@@ -95,6 +95,11 @@ package rhm_model_dpi;
   // Design state changes
   import "DPI-C" function void rhm_model_reset(input int asserted);
   import "DPI-C" function void rhm_model_failsafe(input int cause);
+  import "DPI-C" function void rhm_model_slot_fault(
+    input int rank,
+    input int bg,
+    input int ba
+  );
   import "DPI-C" function void rhm_model_end_failsafe();
   import "DPI-C" function void rhm_model_set_enable(input int enabled);
   import "DPI-C" function void rhm_model_row_lost(

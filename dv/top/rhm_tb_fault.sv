@@ -65,6 +65,9 @@ module rhm_tb_fault
   // flip stays until the block next writes that word.
   task automatic flip_mitq_slot_bit(input int unsigned rank, input int unsigned bank_in_rank,
                                     input int unsigned bit_index);
+    int unsigned bank;
+    bank = rank * BANKS_PER_RANK + bank_in_rank;
+    rhm_model_slot_fault(int'(rank), int'(bg_of_bank(bank)), int'(ba_of_bank(bank)));
     if (rank == 0) begin
       rhm_tb.u_dut.u_mitq.u_slots.g_rank[0].u_fields.gen_array.mem_q[bank_in_rank][bit_index] =
           ~rhm_tb.u_dut.u_mitq.u_slots.g_rank[0].u_fields.gen_array.mem_q[bank_in_rank][bit_index];

@@ -1104,6 +1104,85 @@ static void test_drop_order(void) {
   rhm_model_free();
 }
 
+/* One epoch of eight REFs, the completing one shown in cycle last */
+static void epoch_ending_at(long long last) {
+  int i;
+  for (i = 0; i < 7; i++) {
+    rhm_model_set_cycle(last - 60 + 2 * i);
+    REFAB();
+  }
+  rhm_model_set_cycle(last);
+  REFAB();
+}
+
+/* The boundaries of fail-safe mode count from the loss report in cycle l. A
+ * boundary comes three cycles after its completing REF is shown, so a REF
+ * shown in cycle l - 2 or l - 1 gives the first boundary after the loss, and
+ * one shown in cycle l - 3 a boundary in cycle l, which does not count. A mode
+ * that ended at a REF shown in cycle l - 3 or later is still on in cycle l. */
+static void test_failsafe_start(void) {
+  small_bank(1, 200, 1);
+
+  /* REF in l - 1 */
+  rhm_model_set_cycle(100);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  epoch_ending_at(199);
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  rhm_model_set_cycle(200);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  epoch_ending_at(299);
+  CHECK_EQ(rhm_model_failsafe_active(), 0);
+
+  /* REF in l - 2 */
+  rhm_model_set_cycle(400);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  epoch_ending_at(498);
+  rhm_model_set_cycle(500);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  epoch_ending_at(599);
+  CHECK_EQ(rhm_model_failsafe_active(), 0);
+
+  /* REF in l - 3 */
+  rhm_model_set_cycle(700);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  epoch_ending_at(797);
+  rhm_model_set_cycle(800);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  epoch_ending_at(899);
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  epoch_ending_at(999);
+  CHECK_EQ(rhm_model_failsafe_active(), 0);
+
+  /* The mode ended at a REF in l - 1: a tracker loss only extends it, so
+   * group 2, seen in the mode, is still seen */
+  rhm_model_set_cycle(1010);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  rhm_model_set_cycle(1020);
+  CHECK_EQ(ACT(300) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 300, 242), RHM_MODEL_MIT_MATCHED);
+  epoch_ending_at(1099);
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  epoch_ending_at(1199);
+  CHECK_EQ(rhm_model_failsafe_active(), 0);
+  rhm_model_set_cycle(1200);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  CHECK_EQ(rhm_model_failsafe_active(), 1);
+  rhm_model_set_cycle(1202);
+  CHECK_EQ(ACT(301) & RHM_MODEL_EV_DUE, 0);
+  CHECK_EQ(EST(301), 1);
+  epoch_ending_at(1299);
+  CHECK_EQ(rhm_model_failsafe_active(), 0);
+
+  /* Ended at a REF in l - 4: a new entry, which drops the seen state */
+  rhm_model_set_cycle(1303);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  rhm_model_set_cycle(1304);
+  CHECK_EQ(ACT(302) & RHM_MODEL_EV_DUE, RHM_MODEL_EV_DUE);
+  CHECK_EQ(EST(302), 242);
+  CHECK_EQ(COUNTER(UNDERESTIMATES) + COUNTER(UNEXPECTED) + COUNTER(LATE), 0);
+  rhm_model_free();
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -1120,6 +1199,7 @@ int rhm_model_unit_test(void) {
   test_redue_next_epoch();
   test_table_threshold();
   test_drop_order();
+  test_failsafe_start();
   test_remap();
   test_pointer_tables();
   test_full_geometry();
