@@ -64,10 +64,12 @@ refresh ACT. The model classifies the report:
      - The row is due in the model
    * - Proactive
      - Not due, but its estimate reached N_PRO in this epoch or the previous
-       one, or it had an ACT counted in a hot group in the previous epoch
-       (the row-count cache reports such an ACT that reaches it after the
-       boundary due in its epoch when it no longer holds the row's count, an
-       over-estimate, see ``doc/rcc.rst``)
+       one, or it is the first such report after an ACT counted in a hot
+       group in an earlier epoch (the row-count cache reports such an ACT
+       that reaches it after the boundary due in its epoch when it no longer
+       holds the row's count, an over-estimate, see ``doc/rcc.rst``, and the
+       queue may hold that due row across any number of boundaries), or it
+       follows an aliased ACT or a dropped slot (see below)
    * - Unexpected
      - Neither (an error)
 
@@ -195,7 +197,7 @@ enters the mode for a loss without a reset. Every loss restarts the count of
 two boundaries. A loss clears the seen state when it starts the mode, and a
 cache loss clears it again while the mode is on, as the tracker
 specification says (Fail-safe mode and the seen state). A loss of the
-mitigation queue also cancels the due rows.
+mitigation queue also cancels due rows, those of one bank (below).
 
 The block drops the seen state in the cycle after the loss report, and it
 counts an ACT three cycles after the observed stream shows it: one in the
@@ -230,6 +232,43 @@ Pipeline and timing). The ACTs shown in the two cycles after that REF are
 therefore still counted in the mode, in the new epoch, and the model counts
 them so.
 
+The two boundaries that end the mode are counted from the report. A
+boundary comes three cycles after its completing REF is shown, and a
+boundary in the cycle of the report does not count (tracker specification,
+Fail-safe state). So for a report in cycle l, a completing REF shown in
+cycle l - 2 or l - 1, which the model has already taken, gives the first
+boundary after the loss, and one shown in cycle l - 3 or earlier does not.
+The level falls in the cycle after the second boundary, so when the model
+ended the mode at a REF shown in cycle l - 3 or later, the mode is still on
+in the block in cycle l. The loss then only extends it, and only a cache
+loss drops the seen state. For example, with the mode ending at a REF
+shown in cycle 1,199, a tracker loss reported in cycle 1,200 keeps every
+entry seen and leaves one boundary to go, while one reported in cycle
+1,203 starts the mode anew.
+
+A slot word with bad parity drops the due rows of its bank alone
+(mitigation specification, Slot parity). The testbench names that bank
+with ``rhm_model_slot_fault`` when it flips the word, and at the
+``LOSS_MITQ`` report the model cancels the due rows of the bank that have
+no job dispatched. Their counts stay in the tracker, so the next ACT of
+such a row makes it due again. A due event can still reach the queue after
+the bank is cleared, so the next report of a dropped row is accepted as
+proactive. Without a named bank the model cancels every due row.
+
+A tracker scrub pass that the next boundary cuts short in fail-safe mode
+leaves the seen state (tracker specification, Epoch bit and scrub), so an
+entry that no pass reached since its last ACT, two or more epochs back in
+an epoch of the same parity, reads its old count and hot flag. That only
+raises the block's estimate, so the model owes nothing for it. When an ACT
+meets a seen entry whose last ACT was an even number of epochs back, the
+model marks the row, and the row's next report that is neither due nor
+proactive is accepted if a ``LOSS_GCT`` was reported for every pass in
+between. The model cannot tell which entries a pass reached, or which
+rank's pass was late. For example, a table row due in epoch 58 whose job
+was reported in epoch 66 without a decrement, with passes 59 to 65 late,
+reads 91 in the block at its first ACT of epoch 66, and its job at 94
+after three more ACTs is accepted.
+
 ``rhm_model_row_lost`` raises a row of a hot group to T_H - 1, as for an
 RCT line that came back uncorrectable. The row cache keeps the count of a row whose write-back to that line was pending, which the
 testbench cannot see, so a due that follows a lost count is not owed. If it
@@ -262,8 +301,9 @@ Interface
      - T_RH, slack, T_G, N_PRO (0 for T_H/2), blast radius: at once and after
        reset, or at the next boundary
    * - ``rhm_model_reset``, ``rhm_model_set_enable``, ``rhm_model_failsafe``,
-       ``rhm_model_end_failsafe``, ``rhm_model_row_lost``
-     - Design state changes
+       ``rhm_model_end_failsafe``, ``rhm_model_row_lost``,
+       ``rhm_model_slot_fault``
+     - Design state changes, and the bank of a slot word made bad
    * - ``rhm_model_observe``
      - One observed command (``cmd_e`` and ``src_e`` codes), returns event
        bits (boundary, due, flip, violation, underestimate, fail-safe end)
@@ -348,7 +388,8 @@ just outside that count in their group), a fail-safe chain over a whole bank
 with table rows, a table row dispatched before a second loss and again after
 it, a due table row made due again by a loss in the next epoch, ACTs shown
 one, two and three cycles before a loss report and one with a boundary
-between, ACTs just after the fail-safe end, the pointer tables (write order, onward move,
+between, ACTs just after the fail-safe end, losses reported one to four
+cycles after a completing REF, the pointer tables (write order, onward move,
 return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.
 

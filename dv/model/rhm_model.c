@@ -604,7 +604,7 @@ static int counts_failsafe(void) {
 static void note_alias(uint32_t id, uint16_t last, int seen) {
   uint16_t gap = (uint16_t)(tag_now() - last);
   entry_t *mark;
-  if (!seen || last == 0 || gap < 2 || (gap & 1u)) return;
+  if (m.late_pass.used == 0 || !seen || last == 0 || gap < 2 || (gap & 1u)) return;
   mark = map_insert(&m.aliased, id);
   mark->epoch = last;
   mark->count = gap;

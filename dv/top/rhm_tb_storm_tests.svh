@@ -315,10 +315,6 @@ task automatic test_seed_room();
   join_none
   wait_boundaries(1, 40_000);
   loss_watch_begin((loss_vec_t'(1) << LOSS_GCT) | (loss_vec_t'(1) << LOSS_RCC));
-  // Around the losses the block mitigates table rows and their neighbours
-  // that the model neither owes nor counts as proactive, so such mitigations
-  // are tolerated. Missing and late ones still fail.
-  rhm_model_set_lenient(1);
   wait_cycles(6_000);
 
   // Losses for about 9,000 cycles, the hammered rows throughout
@@ -395,10 +391,10 @@ task automatic test_loss_storm();
   if (HAS_QUAR) causes |= loss_vec_t'(1) << LOSS_PTR;
   loss_watch_begin(causes);
   ptr_loss_allowed = 1'b1;
-  // Around the losses the block mitigates table rows and their neighbours
-  // that the model neither owes nor counts as proactive, so such mitigations
-  // are tolerated. Missing and late ones still fail.
-  rhm_model_set_lenient(1);
+  // With bursts inside a REF the block mitigates a few table rows and their
+  // neighbours that the model neither owes nor accepts, so such mitigations
+  // are tolerated there. Missing and late ones still fail.
+  if (burst_in_ref) rhm_model_set_lenient(1);
   parity_flips = 0;
   ptr_losses = 0;
 
