@@ -263,7 +263,9 @@ raises the block's estimate, so the model owes nothing for it. When an ACT
 meets a seen entry whose last ACT was an even number of epochs back, the
 model marks the row, and the row's next report that is neither due nor
 proactive is accepted if a ``LOSS_GCT`` was reported for every pass in
-between. The model cannot tell which entries a pass reached, or which
+between. If the row had a job in flight at that ACT, the ACT's due event
+takes a new slot, so the report of that job leaves the mark for the next
+one. The model cannot tell which entries a pass reached, or which
 rank's pass was late. For example, a table row due in epoch 58 whose job
 was reported in epoch 66 without a decrement, with passes 59 to 65 late,
 reads 91 in the block at its first ACT of epoch 66, and its job at 94

@@ -599,15 +599,18 @@ static int counts_failsafe(void) {
  * since its last ACT two or more epochs ago, in an epoch of the same parity,
  * reads its old count and hot flag (tracker specification, Epoch bit and
  * scrub). That can only raise the block's estimate above ours, so we owe
- * nothing for it, but the row's next mitigation is accepted. Which entries a
- * pass reached is not known here, nor which rank's pass was late. */
-static void note_alias(uint32_t id, uint16_t last, int seen) {
+ * nothing for it, but the row's next mitigation is accepted. With a job in
+ * flight the ACT's due event takes a new slot, so the report of that job
+ * leaves the mark. Which entries a pass reached is not known here, nor which
+ * rank's pass was late. */
+static void note_alias(uint32_t id, uint16_t last, int seen, const entry_t *due) {
   uint16_t gap = (uint16_t)(tag_now() - last);
   entry_t *mark;
   if (m.late_pass.used == 0 || !seen || last == 0 || gap < 2 || (gap & 1u)) return;
   mark = map_insert(&m.aliased, id);
   mark->epoch = last;
   mark->count = gap;
+  mark->dispatched = due && due->dispatched;
 }
 
 /* Every pass between the entry's last ACT and the aliasing one was late */
@@ -657,7 +660,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
       m.row[id].estimate = (uint16_t)(m.active.t_h - 1);
       if (due && due->dispatched && !due->renewed) renewing = 1;
     } else {
-      note_alias(id, (uint16_t)last->epoch, (m.row[id].flags & ROW_SEEN) != 0);
+      note_alias(id, (uint16_t)last->epoch, (m.row[id].flags & ROW_SEEN) != 0, due);
     }
     last->epoch = tag_now();
     m.row[id].flags |= ROW_SEEN;
@@ -670,7 +673,7 @@ static int tracker_act(uint32_t bank, uint32_t id) {
     if (careful || (counts_failsafe() && !(m.group_flags[group] & GROUP_SEEN)))
       make_hot(bank, group, m.active.t_h - 1);
     else
-      note_alias(id, last, (m.group_flags[group] & GROUP_SEEN) != 0);
+      note_alias(id, last, (m.group_flags[group] & GROUP_SEEN) != 0, due);
     m.group_flags[group] |= GROUP_SEEN;
     if (m.group_flags[group] & GROUP_HOT) {
       if (m.row[id].estimate < 0xffffu) m.row[id].estimate++;
@@ -1409,7 +1412,10 @@ int rhm_model_mitigated(int rank, int bg, int ba, int row, int count) {
       decrement = count <= estimate ? count : 0;
   }
   alias = map_find(&m.aliased, id);
-  if (alias) map_remove(&m.aliased, alias);
+  if (alias && due && alias->dispatched)
+    alias->dispatched = 0;
+  else if (alias)
+    map_remove(&m.aliased, alias);
   if (decrement > estimate) decrement = estimate;
   if (decrement > 0 && row_valid(id)) m.row[id].estimate = (uint16_t)(m.row[id].estimate - decrement);
   row_touch(id);
