@@ -263,13 +263,14 @@ raises the block's estimate, so the model owes nothing for it. When an ACT
 meets a seen entry whose last ACT was an even number of epochs back, the
 model marks the row, and the row's next report that is neither due nor
 proactive is accepted if a ``LOSS_GCT`` was reported for every pass in
-between. If the row had a job in flight at that ACT, the ACT's due event
-takes a new slot, so the report of that job leaves the mark for the next
-one. The model cannot tell which entries a pass reached, or which
-rank's pass was late. For example, a table row due in epoch 58 whose job
-was reported in epoch 66 without a decrement, with passes 59 to 65 late,
-reads 91 in the block at its first ACT of epoch 66, and its job at 94
-after three more ACTs is accepted.
+between. If the row was already due at that ACT, its old slot can be
+dispatched before the ACT's due event reaches the queue, which then takes a
+new slot, so the report of the old slot leaves the mark for the next one. The model cannot tell which entries a pass reached, or which
+rank's pass was late. For example, a table row due at 91 in epoch 58,
+whose job was dispatched in epoch 66 with that count and so without a
+decrement, with passes 59 to 65 late, reads 92 in the block after its
+first ACT of epoch 66, and its job dispatched at 94 two ACTs later is
+accepted.
 
 ``rhm_model_row_lost`` raises a row of a hot group to T_H - 1, as for an
 RCT line that came back uncorrectable. The row cache keeps the count of a row whose write-back to that line was pending, which the

@@ -599,10 +599,11 @@ static int counts_failsafe(void) {
  * since its last ACT two or more epochs ago, in an epoch of the same parity,
  * reads its old count and hot flag (tracker specification, Epoch bit and
  * scrub). That can only raise the block's estimate above ours, so we owe
- * nothing for it, but the row's next mitigation is accepted. With a job in
- * flight the ACT's due event takes a new slot, so the report of that job
- * leaves the mark. Which entries a pass reached is not known here, nor which
- * rank's pass was late. */
+ * nothing for it, but the row's next mitigation is accepted. When the row is
+ * already due, its old slot can be dispatched before the ACT's due event
+ * reaches the queue, which then takes a new slot, so the report of the old
+ * slot leaves the mark. Which entries a pass reached is not known here, nor
+ * which rank's pass was late. */
 static void note_alias(uint32_t id, uint16_t last, int seen, const entry_t *due) {
   uint16_t gap = (uint16_t)(tag_now() - last);
   entry_t *mark;
@@ -610,7 +611,7 @@ static void note_alias(uint32_t id, uint16_t last, int seen, const entry_t *due)
   mark = map_insert(&m.aliased, id);
   mark->epoch = last;
   mark->count = gap;
-  mark->dispatched = due && due->dispatched;
+  mark->dispatched = due != NULL;
 }
 
 /* Every pass between the entry's last ACT and the aliasing one was late */
