@@ -392,7 +392,7 @@ with table rows, a table row dispatched before a second loss and again after
 it, a due table row made due again by a loss in the next epoch, ACTs shown
 one, two and three cycles before a loss report and one with a boundary
 between, ACTs just after the fail-safe end, losses reported one to four
-cycles after a completing REF, the pointer tables (write order, onward move,
+cycles after a completing REF, a slot-parity loss of one bank, the pointer tables (write order, onward move,
 return, cold and warm start), and the full geometry. ``model-dpi-check``
 compiles the simulator's DPI prototypes against ``rhm_model.h``.
 

@@ -1183,6 +1183,42 @@ static void test_failsafe_start(void) {
   rhm_model_free();
 }
 
+/* A slot word with bad parity drops the undispatched due rows of its bank
+ * alone, and a later report of a dropped row is accepted */
+static void test_slot_fault(void) {
+  if (rhm_model_init(1, 1, 2, 1024, 128, 8, 1, 1) != 0) {
+    printf("FAIL init\n");
+    exit(1);
+  }
+  rhm_model_set_verbose(0);
+  rhm_model_set_refs_per_epoch(8);
+  rhm_model_set_reset_thresholds(500, 8, 200, 0, 1);
+  rhm_model_failsafe(RHM_MODEL_LOSS_GCT);
+  rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_DEMAND, 0, 0, 0, 100);
+  rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_DEMAND, 0, 0, 1, 100);
+  rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_DEMAND, 0, 0, 1, 300);
+  rhm_model_dispatched(0, 0, 1, 300);
+  CHECK_EQ(COUNTER(DUE), 3);
+  rhm_model_slot_fault(0, 0, 1);
+  rhm_model_failsafe(RHM_MODEL_LOSS_MITQ);
+  CHECK_EQ(rhm_model_is_due(0, 0, 0, 100), 1);
+  CHECK_EQ(rhm_model_is_due(0, 0, 1, 100), 0);
+  CHECK_EQ(rhm_model_is_due(0, 0, 1, 300), 1);
+  CHECK_EQ(COUNTER(CANCELLED), 1);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 0, 100, 242), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 1, 300, 242), RHM_MODEL_MIT_MATCHED);
+  CHECK_EQ(rhm_model_mitigated(0, 0, 1, 100, 242), RHM_MODEL_MIT_PROACTIVE);
+  CHECK_EQ(rhm_model_estimate(0, 0, 1, 100), 0);
+
+  /* Without a named bank every due row is cancelled */
+  rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_DEMAND, 0, 0, 0, 500);
+  rhm_model_observe(RHM_MODEL_CMD_ACT, RHM_MODEL_SRC_DEMAND, 0, 0, 1, 500);
+  rhm_model_failsafe(RHM_MODEL_LOSS_MITQ);
+  CHECK_EQ(rhm_model_counter(RHM_MODEL_CNT_OUTSTANDING), 0);
+  CHECK_EQ(COUNTER(UNEXPECTED) + COUNTER(LATE) + COUNTER(UNDERESTIMATES), 0);
+  rhm_model_free();
+}
+
 /* Called by the simulator through DPI-C, or by main in the standalone build */
 int rhm_model_unit_test(void) {
   failures = 0;
@@ -1200,6 +1236,7 @@ int rhm_model_unit_test(void) {
   test_table_threshold();
   test_drop_order();
   test_failsafe_start();
+  test_slot_fault();
   test_remap();
   test_pointer_tables();
   test_full_geometry();
