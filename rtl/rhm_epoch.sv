@@ -6,8 +6,9 @@
 // and self-refresh and power-down levels. The fail-safe level is set by reset
 // and by every loss report, and clears at the second boundary after the last
 // of them, or at cold boot when no loss has been seen since reset. The
-// tracker drops its seen state when the level rises, and again only for a
-// row-count cache loss while it is already high.
+// tracker drops its seen state when the level rises. In fail-safe mode REFs
+// are not counted while the row-count cache scrubs for the last boundary, so
+// that no boundary can overrun that scrub.
 `include "rhm_assert.svh"
 
 module rhm_epoch
@@ -21,6 +22,7 @@ module rhm_epoch
     input  static_cfg_t cfg_i,
     input  logic        cold_boot_exit_i,
     input  loss_vec_t   loss_i,
+    input  logic        cache_scrub_i,
     output epoch_info_t epoch_o,
     output err_vec_t    err_o,
     output stat_vec_t   stat_o
@@ -110,15 +112,40 @@ module rhm_epoch
   logic [NUM_BANKS-1:0] reached_d, reached_q;
   logic boundary_d, boundary_q;
   epoch_t epoch_q;
+  logic failsafe_q;
+
+  // Cache scrub hold. A REF counted in cycle t can end the epoch in cycle
+  // t+2, and the cache reports an overrun of its scrub in cycle t+3. In
+  // fail-safe mode that report would drop the seen state again, so there we
+  // count no REF from a boundary cycle until the scrub pass it started has
+  // ended. The scrub level comes through a flop and rises three cycles after
+  // the boundary, and the boundary history covers the cycles in between.
+  logic cache_scrub_q;
+  logic [1:0] boundary_hist_q;
+  logic ref_hold;
+  logic [NUM_BANKS-1:0] ref_counted;
+
+  assign ref_hold = failsafe_q && (cache_scrub_q || boundary_q || (|boundary_hist_q));
+  assign ref_counted = ref_hit & ~{NUM_BANKS{ref_hold}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_scrub_q <= 1'b0;
+      boundary_hist_q <= '0;
+    end else begin
+      cache_scrub_q <= cache_scrub_i;
+      boundary_hist_q <= {boundary_hist_q[0], boundary_q};
+    end
+  end
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       ref_count_d[bank] = ref_count_q[bank];
       reached_d[bank]   = reached_q[bank];
       if (boundary_q) begin
-        ref_count_d[bank] = ref_cnt_t'(ref_hit[bank]);
-        reached_d[bank]   = ref_hit[bank] && (refs_last_q == '0);
-      end else if (ref_hit[bank] && !reached_q[bank]) begin
+        ref_count_d[bank] = ref_cnt_t'(ref_counted[bank]);
+        reached_d[bank]   = ref_counted[bank] && (refs_last_q == '0);
+      end else if (ref_counted[bank] && !reached_q[bank]) begin
         ref_count_d[bank] = ref_count_q[bank] + 1'b1;
         reached_d[bank]   = ref_count_q[bank] >= refs_last_q;
       end
@@ -194,7 +221,6 @@ module rhm_epoch
 
   // Fail-safe state
   logic any_loss;
-  logic failsafe_q;
   logic reset_only_q;
   logic boundary_seen_q;
   logic started_q;
@@ -227,17 +253,21 @@ module rhm_epoch
   // Seen-state drop. Rows counted since the last drop hold counts that a
   // later loss in fail-safe mode leaves intact, and dropping them again would
   // start the victim-refresh chains over through rows already mitigated. A
-  // late cache scrub is the exception, because cached counts of any row may
-  // then alias the new epoch.
+  // late cache scrub drops them again only when the level rose after the
+  // completing REF was counted and the drop of that entry came before the
+  // boundary, which a loss in the counting cycle itself does. Cached counts
+  // of any row may then alias the new epoch.
   logic seen_drop;
+  logic failsafe_entry_q;
+  logic entry_prev_q;
 
-  assign seen_drop = (any_loss && !failsafe_q) || loss_i[LOSS_RCC];
+  assign seen_drop = (any_loss && !failsafe_q) ||
+      (loss_i[LOSS_RCC] && !failsafe_entry_q && !entry_prev_q);
 
   // Reports
   logic postpone_err_q;
   logic failsafe_err_q;
   logic failsafe_stat_q;
-  logic failsafe_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,11 +275,13 @@ module rhm_epoch
       failsafe_err_q   <= 1'b0;
       failsafe_stat_q  <= 1'b0;
       failsafe_entry_q <= 1'b0;
+      entry_prev_q     <= 1'b0;
     end else begin
       postpone_err_q   <= |postpone_err;
       failsafe_err_q   <= any_loss;
       failsafe_stat_q  <= any_loss || !started_q;
       failsafe_entry_q <= seen_drop || !started_q;
+      entry_prev_q     <= failsafe_entry_q;
     end
   end
 

@@ -47,6 +47,7 @@ module rhm_rcc
 
     input  ram_inject_t ram_inject_i,
     output loss_vec_t   loss_o,
+    output logic        scrub_o,
     output err_vec_t    err_o,
     output stat_vec_t   stat_o
 );
@@ -76,6 +77,7 @@ module rhm_rcc
   logic [NUM_RANKS-1:0] corrected;
   logic [NUM_RANKS-1:0] loss_local;
   logic [NUM_RANKS-1:0] loss;
+  logic [NUM_RANKS-1:0] scrub;
 
   // Only the table base and the cache's own injection class are used here
   logic unused_inputs;
@@ -250,7 +252,8 @@ module rhm_rcc
         .err_parity_o(err_parity[r]),
         .corrected_o (corrected[r]),
         .local_o     (loss_local[r]),
-        .loss_o      (loss[r])
+        .loss_o      (loss[r]),
+        .scrub_o     (scrub[r])
     );
   end
 
@@ -381,6 +384,7 @@ module rhm_rcc
     stat_o[STAT_RAM_CORRECTED] = |corrected;
     stat_o[STAT_LOSS_LOCAL] = |loss_local;
     loss_o[LOSS_RCC] = |loss;
+    scrub_o = |scrub;
   end
 
   `RHM_ASSERT_HANDSHAKE(MetaReqHandshake, meta_req_valid_o, meta_req_ready_i, meta_req_o)

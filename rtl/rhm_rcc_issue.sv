@@ -2,11 +2,13 @@
 //
 // Each cycle S0 picks one of the GCT op, a fill, a decrement and the scrub
 // step, in that order, except that the GCT takes turns with the others when
-// both wait. Late reports of miss entries of the previous epoch go before
-// all of them, and the GCT op waits while one is left, so that each such
-// report reaches S2 before any operation of the new epoch. An op is picked only when its line is not in S1 and the miss
-// entries, write slots and event FIFO have room for it and for every op ahead
-// of it, so the later stages never stall. An RCC_INIT is issued once per line.
+// both wait, and the scrub takes turns with the other three. Late reports of
+// miss entries of the previous epoch go before fills and decrements, and the
+// GCT op waits while one is left, so that each such report reaches S2 before
+// any operation of the new epoch. An op is picked only when its line is not
+// in S1 and the miss entries, write slots and event FIFO have room for it and
+// for every op ahead of it, so the later stages never stall. An RCC_INIT is
+// issued once per line.
 `include "rhm_assert.svh"
 
 module rhm_rcc_issue
@@ -75,6 +77,7 @@ module rhm_rcc_issue
   logic [1:0] inflight_write;
   logic [1:0] inflight_event;
   logic gct_first_q;
+  logic scrub_first_q;
   logic [PART_W-1:0] part_q;
   rcc_pipe_op_t gct_cand;
   rcc_pipe_op_t fill_cand;
@@ -209,23 +212,30 @@ module rhm_rcc_issue
 
   // The GCT and the other sources take turns when both are ready. The other
   // sources are decided without the GCT op, whose line compare settles last,
-  // and the GCT op is muxed in at the end.
+  // and the GCT op is muxed in at the end. The scrub step also takes turns
+  // with late reports, fills and decrements, so that a scrub pass ends within
+  // 4 x RCC_SETS cycles of its boundary whatever else waits. The epoch
+  // tracker's hold on REFs in fail-safe mode rests on that bound.
   logic other_valid;
+  logic scrub_wins;
   logic gct_wins;
   rcc_pipe_op_t other_op;
 
   always_comb begin
     other_valid = late_ok || fill_ok || dec_ok || scrub_ok;
+    scrub_wins = scrub_ok && (scrub_first_q || !(late_ok || fill_ok || dec_ok));
     other_op = scrub_cand;
-    if (dec_ok) other_op = dec_cand;
-    if (fill_ok) other_op = fill_cand;
-    if (late_ok) other_op = late_cand;
+    if (!scrub_wins) begin
+      if (dec_ok) other_op = dec_cand;
+      if (fill_ok) other_op = fill_cand;
+      if (late_ok) other_op = late_cand;
+    end
     gct_wins = gct_ok && (gct_first_q || !other_valid);
     take_gct = gct_wins;
-    take_late = !gct_wins && late_ok;
-    take_fill = !gct_wins && !late_ok && fill_ok;
-    take_dec = !gct_wins && !late_ok && !fill_ok && dec_ok;
-    take_scrub = !gct_wins && !late_ok && !fill_ok && !dec_ok && scrub_ok;
+    take_scrub = !gct_wins && scrub_wins;
+    take_late = !gct_wins && !scrub_wins && late_ok;
+    take_fill = !gct_wins && !scrub_wins && !late_ok && fill_ok;
+    take_dec = !gct_wins && !scrub_wins && !late_ok && !fill_ok && dec_ok;
     issue = gct_wins || other_valid;
     issue_op = gct_wins ? gct_cand : other_op;
   end
@@ -243,8 +253,14 @@ module rhm_rcc_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gct_first_q <= 1'b1;
+      scrub_first_q <= 1'b0;
       part_q <= '0;
     end else begin
+      if (take_scrub) begin
+        scrub_first_q <= 1'b0;
+      end else if (take_late || take_fill || take_dec) begin
+        scrub_first_q <= 1'b1;
+      end
       if (take_gct) begin
         gct_first_q <= 1'b0;
       end else if (take_late || take_fill || take_dec || take_scrub) begin

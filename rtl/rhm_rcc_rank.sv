@@ -64,7 +64,8 @@ module rhm_rcc_rank
     output logic                        err_parity_o,
     output logic                        corrected_o,
     output logic                        local_o,
-    output logic                        loss_o
+    output logic                        loss_o,
+    output logic                        scrub_o
 );
 
   logic   ebit_now;
@@ -805,6 +806,7 @@ module rhm_rcc_rank
   assign corrected_o = s2_valid_q && (s2_corr_q != '0);
   assign local_o = err_parity_o || wb_failed;
   assign loss_o = epoch_i.boundary && scrub_q;
+  assign scrub_o = scrub_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

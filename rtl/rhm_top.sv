@@ -124,6 +124,7 @@ module rhm_top
   err_vec_t err_all;
   stat_vec_t stat_all;
   loss_vec_t loss_all;
+  logic cache_scrub;
 
   assign err_all = err_epoch | err_gct | err_rcc | err_meta | err_mitq | err_quar | err_prac;
   assign stat_all = stat_epoch | stat_gct | stat_rcc | stat_meta | stat_mitq | stat_vref |
@@ -223,6 +224,7 @@ module rhm_top
     .cfg_i           (cfg),
     .cold_boot_exit_i(cold_boot_exit),
     .loss_i          (loss_all),
+    .cache_scrub_i   (cache_scrub),
     .epoch_o         (epoch),
     .err_o           (err_epoch),
     .stat_o          (stat_epoch)
@@ -282,6 +284,7 @@ module rhm_top
     .unres_o         (unres_rcc),
     .ram_inject_i    (ram_inject),
     .loss_o          (loss_rcc),
+    .scrub_o         (cache_scrub),
     .err_o           (err_rcc),
     .stat_o          (stat_rcc)
   );

@@ -285,6 +285,7 @@ module rhm_fv_tracker
       .unres_o         (rcc_unres),
       .ram_inject_i    ('0),
       .loss_o          (rcc_loss),
+      .scrub_o         (),
       .err_o           (rcc_err),
       .stat_o          (rcc_stat)
   );

@@ -66,12 +66,14 @@ module rhm_top
   epoch_info_t epoch;
   logic [NUM_RANKS-1:0] rcc_op_valid;
   logic [NUM_RANKS-1:0] rcc_op_ready;
+  logic cache_scrub;
 
   assign log_valid    = u_gates.u_regs.log_valid_i;
   assign log_evt      = u_gates.u_regs.log_i;
   assign epoch        = u_gates.u_epoch.epoch_o;
   assign rcc_op_valid = u_gates.u_rcc.op_valid_i;
   assign rcc_op_ready = u_gates.u_rcc.op_ready_o;
+  assign cache_scrub  = u_gates.u_epoch.cache_scrub_i;
 
   // The queue's table-lane wait counters exist only with assertions on, so
   // the netlist has none and top_sched_late reads zeros here

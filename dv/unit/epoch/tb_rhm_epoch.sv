@@ -22,6 +22,7 @@ module tb_rhm_epoch;
   static_cfg_t cfg;
   logic cold_boot_exit;
   loss_vec_t loss;
+  logic cache_scrub = 1'b0;
   epoch_info_t epoch_info;
   err_vec_t err;
   stat_vec_t stat;
@@ -36,6 +37,7 @@ module tb_rhm_epoch;
       .cfg_i           (cfg),
       .cold_boot_exit_i(cold_boot_exit),
       .loss_i          (loss),
+      .cache_scrub_i   (cache_scrub),
       .epoch_o         (epoch_info),
       .err_o           (err),
       .stat_o          (stat)
@@ -57,6 +59,9 @@ module tb_rhm_epoch;
   bit m_seen_drop;
   bit m_fs_err;
   bit m_first_cycle;
+  bit m_scrub_q;
+  bit m_boundary_hist[2];
+  bit m_entry_prev;
 
   string test_name;
   int unsigned seed;
@@ -72,6 +77,7 @@ module tb_rhm_epoch;
   int unsigned cold_ignored;
   int unsigned resets;
   int unsigned first_cycle_refs;
+  int unsigned held_refs;
 
   function automatic void model_reset();
     foreach (m_count[bank]) begin
@@ -93,6 +99,9 @@ module tb_rhm_epoch;
     m_seen_drop = 1'b0;
     m_fs_err = 1'b0;
     m_first_cycle = 1'b1;
+    m_scrub_q = 1'b0;
+    m_boundary_hist = '{1'b0, 1'b0};
+    m_entry_prev = 1'b0;
   endfunction
 
   function automatic bit covers(int unsigned bank, obs_t cmd);
@@ -109,10 +118,17 @@ module tb_rhm_epoch;
     int unsigned target;
     bit all_reached;
     bit is_ref;
+    bit hold;
+    bit entry_now;
     longint unsigned limit;
 
     target = (cfg.refs_per_epoch == 0) ? 1 : cfg.refs_per_epoch;
     is_ref = obs_valid && (obs.cmd inside {CMD_REFAB, CMD_REFSB});
+
+    // In fail-safe mode no REF counts from a boundary cycle until the
+    // cache's scrub pass has ended, its level seen through a flop
+    hold = m_fs && (m_scrub_q || m_boundary || m_boundary_hist[0] || m_boundary_hist[1]);
+    if (is_ref && hold) held_refs++;
 
     // Epoch boundary: every bank has its REFs since the last boundary. A
     // bank is judged against the target at each of its REFs.
@@ -128,7 +144,7 @@ module tb_rhm_epoch;
       foreach (m_count[bank]) begin
         bank_addr_t addr;
         addr = bank_addr_t'(bank);
-        if (covers(bank, obs) && !m_sr[addr.rank]) begin
+        if (covers(bank, obs) && !m_sr[addr.rank] && !hold) begin
           m_count[bank]++;
           if (m_count[bank] >= target) m_reached[bank] = 1'b1;
         end
@@ -152,9 +168,13 @@ module tb_rhm_epoch;
     // Fail-safe
     m_fs_stat = (loss != '0) || m_first_cycle;
     // The seen state is dropped on entry, and again only for a cache loss
-    m_seen_drop = ((loss != '0) && !m_fs) || loss[LOSS_RCC] || m_first_cycle;
+    // with no drop in this cycle or the one before
+    entry_now = m_seen_drop;
+    m_seen_drop = ((loss != '0) && !m_fs) || (loss[LOSS_RCC] && !entry_now && !m_entry_prev) ||
+        m_first_cycle;
+    m_entry_prev = entry_now;
     if ((loss != '0) && m_fs && !loss[LOSS_RCC]) kept_losses++;
-    if (loss[LOSS_RCC] && m_fs) dropped_again++;
+    if (loss[LOSS_RCC] && m_fs && !entry_now && !m_entry_prev) dropped_again++;
     m_fs_err  = (loss != '0);
     if (loss != '0) begin
       m_fs = 1'b1;
@@ -189,6 +209,9 @@ module tb_rhm_epoch;
       end
     end
 
+    m_scrub_q = cache_scrub;
+    m_boundary_hist[1] = m_boundary_hist[0];
+    m_boundary_hist[0] = m_boundary;
     m_boundary = !m_boundary && all_reached;
     if (m_boundary) m_epoch++;
   endfunction
@@ -260,6 +283,7 @@ module tb_rhm_epoch;
     loss <= '0;
     cold_boot_exit <= 1'b0;
   endtask
+
 
   // Static registers change only while the block is disabled
   task automatic set_cfg(int unsigned refs, int unsigned trefi, int unsigned postpone_max);
@@ -334,6 +358,25 @@ module tb_rhm_epoch;
     end
   endtask
 
+  // Scrub level of the row-count cache: high from two cycles after each
+  // boundary for up to scrub_max cycles, as the cache's scrub pass
+  int unsigned scrub_max = 0;
+  int unsigned scrub_delay = 0;
+  int unsigned scrub_left = 0;
+
+  always @(posedge clk) begin
+    #1;
+    if (!rst_ni) begin
+      scrub_delay = 0;
+      scrub_left = 0;
+    end else if (epoch_info.boundary && scrub_max != 0) begin
+      scrub_delay = 3;
+    end
+    if (scrub_delay != 0 && --scrub_delay == 0) scrub_left = $urandom_range(scrub_max, 1);
+    cache_scrub <= scrub_left != 0 && scrub_delay == 0;
+    if (scrub_left != 0 && scrub_delay == 0) scrub_left--;
+  end
+
   initial begin
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $fatal(1, "watchdog: test did not finish");
@@ -386,6 +429,7 @@ module tb_rhm_epoch;
         run_postpone(2000);
       end
       "failsafe": begin
+        scrub_max = 40;
         set_cfg(6, 60000, 4);
         // Reset fail-safe left by cold boot, then losses and boundaries
         run_cycles(200, 50, 0, 0);
@@ -425,6 +469,7 @@ module tb_rhm_epoch;
         end
       end
       "reset": begin
+        scrub_max = 20;
         set_cfg(6, 200, 1);
         for (int round = 0; round < 40; round++) begin
           run_cycles($urandom_range(3000, 1), 60, 200, 500);
@@ -447,9 +492,9 @@ module tb_rhm_epoch;
     drive_idle();
     repeat (5) @(posedge clk);
     $display(
-        "%s seed %0d: %0d cycles, %0d boundaries, %0d postponement errors, %0d REFs in self-refresh, %0d fail-safe exits at boundaries, %0d cold-boot exits, %0d resets, %0d losses in fail-safe that keep the seen state, %0d cache losses in it",
+        "%s seed %0d: %0d cycles, %0d boundaries, %0d postponement errors, %0d REFs in self-refresh, %0d fail-safe exits at boundaries, %0d cold-boot exits, %0d resets, %0d losses in fail-safe that keep the seen state, %0d cache losses in it, %0d REFs held for the cache's scrub",
         test_name, seed, cycles, boundaries, postpone_errs, sr_refs, failsafe_exits, cold_exits,
-        resets, kept_losses, dropped_again);
+        resets, kept_losses, dropped_again, held_refs);
     if (errors != 0) $fatal(1, "FAIL: %0d mismatches", errors);
     case (test_name)
       "ref_mix": if (boundaries < 100) $fatal(1, "FAIL: too few boundaries");
@@ -457,7 +502,7 @@ module tb_rhm_epoch;
       "postpone": if (postpone_errs < 20) $fatal(1, "FAIL: too few postponement errors");
       "failsafe":
       if (failsafe_exits < 3 || cold_exits < 1 || cold_ignored < 4 || kept_losses < 3 ||
-          dropped_again < 1) begin
+          dropped_again < 1 || held_refs < 20) begin
         $fatal(1, "FAIL: weak coverage");
       end
       "reset": if (resets < 40) $fatal(1, "FAIL: too few resets");

@@ -53,6 +53,7 @@ module tb_rhm_rcc;
   unres_t [NUM_BANKS-1:0] unres;
   ram_inject_t ram_inject;
   loss_vec_t loss;
+  logic scrub;
   err_vec_t err;
   stat_vec_t stat;
 
@@ -80,6 +81,7 @@ module tb_rhm_rcc;
       .unres_o         (unres),
       .ram_inject_i    (ram_inject),
       .loss_o          (loss),
+      .scrub_o         (scrub),
       .err_o           (err),
       .stat_o          (stat)
   );
@@ -238,6 +240,12 @@ module tb_rhm_rcc;
 
   // Handshake history of the outputs
   logic [NUM_RANKS-1:0] cnt_wait;
+  // Longest scrub pass after the cycle the cache sees a boundary: S0 gives the
+  // scrub at least every fourth cycle
+  localparam int unsigned RCC_SCRUB_CYCLES = 4 * RCC_SETS;
+  longint scrub_from;
+  bit scrub_reported;
+  int scrub_longest;
   cnt_evt_t [NUM_RANKS-1:0] cnt_prev;
   logic mreq_wait;
   meta_creq_t mreq_prev;
@@ -991,6 +999,16 @@ module tb_rhm_rcc;
              RCC_SETS
              ));
       end
+      // A scrub pass ends within RCC_SCRUB_CYCLES of the cycle the cache sees
+      // its boundary, or of the end of the sweep after reset
+      if (!rst_prev) scrub_from = cycle + RCC_SETS;
+      if (epoch_info.boundary && cycle + 1 > scrub_from) scrub_from = cycle + 1;
+      if (scrub && cycle - scrub_from + 1 > scrub_longest) scrub_longest = int'(cycle - scrub_from + 1);
+      if (!scrub_reported && scrub && cycle - scrub_from >= longint'(RCC_SCRUB_CYCLES)) begin
+        scrub_reported = 1'b1;
+        fail($sformatf("scrub pass still running %0d cycles after its boundary, bound %0d",
+                       cycle - scrub_from, RCC_SCRUB_CYCLES));
+      end
       if (!rsp_late_reported && !mrsp_ready && cycle - rsp_taken > MISS_PER_RANK + 3) begin
         rsp_late_reported = 1'b1;
         fail($sformatf(
@@ -1433,11 +1451,11 @@ module tb_rhm_rcc;
     if (late_inc.size() != 0)
       fail($sformatf("%0d late increments of the previous epoch never reported", late_inc.size()));
     $display(
-        "tb_rhm_rcc %s seed %0d: %0d ops (%0d of an old epoch, %0d late INC, %0d late due reports), %0d INC, %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d corrected, %0d local losses, %0d losses, %0d probes",
+        "tb_rhm_rcc %s seed %0d: %0d ops (%0d of an old epoch, %0d late INC, %0d late due reports), %0d INC, %0d decrements, %0d events, %0d reads, %0d writes, %0d/%0d failed reads/writes, %0d hits, %0d misses, %0d line errors, %0d parity errors, %0d corrected, %0d local losses, %0d losses, %0d probes, longest scrub pass %0d cycles",
         test_name, seed, ops_accepted, ops_dropped, late_incs, late_events, incs_accepted, decs_accepted, events_accepted,
         reads, writes, rd_errors, wr_errors, hits, misses, line_pulses, parity_pulses, corrected_pulses,
         local_pulses, loss_pulses,
-        (probes.size() < max_probes) ? probes.size() : max_probes);
+        (probes.size() < max_probes) ? probes.size() : max_probes, scrub_longest);
   endtask
 
   // Pools

@@ -66,6 +66,7 @@ module tb_rhm_rcc_smoke;
     .unres_o         (unres),
     .ram_inject_i    (ram_inject),
     .loss_o          (loss),
+    .scrub_o         (),
     .err_o           (err),
     .stat_o          (stat)
   );
