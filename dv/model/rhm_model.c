@@ -135,6 +135,8 @@ typedef struct {
   int enable_used;
   int enabled_since_reset;
   long long completed_cycle;
+  int cache_scrub;
+  long long last_drop;
   int failsafe;
   int failsafe_left;
   int64_t failsafe_ended;
@@ -416,6 +418,7 @@ static int boundary(void) {
 
 static void enter_failsafe(void) {
   failsafe_clear_seen();
+  m.last_drop = m.cycle;
   m.failsafe = 1;
   m.failsafe_left = 2;
   m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
@@ -778,11 +781,22 @@ static void device_refresh(uint32_t bank) {
   m.refresh_index[bank] = (uint32_t)((index + 1) % (uint64_t)m.refs_per_window);
 }
 
+/* In fail-safe mode the block counts no REF from a boundary until the
+ * row-count cache's scrub pass for it has ended. It counts a REF shown in
+ * cycle c in cycle c+1, against its fail-safe level of that cycle, the scrub
+ * level of cycle c and its boundaries of cycles c-1 to c+1, which follow the
+ * completing REFs of cycles c-4 to c-2. */
+static int ref_held(void) {
+  long long since = m.cycle - m.completed_cycle;
+  return counts_failsafe() && (m.cache_scrub || (since >= 2 && since <= 4));
+}
+
 /* A bank at its target stops counting, and the cycle after the completing REF
  * belongs to neither epoch, so its REFs are lost */
 static int count_ref(int rank, uint32_t bank) {
   m.counter[RHM_MODEL_CNT_REFS]++;
   if (m.in_reset || m.self_refresh[rank] || m.cycle == m.completed_cycle + 1) return 0;
+  if (ref_held()) return 0;
   if (++m.bank_refs[bank] == (uint32_t)m.refs_per_epoch && ++m.banks_done == m.banks) {
     m.completed_cycle = m.cycle;
     return boundary();
@@ -958,6 +972,8 @@ void rhm_model_set_verbose(int max_messages) { m.max_messages = max_messages; }
 
 void rhm_model_set_cycle(long long cycle) { m.cycle = cycle; }
 
+void rhm_model_set_cache_scrub(int busy) { m.cache_scrub = busy != 0; }
+
 void rhm_model_set_reset_thresholds(int t_rh, int slack, int t_g, int n_pro, int blast) {
   m.reset_values = make_thresholds(t_rh, slack, t_g, n_pro, blast);
   m.active = m.reset_values;
@@ -1016,8 +1032,9 @@ void rhm_model_failsafe(int cause) {
     m.banks_done = 0;
   }
   /* A loss while fail-safe is on only extends it, except a cache loss, which
-   * drops the seen state again */
-  if (m.failsafe && cause != RHM_MODEL_LOSS_RCC) {
+   * drops the seen state again unless the block dropped it in the report's
+   * cycle or the two before */
+  if (m.failsafe && (cause != RHM_MODEL_LOSS_RCC || m.cycle - m.last_drop <= 2)) {
     m.failsafe_left = 2;
     m.counter[RHM_MODEL_CNT_FAILSAFE_ENTRIES]++;
     return;

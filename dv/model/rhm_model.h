@@ -90,6 +90,9 @@ int rhm_model_get_refresh_offset(int rank, int bg, int ba);
 void rhm_model_set_device_threshold(int threshold);
 void rhm_model_set_verbose(int max_messages);
 void rhm_model_set_cycle(long long cycle);
+/* The row-count cache's scrub level in the cycle of the next commands. In
+ * fail-safe mode the block counts no REF while it is high. */
+void rhm_model_set_cache_scrub(int busy);
 
 /* The refresh offset is the physical row that the bank's next REF refreshes
  * first; the getter returns the row that REF 0 of each window starts at. */

@@ -75,6 +75,7 @@ package rhm_model_dpi;
   import "DPI-C" function void rhm_model_set_device_threshold(input int threshold);
   import "DPI-C" function void rhm_model_set_verbose(input int max_messages);
   import "DPI-C" function void rhm_model_set_cycle(input longint cycle);
+  import "DPI-C" function void rhm_model_set_cache_scrub(input int busy);
 
   // Thresholds
   import "DPI-C" function void rhm_model_set_reset_thresholds(

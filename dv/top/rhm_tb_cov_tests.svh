@@ -577,10 +577,11 @@ task automatic test_cov_loss_gct();
 endtask
 
 // REFs every 8 cycles make an epoch of 16, shorter than the cache's scrub of
-// RCC_SETS free cycles and the tracker's, so both report a loss at every
-// boundary. The programmed tREFI stays at its default, far above the
-// specification's floor, and the cache's assertion on the scrub is off for
-// those boundaries.
+// RCC_SETS free cycles and the tracker's, so the first boundary that overruns
+// both reports LOSS_RCC and LOSS_GCT together and enters fail-safe mode. In
+// that mode REFs wait for the cache's scrub, so only LOSS_GCT follows. The
+// programmed tREFI stays at its default, far above the specification's
+// floor, and the cache's assertion on the scrub is off for those boundaries.
 task automatic test_cov_loss_rcc();
   knobs.refs_per_epoch = 2;
   knobs.traffic = TRAFFIC_HOT;
@@ -592,7 +593,13 @@ task automatic test_cov_loss_rcc();
   knobs.traffic = TRAFFIC_NONE;
   wait_host_empty(100_000);
   while (!u_sched.quiet() || !u_meta.quiet()) @(posedge clk);
-  wait_cycles(200);
+
+  // In fail-safe mode no boundary overruns the cache's scrub, so the burst
+  // must overrun it before any other loss: it starts once both scrubs of the
+  // last boundary are done (3,136 cycles for the tracker's), well before the
+  // next one
+  wait_boundaries(1, 30_000);
+  wait_cycles(3_300);
   loss_watch_begin((loss_vec_t'(1) << LOSS_GCT) | (loss_vec_t'(1) << LOSS_RCC));
 
   $assertoff(0, u_dut.u_rcc);

@@ -261,6 +261,7 @@ module rhm_tb_device
     int events;
 
     rhm_model_set_cycle(longint'(cycle));
+    rhm_model_set_cache_scrub(int'(rhm_tb.u_dut.cache_scrub));
     due_act_seen = '0;
 
     // The model leaves reset with the block, because rhm_epoch counts REFs

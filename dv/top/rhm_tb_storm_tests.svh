@@ -153,6 +153,39 @@ task automatic cache_scrub_overrun();
   $asserton(0, u_dut.u_rcc);
 endtask
 
+// Epochs of two REFs at the nominal tREFI, 4,680 cycles, longer than the
+// tracker's scrub of 3,136, and waited on until both scrubs of the last
+// boundary are done. The target changes right after a boundary, because the
+// model ends an epoch only at a bank's REF that equals the target. Traffic
+// stops until the caller's burst is over, because open banks would delay the
+// burst's REFs past the cache's scrub.
+task automatic short_epochs_ready(output traffic_e traffic);
+  longint unsigned start;
+  wait_boundaries(1, 40_000);
+  set_epoch_length(2, 2340, 1'b1);
+  wait_boundaries(1, 20_000);
+  start = cycle;
+  traffic = knobs.traffic;
+  knobs.traffic = TRAFFIC_NONE;
+  wait_cycles(3_300);
+  while (!u_sched.quiet() && cycle < start + 4_000) @(posedge clk);
+endtask
+
+// A cache loss out of fail-safe mode. In that mode REFs wait for the cache's
+// scrub, so the loss needs a boundary that overruns it before any other
+// loss: from short_epochs_ready, the burst's second boundary overruns both
+// scrubs. Epochs of 16 REFs follow.
+task automatic cache_loss_entry();
+  traffic_e traffic;
+  short_epochs_ready(traffic);
+  cache_scrub_overrun();
+  knobs.traffic = traffic;
+  $display("%s: cycle %0d: burst of epochs of two REFs out of fail-safe mode, %0d cache losses so far",
+           TEST, cycle, u_fault.losses[LOSS_RCC]);
+  wait_boundaries(1, 20_000);
+  set_epoch_length(16, 800, 1'b1);
+endtask
+
 // Pointer-cache entry of a row: the row id is the bank above the row, and
 // its low 12 bits are XORed with the bits above them
 function automatic int unsigned ptr_cache_index(input int unsigned bank, input int unsigned row);
@@ -274,6 +307,11 @@ endtask
 // fail-safe mode, no row may flip, every due row must be mitigated, and
 // every bank must be allowed again within the drain bound of the fail-safe
 // end.
+// In fail-safe mode the tracker holds REFs while the cache scrubs, so the
+// bursts inside the mode overrun only the tracker's scrub and keep the seen
+// state. The RCT row then seeds again in a second fail-safe mode, which a
+// burst of epochs of two REFs enters by a cache loss once the first has
+// ended and both scrubs of the last boundary are done.
 task automatic test_seed_room();
   int unsigned bank;
   int unsigned hammered[$];
@@ -339,6 +377,14 @@ task automatic test_seed_room();
   $display("%s: epochs of 16 REFs from cycle %0d, %0d loss reports, %0d of the cache", TEST, cycle,
            u_fault.loss_cycles, u_fault.losses[LOSS_RCC]);
 
+  // Second fail-safe mode, entered by a cache loss
+  for (int step = 0; step < 4; step++) begin
+    hammer(bank, hammered, 10);
+    wait_cycles(2_500);
+  end
+  wait_failsafe_end();
+  cache_loss_entry();
+
   // The chains run to the fail-safe end, the hot groups and hammered rows on
   for (int step = 0; step < 8; step++) begin
     hammer(bank, hammered, 10);
@@ -361,8 +407,9 @@ endtask
 // Rounds of losses of every kind the tracker specification names under hot
 // traffic in random banks: a read whose FPT line is bad in both copies (with
 // the quarantine), epochs of one REF that the tracker's scrub overruns,
-// bursts of epochs that the cache's scrub overruns, and a parity error in a
-// slot word. Each round starts with fail-safe mode over. After the last
+// bursts of shorter epochs, and a parity error in a slot word. The bursts
+// fall in fail-safe mode, where REFs wait for the cache's scrub, so a cache
+// loss out of the mode comes first. Each round starts with fail-safe mode over. After the last
 // round every bank must be allowed again by the second boundary after the
 // last loss plus the drain bound, with every host request out.
 task automatic test_loss_storm();
@@ -402,9 +449,15 @@ task automatic test_loss_storm();
   parity_flips = 0;
   ptr_losses = 0;
 
-  // Each round starts out of fail-safe mode, because that takes no move
+  // Each round starts out of fail-safe mode, because that takes no move. In
+  // fail-safe mode no boundary overruns the cache's scrub, so the first round
+  // starts with a cache loss out of the mode.
   for (int round = 0; round < 3; round++) begin
     bit done;
+    if (round == 0) begin
+      cache_loss_entry();
+      wait_failsafe_end();
+    end
     if (HAS_QUAR) begin
       knobs.traffic = TRAFFIC_NONE;
       pointer_loss(3, 2800 + 61 * round, 2, done);
@@ -442,11 +495,135 @@ task automatic test_loss_storm();
   if (HAS_QUAR && ptr_losses == 0) fail("scenario not reached: no pointer loss");
 endtask
 
+// Seen-state drops of the block in fail-safe mode, and cache losses in it.
+// The seen state is dropped when the level rises or the block leaves reset,
+// and again for a cache loss only when the level rose at most two cycles
+// before the loss report, so a drop in fail-safe mode more than three cycles
+// after the rise fails.
+longint unsigned failsafe_rise = 0;
+int unsigned drops_in_failsafe = 0;
+int unsigned late_drops = 0;
+int unsigned cache_losses_in_failsafe = 0;
+
+task automatic watch_drops();
+  bit level;
+  level = 1'b1;
+  forever begin
+    @(posedge clk);
+    // A reset enters the mode again, whatever the level was
+    if (!block_rst_n) begin
+      level = 1'b1;
+      failsafe_rise = cycle;
+      continue;
+    end
+    if (u_dut.epoch.failsafe_entry && level) begin
+      drops_in_failsafe++;
+      if (cycle - failsafe_rise > 3) begin
+        late_drops++;
+        if (late_drops <= 5) begin
+          $display("%s: cycle %0d: seen state dropped in fail-safe mode, %0d cycles after the level rose",
+                   TEST, cycle, cycle - failsafe_rise);
+        end
+      end
+    end
+    if (u_dut.loss_all[LOSS_RCC] && u_dut.epoch.failsafe && cycle - failsafe_rise > 3) begin
+      cache_losses_in_failsafe++;
+    end
+    if (u_dut.epoch.failsafe && !level) failsafe_rise = cycle;
+    level = u_dut.epoch.failsafe;
+  end
+endtask
+
+// A run of late cache scrubs in fail-safe mode while chains run. Hot groups
+// and hammered rows of bank 2 keep rows due. From short_epochs_ready, a
+// first burst of REFs 8 cycles apart overruns the cache's and the tracker's
+// scrubs out of fail-safe mode and enters it. Three more bursts follow in fail-safe mode,
+// which the tracker's overruns at each boundary keep on. In fail-safe mode
+// no boundary may overrun the cache's scrub again, so the seen state must
+// not be dropped after the entry, no cache loss may be reported in the mode
+// after the entry, no due row may be missed and every bank must be allowed
+// within the drain bound of the fail-safe end.
+task automatic test_loss_rcc_chain();
+  int unsigned bank;
+  int unsigned hammered[$];
+  longint unsigned burst_boundaries;
+  traffic_e traffic;
+  bank = 2;
+  knobs.t_rh = 200;
+  knobs.t_g = 16;
+  knobs.refs_per_epoch = 16;
+  knobs.timing.refi = 800;
+  knobs.traffic = TRAFFIC_HOT;
+  knobs.traffic_percent = 40;
+  knobs.hot_rows_per_group = 4;
+  watchdog_limit = 1_000_000;
+  for (int unsigned g = 0; g < 12; g++) begin
+    hot_group_t hot;
+    hot.bank = bank;
+    hot.group = 3 + 3 * g;
+    hot_groups.push_back(hot);
+  end
+  hammered = '{500, 1700, 2900, 5100};
+
+  start_env(1'b1);
+  fork
+    watch_last_loss();
+    watch_peaks();
+    watch_drops();
+  join_none
+  wait_boundaries(1, 40_000);
+  loss_watch_begin((loss_vec_t'(1) << LOSS_GCT) | (loss_vec_t'(1) << LOSS_RCC));
+  // Around the losses the block mitigates table rows and their neighbours
+  // that the model neither owes nor counts as proactive, so such mitigations
+  // are tolerated. Missing and late ones still fail.
+  rhm_model_set_lenient(1);
+  hammer(bank, hammered, 20);
+  wait_cycles(3_000);
+
+  short_epochs_ready(traffic);
+  burst_boundaries = u_device.boundaries;
+  for (int burst = 0; burst < 4; burst++) begin
+    if (burst != 0) begin
+      hammer(bank, hammered, 10);
+      wait_cycles(1_500);
+    end
+    $display("%s: cycle %0d: burst %0d of short epochs, fail-safe %0d, %0d cache losses so far",
+             TEST, cycle, burst, u_dut.epoch.failsafe, u_fault.losses[LOSS_RCC]);
+    cache_scrub_overrun();
+    knobs.traffic = traffic;
+  end
+  burst_boundaries = u_device.boundaries - burst_boundaries;
+  wait_boundaries(1, 20_000);
+  set_epoch_length(16, 800, 1'b1);
+  $display("%s: epochs of 16 REFs from cycle %0d, %0d boundaries in the bursts, %0d loss reports, %0d of the cache, %0d seen-state drops in fail-safe mode, %0d of them late, %0d cache losses in fail-safe mode after its entry",
+           TEST, cycle, burst_boundaries, u_fault.loss_cycles, u_fault.losses[LOSS_RCC],
+           drops_in_failsafe, late_drops, cache_losses_in_failsafe);
+
+  for (int step = 0; step < 8; step++) begin
+    hammer(bank, hammered, 10);
+    wait_cycles(2_500);
+  end
+  if (u_fault.losses[LOSS_RCC] == 0) fail("scenario not reached: no cache loss");
+  if (burst_boundaries < 8) begin
+    fail($sformatf("scenario not reached: %0d boundaries in the bursts of short epochs",
+                   burst_boundaries));
+  end
+  if (late_drops != 0) begin
+    fail($sformatf("seen state dropped %0d times in fail-safe mode after its entry", late_drops));
+  end
+  if (cache_losses_in_failsafe != 0) begin
+    fail($sformatf("%0d cache losses in fail-safe mode after its entry", cache_losses_in_failsafe));
+  end
+  expect_drained();
+  loss_watch_check(LOSS_GCT, 1 << ERR_FAILSAFE_BIT);
+endtask
+
 task automatic run_storm_tests(input string name, output bit found);
   found = 1'b1;
   case (name)
     "top_seed_room": test_seed_room();
     "top_loss_storm": test_loss_storm();
+    "top_loss_rcc_chain": test_loss_rcc_chain();
     "top_loss_storm_in_ref": begin
       burst_in_ref = 1'b1;
       test_loss_storm();
