@@ -384,3 +384,35 @@ Decrements and metadata grants
        one due below ``t_h`` does not wait behind a fail-safe chain that
        makes rows due at ``t_h``.
      - ``top_meta_early_grant``, ``top_q_warm_fpt_lost``, ``model_unit``
+
+Losses in fail-safe mode
+------------------------
+
+DR-19 was found from the overflow's sizing argument after the plan had been
+fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 40 9 30 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-19
+     - Epochs shorter than the cache's scrub in fail-safe mode make the cache
+       report ``LOSS_RCC`` at every boundary, and each report dropped the
+       seen state. Every due row and job in flight then started its chain
+       over, so a run of such losses could fill a bank past the overflow's
+       size, stop the intake at a chain's outer victim and leave the bank
+       full for good when its job needed a credit held behind that event: a
+       hang and a lost mitigation.
+     - major
+     - In fail-safe mode ``rhm_epoch`` counts no REF from a boundary until
+       the cache's scrub pass has ended, and the cache gives its scrub at
+       least every fourth cycle, so the hold lasts about 4 x ``RCC_SETS``
+       cycles after each boundary. A cache loss in the mode then comes only from a loss in the
+       cycle that counts the completing REF, and only that case drops the
+       seen state a second time (mitigation document, Limitations).
+     - ``top_loss_rcc_chain``, ``epoch_failsafe``, ``rcc_scrub_gap``

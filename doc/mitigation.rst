@@ -539,14 +539,23 @@ sees 324 mitigations, one per row, and at most 17 due rows at once.
 The argument needs the seen state to stay put while a chain runs. A drop in
 the middle of a chain puts the rows it has mitigated back at ``t_h - 1``, and
 every due row and job in flight then starts a chain of its own. The tracker
-therefore drops its seen state only when fail-safe mode is entered and for a
-row-count cache loss. A later loss of another kind, and a late tracker scrub
-in fail-safe mode, only extend the mode (see the tracker specification,
-Fail-safe state). Repeated tracker losses, for example a late scrub at every
-boundary of a short epoch, thus add no chain. A late cache scrub is the one
-loss that starts the chains over, at its boundary. It needs an epoch shorter
-than the documented minimum, and the sizing does not cover a run of them
-(see Limitations).
+therefore drops its seen state when fail-safe mode is entered, and a later
+loss only extends the mode (see the tracker specification, Fail-safe state).
+Repeated losses, for example a late tracker scrub at every boundary of a
+short epoch, thus add no chain. A late cache scrub would need a drop of its
+own, because cached counts of any row may then alias the new epoch. So in
+fail-safe mode the tracker counts no REF while the cache scrubs for the last
+boundary, and no boundary in the mode overruns the cache's scrub, however
+short the epochs are programmed (tracker specification, Hold for the
+cache's scrub).
+
+One case still drops the seen state twice. A loss in the very cycle in which
+the completing REF of a boundary is counted, out of fail-safe mode, enters
+the mode one cycle before that boundary, and if the boundary overruns the
+cache's scrub, the cache's loss report drops the state again three cycles
+after the entry. Only rows mitigated in those three cycles can be due once
+more after it, at most one per lane and bank, whose job retired there. The
+sizing does not count them (see Limitations).
 
 Dispatch never waits for room in the queue, so the chain always drains: every
 job retires once its refresh ACTs are seen, and injections run on their own
@@ -924,17 +933,18 @@ Limitations
   because every injection credit waits on the cache. Its seeds are the RCT
   rows, each at most once per drop of the seen state, which is argued but
   not proved against ``META_SEEDS``.
-* A late cache scrub in fail-safe mode drops the seen state at its boundary,
-  and the chains then start over from every due row and job in flight. This
-  needs epochs shorter than the documented minimum. A run of such losses can
-  fill a bank, because the chains grow with every drop while the bank
-  dispatches one job at a time, and no number of slots holds them. The first
-  due event that finds the bank full waits in the park, and every event that
-  needs no new slot in that bank goes on, but a due event of a row without a
-  slot there waits in the first register, and the intake with it. This is
-  the case of a chain's outer victim. If the bank's job in flight then needs
-  a credit held by an ACT whose event is behind that event, the bank stays
-  full.
+* The seen state is dropped a second time for one entry to fail-safe mode
+  when the entry comes from a loss in the cycle that counts the completing
+  REF of a boundary which overruns the cache's scrub (Overflow size). The
+  rows whose jobs retired in the three cycles between the drops, at most one
+  per lane and bank, can be mitigated once more, and the capacity does not
+  count them. A bank that fills anyway stops the intake: the first due
+  event that finds it full waits in the park, and every event that needs no
+  new slot in that bank goes on, but a due event of a row without a slot
+  there (a chain's outer victim) waits in the first register, and the
+  intake with it. If the bank's job in flight then needs a credit held by
+  an ACT whose event is behind that event, the bank stays full. No test
+  builds the case.
 * ``TABLE_VICTIM_CYCLES`` counts the scheduler's time from the injection's
   valid on the port. In PRAC builds a refresh-row injection can first wait
   in ``rhm_prac`` behind the block's own RFMs, which take the output register

@@ -105,6 +105,9 @@ Ports
      - in
      - ``multi`` and ``single`` of class ``RAMI_RCC``, with ``bit_pos``, go to
        every way RAM
+   * - ``scrub_o``
+     - out
+     - high while the scrub pass of either rank runs, from flops
    * - ``err_o``, ``stat_o``, ``loss_o``
      - out
      - one-cycle pulses of ``ERR_RCC_PARITY``, ``ERR_RCT_LINE``, ``STAT_RCC_HIT``,
@@ -303,7 +306,9 @@ the unresolved counts (``rhm_rcc_count``).
   stall.
 * S0 takes fills, decrements and the scrub in that order, and alternates
   between them and the GCT stream when both wait, so a GCT operation waits at
-  most one cycle for them while resources allow. An ``RCC_INIT`` takes one S0
+  most one cycle for them while resources allow. The scrub step in turn
+  alternates with late reports, fills and decrements when they wait, so it
+  gets at least every fourth cycle. An ``RCC_INIT`` takes one S0
   slot per line, and ``op_ready_o`` rises with the last one.
 * S0 always offers the lowest miss entry that is ready to fill (or holds a
   late report) and was not taken in the cycle before. Picking that entry from
@@ -406,9 +411,21 @@ At ``epoch_i.boundary`` the epoch bit changes, and from then on:
   epoch bit, careful entries included, so that no entry survives to alias two
   epochs later.
 
-The scrub needs ``RCC_SETS`` free S0 cycles. The next boundary must not come
-before it is done, which an assertion checks. If it does, ``LOSS_RCC`` pulses and
-the scrub starts again.
+The scrub needs ``RCC_SETS`` S0 cycles. It needs no room and waits for no
+line, and it gets at least every fourth S0 cycle (see Operations), so a pass
+ends within 4 x ``RCC_SETS`` cycles of the boundary as the cache sees it:
+128 cycles in the reduced size and 2,048 in the full size. A boundary in
+the sweep after reset adds the rest of the sweep, at most ``RCC_SETS``
+cycles. The unit testbench checks the bound at every boundary, and in
+``rcc_scrub_gap`` the longest pass under traffic took 78 cycles in the
+reduced size (seed 1).
+
+The next boundary must not come before the pass is done, which an assertion
+checks. If it does, ``LOSS_RCC`` pulses and the scrub starts again.
+``scrub_o`` is high while a pass runs, and in fail-safe mode ``rhm_epoch``
+counts no REF while it is high, so there a boundary can overrun the pass only
+in the cycles of an entry to the mode (tracker document, "Hold for the
+cache's scrub").
 
 Errors
 ------

@@ -35,7 +35,13 @@ the thresholds in force in the current epoch:
   bank ``ba`` in every bank group. A bank at its target stops counting, and
   REFs in the cycle after the completing REF are lost, as in the block. REFs
   of a rank in self-refresh, and REFs while the block is in reset, are not
-  counted. At the boundary every count restarts from zero, and thresholds
+  counted. In fail-safe mode a REF is not counted either while the cache
+  scrubs for the last boundary (tracker specification, Hold for the cache's
+  scrub): the testbench gives the model the cache's scrub level of each
+  cycle with ``rhm_model_set_cache_scrub`` before its commands, and the
+  model holds a REF shown in cycle c when the block's level is high in
+  cycle c+1 and either that scrub level is high or a completing REF was
+  shown in cycles c-4 to c-2. At the boundary every count restarts from zero, and thresholds
   written with ``rhm_model_set_thresholds`` take effect. From a reset until
   the first enable after it (``rhm_model_set_enable``) they take effect at
   once, because the block's active thresholds follow its shadow registers
@@ -193,8 +199,9 @@ then counts exactly. The mode ends at the second epoch boundary, or with
 ``rhm_model_end_failsafe`` for the cold-boot register. ``rhm_model_failsafe``
 enters the mode for a loss without a reset. Every loss restarts the count of
 two boundaries. A loss clears the seen state when it starts the mode, and a
-cache loss clears it again while the mode is on, as the tracker
-specification says (Fail-safe mode and the seen state). A loss of the
+cache loss clears it again while the mode is on only when no loss cleared
+it in the report's cycle or the two before, as the tracker specification
+says (Fail-safe state). A loss of the
 mitigation queue also cancels the due rows.
 
 The block drops the seen state in the cycle after the loss report, and it

@@ -38,6 +38,40 @@ of 2, a REFab seen in cycle 10 brings every bank of its rank to 1, and REFsb
 with ``ba`` 0 in cycle 12 and ``ba`` 1 in cycle 14 bring them to 2. If the other
 rank has already reached the target, cycle 16 is the boundary cycle.
 
+Hold for the cache's scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In fail-safe mode a REF is not counted from a boundary cycle until the
+row-count cache's scrub pass for that boundary has ended. The cache reports
+``LOSS_RCC`` when a boundary comes before its pass is done, and in fail-safe
+mode that report would drop the seen state once more and start the
+victim-refresh chains over (see "Fail-safe state" below). A REF counted in
+cycle t can end the epoch in cycle t+2, and the cache reports the overrun
+in cycle t+3. The REF is therefore not counted when ``failsafe`` is high in
+cycle t and either ``cache_scrub_i`` was high in cycle t-1 or one of cycles
+t-2 to t was a boundary cycle. The scrub level comes through a flop and
+rises in the second cycle after a boundary, and the boundary cycles cover
+the gap. Outside fail-safe mode every REF counts as before.
+
+Holding REFs only makes an epoch longer. Counts only grow until the
+boundary, so an estimate that was at or above a row's true count in the
+shorter epoch stays at or above it, and a row becomes due at the same count.
+The held REFs still refresh the device and restart the postponement timer,
+but they are lost for the epoch count, like the REFs of a bank that has
+reached the target. So an epoch in fail-safe mode can take more than
+``refs_per_epoch`` REFs. The cache gives its scrub at least every fourth
+cycle, so a pass ends within 4 x ``RCC_SETS`` cycles of the cycle in which
+the cache sees the boundary (128 cycles in the reduced size, 2,048 in the
+full size), and ``RCC_SETS`` cycles later when the boundary falls in the
+cache's sweep after reset. At the nominal tREFI (2,340 cycles at 600 MHz)
+a rank loses at most one REF per epoch to the hold.
+
+For example, in the reduced size with a target of 2 and REFs 8 cycles
+apart in fail-safe mode, a boundary in cycle b makes the cache scrub from
+cycle b+2 for 32 to 128 cycles. The REFs of those cycles are not counted,
+and the next boundary follows the second REF after the pass, where without
+the hold it would come in cycle b+16 and overrun the pass.
+
 Self-refresh and power-down
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -72,10 +106,23 @@ only if no loss has been seen since reset, so it ends the reset fail-safe and
 never one caused by a loss.
 
 ``failsafe_entry`` tells the tracker to drop its seen state (see "Fail-safe
-mode and the seen state" below). It pulses in the second cycle after reset,
-in cycle l+1 for a loss in cycle l while ``failsafe`` is low in cycle l, and
-in cycle l+1 for ``LOSS_RCC`` in cycle l at any level. A loss of another kind
-while ``failsafe`` is already high only extends the mode.
+mode and the seen state" below). It pulses in the second cycle after reset
+and in cycle l+1 for a loss in cycle l while ``failsafe`` is low in cycle l.
+A loss while ``failsafe`` is already high only extends the mode, with one
+exception for ``LOSS_RCC``, described next.
+
+Because of the hold for the cache's scrub, ``LOSS_RCC`` in cycle l can find
+``failsafe`` high only when the completing REF of its boundary (cycle l-1)
+was counted in cycle l-3 with the level still low, and a loss in cycle l-3,
+l-2 or l-1 then raised it. After a loss in cycle l-2 or l-1 the entry's drop
+comes in the boundary cycle or the cycle after it, and it already covers
+the cache's loss, because every group counted after it takes the careful
+case in the new epoch. After a loss in cycle l-3 the entry's drop comes one
+cycle before the boundary, and groups counted in that cycle would keep
+aliased cached counts. So ``failsafe_entry`` also pulses in cycle l+1 for
+``LOSS_RCC`` in cycle l while ``failsafe`` is high, unless it pulsed in
+cycle l or l-1. The seen state is then dropped twice for one entry, three
+cycles apart, and at most twice.
 
 Fail-safe mode is the answer to a loss whose rows we cannot name. A loss that
 names its rows stays local to them (see "Errors in the arrays" below for the
@@ -126,9 +173,10 @@ already seen count from zero, so a refresh of a victim in such a group no
 longer makes it due and the chain stops there. Only a victim in a group not
 yet seen takes the careful case and carries the chain on. Fail-safe mode
 ends at the second boundary, and no chain grows past it. A later loss while
-the mode is on extends it, but it keeps the seen state (except a late cache
-scrub, below), so a chain never runs again through rows it has already
-mitigated. The queue's overflow is sized on exactly this (see the mitigation
+the mode is on extends it, but it keeps the seen state, and the hold for
+the cache's scrub keeps a boundary from overrunning the cache in the mode,
+so a chain never runs again through rows it has already mitigated (except
+after the second drop of an entry, above). The queue's overflow is sized on exactly this (see the mitigation
 specification, Overflow size).
 
 ``top_ecc_chain`` (``make test``, second simulator, seed 1) measures this in
@@ -202,6 +250,9 @@ Ports
    * - ``loss_i``
      - in
      - loss reports of every unit
+   * - ``cache_scrub_i``
+     - in
+     - high while the row-count cache's scrub pass of either rank runs
    * - ``epoch_o``
      - out
      - epoch number, boundary pulse, fail-safe, self-refresh and power-down levels
@@ -448,7 +499,7 @@ Fail-safe mode and the seen state
 seen bit of its entry with a read-modify-write of the seen word. The valid
 flops of all seen words are cleared at once in every cycle in which
 ``failsafe_entry`` is high (rhm_epoch pulses it on each entry to fail-safe,
-and again for a row-count cache loss reported while fail-safe is already on),
+and in one case a second time, see "Fail-safe state"),
 and in the cycle after we report an overflow. A late scrub pass outside
 fail-safe mode clears them for its own rank only, as described above. An invalid word reads as all zero, and the next ACT
 to it writes it with only its own bit set. The operation counted in the
@@ -488,11 +539,13 @@ intact:
    * - ``LOSS_RCC``
      - not so: cached counts of any row may alias the new epoch, and a group
        already seen would reach t_g and leave such a row at its aliased count.
-       The seen state is dropped again, so every group takes the careful case
-       at its first ACT
+       The hold on REFs keeps this loss out of fail-safe mode except right
+       at its entry, and there the seen state is dropped in or after the
+       boundary cycle, so every group takes the careful case at its first
+       ACT of the new epoch
 
-An entry seen between a first loss and a later cache loss therefore takes
-the careful case at its next ACT. This holds for a row whose job is already
+An entry seen between a first loss and a second drop for a cache loss
+therefore takes the careful case at its next ACT. This holds for a row whose job is already
 in flight. Take a table row that became due after the first loss and whose
 job is dispatched at count 241 (T_H 240), just after the cache loss. The
 job's decrement is ordered before the row's next ACT and finds the entry not

@@ -581,11 +581,14 @@ the ACTs within three cycles of a report and the tests print the count.
        lasts about 354 cycles, less than the 784 cycles that the tracker's
        scrub needs on an idle rank, so ``LOSS_GCT`` is reported once.
    * - ``top_cov_loss_rcc``
-     - With the ranks idle, the scheduler's tREFI is cut to 8 cycles and
-       tRFC to 3 for 160 cycles, which gives epochs of 16 cycles. Both the
-       row-count cache's scrub (``RCC_SETS`` free cycles) and the tracker's
-       overrun each boundary, and ``LOSS_RCC`` and ``LOSS_GCT`` are
-       reported together. The programmed ``TREFI`` stays at its default.
+     - With the ranks idle and out of fail-safe mode, 3,300 cycles after a
+       boundary, the scheduler's tREFI is cut to 8 cycles and tRFC to 3 for
+       160 cycles, which gives epochs of 16 cycles. The second boundary
+       overruns both the row-count cache's scrub (``RCC_SETS`` free cycles)
+       and the tracker's, and ``LOSS_RCC`` and ``LOSS_GCT`` are reported
+       together. In the fail-safe mode that follows, REFs wait for the
+       cache's scrub, so only ``LOSS_GCT`` follows (seed 1: one cache and
+       three tracker reports). The programmed ``TREFI`` stays at its default.
        The cache's assertion on the scrub is switched off for this window
        (``$assertoff`` on ``u_dut.u_rcc``), as in ``rcc_scrub_gap``.
    * - ``top_cov_loss_mitq``
@@ -597,10 +600,12 @@ the ACTs within three cycles of a report and the tests print the count.
        next ACT of the row makes the update stage read the bad word.
 
 In the second simulator on a loaded machine the three runs took 100, 58 and
-59 seconds. The first found one ``LOSS_GCT``, the second ten cycles of
-reports (ten ``LOSS_GCT`` and nine ``LOSS_RCC``), and the third one
-``LOSS_MITQ``, with no model error and no device flip in any of them. They
-also pass in Verilator. A coverage run of the three alone
+59 seconds. The first found one ``LOSS_GCT``, the second (run again with
+the hold for the cache's scrub, 76 seconds) three cycles of reports (three
+``LOSS_GCT``, one with ``LOSS_RCC``), and the third one
+``LOSS_MITQ``, with no model error and no device flip in any of them.
+Before that hold, when the cache reported at every boundary of the burst,
+they also passed in Verilator, and a coverage run of the three alone
 (``dv/scripts/coverage.sh top_cov_loss_gct top_cov_loss_rcc
 top_cov_loss_mitq``) hit ``cg_failsafe.cp_cause`` 11 times for the tracker, 9
 for the cache and once for the queue, and ``cp_on.during_failsafe`` 18 times.
@@ -633,18 +638,27 @@ still owed at the end are dropped as in the other form.
    * - ``top_seed_room``
      - Hot groups of bank 5 whose RCT lines all lie in the bank's RCT row,
        and hammered ordinary rows of the bank, through epochs that the
-       tracker's and the cache's scrubs overrun, so that metadata ACTs to
-       the table row seed chains in fail-safe mode. Fails on a flip, a row
+       tracker's scrub overruns, and then through a second fail-safe mode
+       entered by a cache scrub overrun, so that metadata ACTs to the table
+       row seed chains in both. Fails on a flip, a row
        past the slack, a due row left undispatched, fewer than two dispatches
        of the RCT row in fail-safe mode, or a bank not allowed and idle
        within ``CAPACITY`` x ``TABLE_PROGRESS_CYCLES`` of the fail-safe end.
    * - ``top_loss_storm``, ``top_loss_storm_base``
-     - Three rounds, each of a pointer loss (default build only), one-REF
-       epochs that the tracker's scrub overruns, two bursts of cache scrub
-       overruns and a slot parity flip, under 60% hot traffic in random
+     - A cache scrub overrun out of fail-safe mode, then three rounds, each
+       of a pointer loss (default build only), one-REF epochs that the
+       tracker's scrub overruns, two bursts of shorter epochs, which in
+       fail-safe mode wait for the cache's scrub, and a slot parity flip, under 60% hot traffic in random
        banks, on two seeds. Fails if fail-safe mode does not end within two
        boundaries of the last loss, or if a bank is not allowed, a request
        not out or a row still due in the model within the same drain bound.
+   * - ``top_loss_rcc_chain``
+     - Hot groups and hammered rows of bank 2 through four bursts of epochs
+       of two REFs 8 cycles apart, the first out of fail-safe mode and the
+       other three in it. Fails on a seen-state drop in fail-safe mode more
+       than three cycles after the level rose, a cache loss in the mode
+       after its entry, fewer than 8 boundaries in the bursts, and on the
+       checks of ``top_seed_room``.
    * - ``top_loss_storm_in_ref``, ``top_loss_storm_in_ref_base``
      - The storm test with every burst started inside a REF, on four seeds
        (two without both), with the same checks. Its loss reports come
