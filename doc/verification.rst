@@ -654,7 +654,7 @@ still owed at the end are dropped as in the other form.
        not out or a row still due in the model within the same drain bound.
    * - ``top_loss_rcc_chain``
      - Hot groups and hammered rows of bank 2 through four bursts of epochs
-       of two REFs 8 cycles apart, the first out of fail-safe mode and the
+       of three REFs with REFs 8 cycles apart, the first out of fail-safe mode and the
        other three in it. Fails on a seen-state drop in fail-safe mode more
        than three cycles after the level rose, a cache loss in the mode
        after its entry, fewer than 8 boundaries in the bursts, and on the

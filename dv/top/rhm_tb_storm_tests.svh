@@ -153,34 +153,41 @@ task automatic cache_scrub_overrun();
   $asserton(0, u_dut.u_rcc);
 endtask
 
-// Epochs of two REFs at the nominal tREFI, 4,680 cycles, longer than the
-// tracker's scrub of 3,136, and waited on until both scrubs of the last
-// boundary are done. The target changes right after a boundary, because the
+// Epochs of three REFs at the nominal tREFI, 7,020 cycles, far longer than
+// the tracker's scrub of 3,136, and waited on until both scrubs of the last
+// boundary are done (with hot traffic and migrations the tracker's took
+// longer than 3,300 cycles on one seed). The target changes right after a boundary, because the
 // model ends an epoch only at a bank's REF that equals the target. Traffic
 // stops until the caller's burst is over, because open banks would delay the
 // burst's REFs past the cache's scrub.
 task automatic short_epochs_ready(output traffic_e traffic);
   longint unsigned start;
   wait_boundaries(1, 40_000);
-  set_epoch_length(2, 2340, 1'b1);
+  set_epoch_length(3, 2340, 1'b1);
   wait_boundaries(1, 20_000);
   start = cycle;
   traffic = knobs.traffic;
   knobs.traffic = TRAFFIC_NONE;
-  wait_cycles(3_300);
-  while (!u_sched.quiet() && cycle < start + 4_000) @(posedge clk);
+  wait_cycles(5_000);
+  while (!u_sched.quiet() && cycle < start + 6_000) @(posedge clk);
 endtask
 
 // A cache loss out of fail-safe mode. In that mode REFs wait for the cache's
 // scrub, so the loss needs a boundary that overruns it before any other
 // loss: from short_epochs_ready, the burst's second boundary overruns both
-// scrubs. Epochs of 16 REFs follow.
+// scrubs. The burst starts outside a REF even in the _in_ref form, because
+// a REF that completes an epoch just before the burst would leave only the
+// tracker's scrub running at its boundaries. Epochs of 16 REFs follow.
 task automatic cache_loss_entry();
   traffic_e traffic;
+  bit in_ref;
   short_epochs_ready(traffic);
+  in_ref = burst_in_ref;
+  burst_in_ref = 1'b0;
   cache_scrub_overrun();
+  burst_in_ref = in_ref;
   knobs.traffic = traffic;
-  $display("%s: cycle %0d: burst of epochs of two REFs out of fail-safe mode, %0d cache losses so far",
+  $display("%s: cycle %0d: burst of epochs of three REFs out of fail-safe mode, %0d cache losses so far",
            TEST, cycle, u_fault.losses[LOSS_RCC]);
   wait_boundaries(1, 20_000);
   set_epoch_length(16, 800, 1'b1);
@@ -310,7 +317,7 @@ endtask
 // In fail-safe mode the tracker holds REFs while the cache scrubs, so the
 // bursts inside the mode overrun only the tracker's scrub and keep the seen
 // state. The RCT row then seeds again in a second fail-safe mode, which a
-// burst of epochs of two REFs enters by a cache loss once the first has
+// burst of epochs of three REFs enters by a cache loss once the first has
 // ended and both scrubs of the last boundary are done.
 task automatic test_seed_room();
   int unsigned bank;
