@@ -14,24 +14,36 @@ module rhm_ram_macro_read #(
 );
 
   logic read_fresh_q;
-  logic [BANKS-1:0] read_bank_q;
   logic [WORD_W-1:0] fresh_word;
   logic [WORD_W-1:0] held_word_q;
 
-  // Read select, one cycle behind the address
   always_ff @(posedge clk_i) begin
     read_fresh_q <= read_i;
-    if (read_i) begin
-      read_bank_q <= bank_hit_i;
-    end
   end
 
-  // Bank of the word read, by a one-hot select
-  always_comb begin
-    fresh_word = '0;
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      fresh_word |= bank_word_i[bank] & {WORD_W{read_bank_q[bank]}};
+  // Bank of the word read, by a one-hot select one cycle behind the address.
+  // A single bank takes no select, because its one flop would fan out to
+  // every bit of a word that can be many macros wide.
+  if (BANKS > 1) begin : gen_bank_select
+    logic [BANKS-1:0] read_bank_q;
+
+    always_ff @(posedge clk_i) begin
+      if (read_i) begin
+        read_bank_q <= bank_hit_i;
+      end
     end
+
+    always_comb begin
+      fresh_word = '0;
+      for (int unsigned bank = 0; bank < BANKS; bank++) begin
+        fresh_word |= bank_word_i[bank] & {WORD_W{read_bank_q[bank]}};
+      end
+    end
+  end else begin : gen_one_bank
+    logic unused_hit;
+
+    assign fresh_word = bank_word_i[0];
+    assign unused_hit = bank_hit_i[0];
   end
 
   // The macros do not promise to hold their outputs between reads, so the
