@@ -871,7 +871,8 @@ static void device_refresh(uint32_t bank) {
  * completing REFs of cycles c-4 to c-2. */
 static int ref_held(void) {
   long long since = m.cycle - m.completed_cycle;
-  return counts_failsafe() && (m.cache_scrub || (since >= 2 && since <= 4));
+  int boundary_near = m.completed_cycle >= 0 && since >= 2 && since <= 4;
+  return counts_failsafe() && (m.cache_scrub || boundary_near);
 }
 
 /* A bank at its target stops counting, and the cycle after the completing REF

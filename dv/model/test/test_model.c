@@ -480,6 +480,7 @@ static void test_failsafe_chain(void) {
   CHECK_EQ(rhm_model_mitigated(0, 0, 0, 40, 242), RHM_MODEL_MIT_MATCHED);
   CHECK_EQ(ACT(40), 0);
   CHECK_EQ(EST(40), 1);
+  rhm_model_set_cycle(100);
   rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
   CHECK_EQ(EST(40), 241);
   CHECK_EQ(ACT(40), RHM_MODEL_EV_DUE);
@@ -911,6 +912,7 @@ static void test_failsafe_redue(void) {
     CHECK_EQ(EST(1020), 242);
     ACT(1020);
     if (!late_dispatch) rhm_model_dispatched(0, 0, 0, 1020);
+    rhm_model_set_cycle(100);
     rhm_model_failsafe(RHM_MODEL_LOSS_RCC);
     ACT(1020);
     CHECK_EQ(EST(1020), 242);
