@@ -67,6 +67,7 @@ module rhm_top
   logic [NUM_RANKS-1:0] rcc_op_valid;
   logic [NUM_RANKS-1:0] rcc_op_ready;
   logic cache_scrub;
+  loss_vec_t loss_all;
 
   assign log_valid    = u_gates.u_regs.log_valid_i;
   assign log_evt      = u_gates.u_regs.log_i;
@@ -74,6 +75,15 @@ module rhm_top
   assign rcc_op_valid = u_gates.u_rcc.op_valid_i;
   assign rcc_op_ready = u_gates.u_rcc.op_ready_o;
   assign cache_scrub  = u_gates.u_epoch.cache_scrub_i;
+  assign loss_all     = u_gates.u_epoch.loss_i;
+
+  // Handshake of the victim refresh engine's injection port
+  if (1) begin : u_vref
+    logic inj_valid_o;
+    logic inj_ready_i;
+    assign inj_valid_o = u_gates.u_vref.inj_valid_o;
+    assign inj_ready_i = u_gates.u_vref.inj_ready_i;
+  end
 
   // The queue's table-lane wait counters exist only with assertions on, so
   // the netlist has none and top_sched_late reads zeros here
