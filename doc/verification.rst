@@ -1115,9 +1115,8 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures come from the ``make coverage`` step of the ``.ci/run`` on a
-clean clone of the tree that landed (8 cores). All 29 runs of
-``dv/coverage/runs.list`` passed, and the step took 489 seconds to build the
-model and 6,279 CPU-seconds for the runs.
+clean clone of commit d578fdc (6 cores). All 29 runs of
+``dv/coverage/runs.list`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -1126,8 +1125,8 @@ model and 6,279 CPU-seconds for the runs.
      - Lines
      - Branches
    * - all RTL files
-     - 97.4% (4767/4896)
-     - 94.7% (3403/3595)
+     - 96.9% (5254/5420)
+     - 93.6% (3730/3984)
 
 All 114 cover bins were hit. The bins that no run reached in the round
 before have their tests in the list: power-down at 10% traffic and an epoch
@@ -1209,16 +1208,15 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-The latest ``.ci/run``, on a clean clone of commit c5569d6 (the tree that
-landed, less a README update and one line of ``dv/known_issues.list``), on 8
-cores with no other work on the machine, took 32 minutes, with 236
-CPU-minutes of user and 8 of system time: 259 tests passed, 7 known failures
-failed as listed, all six proof targets passed (the tracker proof in 542
-seconds and the queue proof in 408), 30 mutants were killed, m019 and m040
-were proved equivalent, 2 were waived and m001 left the table because its
-line is gone, and the coverage run hit all 114 cover points. On 2 cores that
-CPU time is at least 122 minutes, more than the 100 minutes that CI must stay
-under there, and the 2-core time was not measured.
+The latest ``.ci/run``, on a clean clone of commit d578fdc (the tree that
+landed, less README updates), pinned to 6 cores while a 2-core run of the
+same tree used the other two, took 29 minutes, with 166 CPU-minutes of user
+and 7 of system time: 269 tests passed, 8 known failures failed as listed,
+all six proof targets passed (the tracker proof in 170 seconds and the
+queue proof in 148), 29 mutants were killed, m019 and m040 were proved
+equivalent, 2 were waived and m001 and m032 left the table because their
+lines are gone, and the coverage run hit all 114 cover points. The 2-core
+figures are in the README's known issues.
 
 The earlier record follows. ``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
 with no other work on the machine. It took 45 minutes (2,705 wall-clock
