@@ -43,6 +43,18 @@ module rhm_quar_cold
   typedef logic [TRY_W-1:0] try_t;
   typedef logic [LINES_PER_ROW-1:0] lines_t;
 
+  // Lines to do are kept in blocks, each with a flag that it holds one
+  localparam int unsigned BLOCK_LINES = 8;
+  localparam int unsigned BLOCKS = LINES_PER_ROW / BLOCK_LINES;
+
+  typedef logic [BLOCKS-1:0] blocks_t;
+
+  function automatic blocks_t blocks_of(lines_t lines);
+    for (int block = 0; block < BLOCKS; block++) begin
+      blocks_of[block] = lines[block*BLOCK_LINES+:BLOCK_LINES] != '0;
+    end
+  endfunction
+
   // Phase 0 writes the FPT rows, phase 1 the RPT rows
   logic running_q;
   logic phase_q;
@@ -64,6 +76,7 @@ module rhm_quar_cold
   row_t [1:0] slot_row_q;
   bank_t [1:0] slot_bank_q;
   lines_t [1:0] failed_q;
+  blocks_t [1:0] failed_blocks_q;
   logic [1:0] failed_clear_q;
   logic [1:0] failed_any_q;
   try_t [1:0] tries_q;
@@ -73,6 +86,7 @@ module rhm_quar_cold
   logic burst_q;
   logic active_q;
   lines_t todo_q;
+  blocks_t block_any_q;
   logic first_q;
   logic req_full_q;
   logic req_first_q;
@@ -101,8 +115,8 @@ module rhm_quar_cold
   logic load;
 
   assign send = req_valid_o && req_ready_i;
-  assign burst_end = send && todo_q == '0;
-  assign load = burst_q && todo_q != '0 && (!req_full_q || send);
+  assign burst_end = send && block_any_q == '0;
+  assign load = burst_q && block_any_q != '0 && (!req_full_q || send);
 
   // Lowest line to do, by a tree of pairs. Each node also carries whether the
   // ctag of its line is busy in the next state, which the request's valid
@@ -137,17 +151,39 @@ module rhm_quar_cold
     pick_busy = node_busy[0];
   end
 
-  // The line picked is also cleared from todo_q as a one-hot mask from a
-  // prefix of the lines below, which is shorter than decoding pick
-  lines_t todo_below;
-  lines_t todo_first;
+  // The line picked is cleared from the lowest block that holds a line. The
+  // block flags are registers, so each bit of the next todo_q depends on its
+  // own block and the flags only. We avoid a prefix over the whole row because
+  // synthesis builds it as a ripple chain of AND gates when it trades time
+  // for area.
+  lines_t  line_below;
+  blocks_t block_below;
+  blocks_t block_first;
+  blocks_t block_more;
+  lines_t  todo_rest;
+  blocks_t block_rest;
 
   always_comb begin
-    todo_below = todo_q << 1;
-    for (int span = 1; span < LINES_PER_ROW; span = span * 2) begin
-      todo_below = todo_below | (todo_below << span);
+    line_below = '0;
+    for (int line = 0; line < LINES_PER_ROW; line++) begin
+      for (int lower = line - line % BLOCK_LINES; lower < line; lower++) begin
+        line_below[line] |= todo_q[lower];
+      end
     end
-    todo_first = todo_q & ~todo_below;
+    block_below = '0;
+    for (int block = 1; block < BLOCKS; block++) begin
+      block_below[block] = block_below[block-1] | block_any_q[block-1];
+    end
+    block_first = block_any_q & ~block_below;
+    for (int block = 0; block < BLOCKS; block++) begin
+      block_more[block] = (todo_q[block*BLOCK_LINES+:BLOCK_LINES] &
+                           line_below[block*BLOCK_LINES+:BLOCK_LINES]) != '0;
+      block_rest[block] = block_first[block] ? block_more[block] : block_any_q[block];
+      for (int line = 0; line < BLOCK_LINES; line++) begin
+        todo_rest[block*BLOCK_LINES+line] = todo_q[block*BLOCK_LINES+line] &&
+            (line_below[block*BLOCK_LINES+line] || !block_first[block]);
+      end
+    end
   end
 
   // The request's valid and address leave rhm_quar from flops, because
@@ -190,9 +226,9 @@ module rhm_quar_cold
     req_o.mask = '1;
     req_o.ctag = ctag_t'(req_col_q);
     if (req_first_q) begin
-      req_o.burst = (todo_q == '0) ? BURST_NONE : BURST_FIRST;
+      req_o.burst = (block_any_q == '0) ? BURST_NONE : BURST_FIRST;
     end else begin
-      req_o.burst = (todo_q == '0) ? BURST_LAST : BURST_NEXT;
+      req_o.burst = (block_any_q == '0) ? BURST_LAST : BURST_NEXT;
     end
   end
 
@@ -228,31 +264,33 @@ module rhm_quar_cold
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q      <= 1'b0;
-      phase_q        <= 1'b0;
-      next_row_q     <= '0;
-      next_bank_q    <= '0;
-      rows_done_q    <= 1'b0;
-      done_o         <= 1'b0;
-      loss_o         <= 1'b0;
-      slot_valid_q   <= '0;
-      slot_row_q     <= '0;
-      slot_bank_q    <= '0;
-      failed_q       <= '0;
-      failed_clear_q <= '0;
-      failed_any_q   <= '0;
-      tries_q        <= '0;
-      out_q          <= '0;
-      burst_q        <= 1'b0;
-      active_q       <= 1'b0;
-      todo_q         <= '0;
-      first_q        <= 1'b0;
-      req_full_q     <= 1'b0;
-      req_first_q    <= 1'b0;
-      req_col_q      <= '0;
-      busy_q         <= '0;
-      owner_q        <= '0;
-      high_q         <= '0;
+      running_q       <= 1'b0;
+      phase_q         <= 1'b0;
+      next_row_q      <= '0;
+      next_bank_q     <= '0;
+      rows_done_q     <= 1'b0;
+      done_o          <= 1'b0;
+      loss_o          <= 1'b0;
+      slot_valid_q    <= '0;
+      slot_row_q      <= '0;
+      slot_bank_q     <= '0;
+      failed_q        <= '0;
+      failed_blocks_q <= '0;
+      failed_clear_q  <= '0;
+      failed_any_q    <= '0;
+      tries_q         <= '0;
+      out_q           <= '0;
+      burst_q         <= 1'b0;
+      active_q        <= 1'b0;
+      todo_q          <= '0;
+      block_any_q     <= '0;
+      first_q         <= 1'b0;
+      req_full_q      <= 1'b0;
+      req_first_q     <= 1'b0;
+      req_col_q       <= '0;
+      busy_q          <= '0;
+      owner_q         <= '0;
+      high_q          <= '0;
     end else begin
       done_o <= phase_end && phase_q;
       loss_o <= slot_lost != '0;
@@ -284,6 +322,7 @@ module rhm_quar_cold
         first_q                  <= 1'b1;
         active_q                 <= retry_pick;
         todo_q                   <= failed_q[retry_pick];
+        block_any_q              <= failed_blocks_q[retry_pick];
         failed_any_q[retry_pick] <= 1'b0;
         tries_q[retry_pick]      <= tries_q[retry_pick] + 1'b1;
       end else if (start_row) begin
@@ -291,6 +330,7 @@ module rhm_quar_cold
         first_q                 <= 1'b1;
         active_q                <= free_pick;
         todo_q                  <= '1;
+        block_any_q             <= '1;
         slot_valid_q[free_pick] <= 1'b1;
         slot_row_q[free_pick]   <= next_dram_row;
         slot_bank_q[free_pick]  <= next_bank_q;
@@ -311,7 +351,8 @@ module rhm_quar_cold
         req_first_q <= first_q;
         req_col_q   <= pick;
         first_q     <= 1'b0;
-        todo_q      <= todo_q & ~todo_first;
+        todo_q      <= todo_rest;
+        block_any_q <= block_rest;
       end else if (send) begin
         req_full_q <= 1'b0;
       end
@@ -335,12 +376,14 @@ module rhm_quar_cold
       for (int slot = 0; slot < 2; slot++) begin
         failed_clear_q[slot] <= slot_end[slot] || (start_retry && retry_pick == slot[0]);
         if (failed_clear_q[slot]) begin
-          failed_q[slot] <= '0;
+          failed_q[slot]        <= '0;
+          failed_blocks_q[slot] <= '0;
         end
       end
       if (timeout) begin
-        failed_q[answer_slot][answer_col] <= 1'b1;
-        failed_any_q[answer_slot]         <= 1'b1;
+        failed_q[answer_slot][answer_col]                         <= 1'b1;
+        failed_blocks_q[answer_slot][32'(answer_col)/BLOCK_LINES] <= 1'b1;
+        failed_any_q[answer_slot]                                 <= 1'b1;
       end
       for (int slot = 0; slot < 2; slot++) begin
         out_q[slot] <= out_q[slot] + out_t'(send && active_q == slot[0]) -
@@ -353,6 +396,7 @@ module rhm_quar_cold
   assign unused_fields = ^rsp_i.data;
 
   `RHM_ASSERT_INIT(two_ctags_per_row, LINES_PER_ROW == 2 * CTAGS)
+  `RHM_ASSERT_INIT(whole_blocks, LINES_PER_ROW % BLOCK_LINES == 0)
   `RHM_ASSERT_HANDSHAKE(req_hs, req_valid_o, req_ready_i, req_o)
   `RHM_ASSERT_IMPLY(answer_outstanding, answer, busy_q[rsp_i.ctag])
   `RHM_ASSERT_IMPLY(answer_slot_valid, answer, slot_valid_q[answer_slot])
@@ -360,7 +404,11 @@ module rhm_quar_cold
   `RHM_ASSERT_IMPLY(start_idle, start_i, !running_q)
   `RHM_ASSERT_IMPLY(send_in_burst, send, burst_q)
   `RHM_ASSERT(outstanding_in_ctags, 32'(out_q[0]) + 32'(out_q[1]) <= CTAGS)
-  `RHM_ASSERT_IMPLY(todo_first_picked, load, todo_first == (lines_t'(1) << pick))
+  `RHM_ASSERT_IMPLY(todo_rest_picked, load, todo_rest == (todo_q & ~(lines_t'(1) << pick)))
+  `RHM_ASSERT_IMPLY(block_rest_current, load, block_rest == blocks_of(todo_rest))
+  `RHM_ASSERT(block_any_current, block_any_q == blocks_of(todo_q))
+  `RHM_ASSERT(failed_blocks_0_current, failed_blocks_q[0] == blocks_of(failed_q[0]))
+  `RHM_ASSERT(failed_blocks_1_current, failed_blocks_q[1] == blocks_of(failed_q[1]))
   `RHM_ASSERT(req_valid_current, req_valid_q == (req_full_q && !busy_q[ctag_t'(req_col_q)]))
   `RHM_ASSERT_IMPLY(
       req_addr_current, req_full_q,
