@@ -43,7 +43,8 @@ module rhm_quar_cold
   typedef logic [TRY_W-1:0] try_t;
   typedef logic [LINES_PER_ROW-1:0] lines_t;
 
-  // Lines to do are kept in blocks, each with a flag that it holds one
+  // The lines to do and the failed lines of a slot also keep a flag per
+  // block of lines, set while the block holds one
   localparam int unsigned BLOCK_LINES = 8;
   localparam int unsigned BLOCKS = LINES_PER_ROW / BLOCK_LINES;
 
