@@ -190,6 +190,7 @@ module rhm_regs
   word_addr_t addr_q;
   word_t wdata_q;
   logic [STRB_W-1:0] strobe_q;
+  logic [STRB_W-1:0] check_strobe_q;
   logic any_strobe;
   logic commit;
   logic log_pop_valid_q;
@@ -207,6 +208,9 @@ module rhm_regs
   assign commit = complete && write_q && !error_q;
   assign any_strobe = |strobe_q;
 
+  // The value checks read a copy of the strobes, to keep them off the large
+  // fan-out of strobe_q to the write data. The copy is cleared for reads,
+  // which are not checked, so synthesis cannot join the two.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= PHASE_IDLE;
@@ -215,6 +219,7 @@ module rhm_regs
       addr_q <= '0;
       wdata_q <= '0;
       strobe_q <= '0;
+      check_strobe_q <= '0;
     end else if (setup) begin
       phase_q <= PHASE_DECODE;
       write_q <= pwrite_i;
@@ -222,6 +227,7 @@ module rhm_regs
       addr_q <= paddr_i[APB_ADDR_W-1:2];
       wdata_q <= pwdata_i;
       strobe_q <= pstrb_i;
+      check_strobe_q <= pwrite_i ? pstrb_i : '0;
     end else if (decode && psel_i && penable_i) begin
       phase_q <= PHASE_DONE;
     end else if (complete) begin
@@ -258,37 +264,37 @@ module rhm_regs
       end
       A_CTRL: begin
         rdata_d[0] = enable_q;
-        value_ok   = !(strobe_q[0] && wdata_q[0] && !enable_q && !swizzle_ok_q);
+        value_ok   = !(check_strobe_q[0] && wdata_q[0] && !enable_q && !swizzle_ok_q);
       end
       A_COLD_BOOT: begin
         rdata_d[0] = cold_done_q;
-        value_ok   = !(cold_done_q && strobe_q[0] && wdata_q[0]);
+        value_ok   = !(cold_done_q && check_strobe_q[0] && wdata_q[0]);
       end
       A_T_RH: begin
         rdata_d[T_RH_W-1:0] = t_rh_q;
-        merged = merge(word_t'(t_rh_q), wdata_q, strobe_q);
+        merged = merge(word_t'(t_rh_q), wdata_q, check_strobe_q);
         value_ok = (merged <= word_t'(T_RH_MAX)) && (merged >= word_t'(T_RH_MIN)) &&
             t_h_ok(merged[T_RH_W-1:1], slack_q);
       end
       A_SLACK: begin
         rdata_d[SLACK_W-1:0] = slack_q;
-        merged = merge(word_t'(slack_q), wdata_q, strobe_q);
+        merged = merge(word_t'(slack_q), wdata_q, check_strobe_q);
         value_ok = (merged[DATA_W-1:SLACK_W] == '0) && (merged >= word_t'(SLACK_MIN)) &&
             t_h_ok(t_rh_q[T_RH_W-1:1], merged[SLACK_W-1:0]);
       end
       A_T_G: begin
         rdata_d[COUNT_W-1:0] = t_g_q;
-        merged = merge(word_t'(t_g_q), wdata_q, strobe_q);
+        merged = merge(word_t'(t_g_q), wdata_q, check_strobe_q);
         value_ok = (merged[DATA_W-1:COUNT_W] == '0) && (merged != '0);
       end
       A_N_PRO: begin
         rdata_d[COUNT_W-1:0] = n_pro_q;
-        merged = merge(word_t'(n_pro_q), wdata_q, strobe_q);
+        merged = merge(word_t'(n_pro_q), wdata_q, check_strobe_q);
         value_ok = merged[DATA_W-1:COUNT_W] == '0;
       end
       A_BLAST: begin
         rdata_d[1:0] = blast_q;
-        merged = merge(word_t'(blast_q), wdata_q, strobe_q);
+        merged = merge(word_t'(blast_q), wdata_q, check_strobe_q);
         value_ok = (merged == word_t'(1)) || (merged == word_t'(2));
       end
       A_THR_ACTIVE: begin
@@ -307,7 +313,7 @@ module rhm_regs
       end
       A_REFS: begin
         rdata_d[REF_CNT_W-1:0] = refs_q;
-        merged = merge(word_t'(refs_q), wdata_q, strobe_q);
+        merged = merge(word_t'(refs_q), wdata_q, check_strobe_q);
         value_ok = (merged[DATA_W-1:REF_CNT_W] == '0) && (merged != '0);
         is_static = 1'b1;
       end
@@ -317,7 +323,7 @@ module rhm_regs
       end
       A_TREFI: begin
         rdata_d[TREFI_W-1:0] = trefi_q;
-        merged = merge(word_t'(trefi_q), wdata_q, strobe_q);
+        merged = merge(word_t'(trefi_q), wdata_q, check_strobe_q);
         value_ok = (merged[DATA_W-1:TREFI_W] == '0) && (merged != '0);
         is_static = 1'b1;
       end
@@ -331,7 +337,7 @@ module rhm_regs
       end
       A_TABLE_BASE: begin
         rdata_d[ROW_W-1:0] = table_base_q;
-        merged = merge(word_t'(table_base_q), wdata_q, strobe_q);
+        merged = merge(word_t'(table_base_q), wdata_q, check_strobe_q);
         value_ok = merged[TABLE_IDX_W-1:0] == '0;
         is_static = 1'b1;
       end
@@ -394,7 +400,7 @@ module rhm_regs
                   rdata_d[8*lane+:IDX_W] = swizzle_q[rank].perm[index*PERM_PER_WORD+lane];
                   // Check the whole field, which is wider than an index in
                   // the reduced size, so that no high index wraps into range
-                  merged[8*lane+:PERM_FIELD_W] = strobe_q[lane] ?
+                  merged[8*lane+:PERM_FIELD_W] = check_strobe_q[lane] ?
                       wdata_q[8*lane+:PERM_FIELD_W] : rdata_d[8*lane+:PERM_FIELD_W];
                   // The low physical bits, which number the table's rows,
                   // take low logical bits and the others the rest
@@ -434,7 +440,9 @@ module rhm_regs
     end else if (decode) begin
       error_q <= error_d;
       rdata_q <= write_q ? '0 : rdata_d;
-      log_pop_valid_q <= !write_q && !error_d && (addr_q == A_LOG_POP) && log_out_valid;
+      // A read of LOG_POP fails only when unaligned, so the pop does not
+      // wait for error_d
+      log_pop_valid_q <= !write_q && aligned_q && (addr_q == A_LOG_POP) && log_out_valid;
     end
   end
 
@@ -570,15 +578,16 @@ module rhm_regs
   ) u_cfg (
       .clk_i,
       .rst_ni,
-      .addr_i    (addr_q),
-      .wdata_i   (wdata_q),
-      .strobe_i  (strobe_q),
-      .commit_i  (commit),
-      .hit_o     (feature_hit),
-      .rdata_o   (feature_rdata),
-      .value_ok_o(feature_ok),
-      .quar_cfg_o(quar_cfg),
-      .prac_cfg_o(prac_cfg)
+      .addr_i        (addr_q),
+      .wdata_i       (wdata_q),
+      .strobe_i      (strobe_q),
+      .check_strobe_i(check_strobe_q),
+      .commit_i      (commit),
+      .hit_o         (feature_hit),
+      .rdata_o       (feature_rdata),
+      .value_ok_o    (feature_ok),
+      .quar_cfg_o    (quar_cfg),
+      .prac_cfg_o    (prac_cfg)
   );
 
   assign quar_cfg_o = quar_cfg;

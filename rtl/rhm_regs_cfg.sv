@@ -22,6 +22,7 @@ module rhm_regs_cfg
     input  logic [WORD_W-1:0] addr_i,
     input  logic [DATA_W-1:0] wdata_i,
     input  logic [STRB_W-1:0] strobe_i,
+    input  logic [STRB_W-1:0] check_strobe_i,
     input  logic              commit_i,
     output logic              hit_o,
     output logic [DATA_W-1:0] rdata_o,
@@ -62,6 +63,7 @@ module rhm_regs_cfg
   quar_cfg_t quar_q;
   prac_cfg_t prac_q;
   word_t merged;
+  logic [15:0] checked;
 
   // Read data, and the value checks on the merged write
   always_comb begin
@@ -88,11 +90,16 @@ module rhm_regs_cfg
       merged[8*lane+:8] = strobe_i[lane] ? wdata_i[8*lane+:8] : rdata_o[8*lane+:8];
     end
 
+    // No checked field reaches past bit 15
+    for (int unsigned lane = 0; lane < 2; lane++) begin
+      checked[8*lane+:8] = check_strobe_i[lane] ? wdata_i[8*lane+:8] : rdata_o[8*lane+:8];
+    end
+
     case (addr_i)
-      A_PRAC_CTRL: value_ok_o = merged[5:4] != 2'd3;
-      A_PRAC_STUCK, A_FIXED_INTERVAL: value_ok_o = merged[15:0] != '0;
-      A_RAAIMT: value_ok_o = (merged[RAA_W-1:0] != '0) && (merged[RAA_W-1:0] <= prac_q.raammt);
-      A_RAAMMT: value_ok_o = merged[RAA_W-1:0] >= prac_q.raaimt;
+      A_PRAC_CTRL: value_ok_o = checked[5:4] != 2'd3;
+      A_PRAC_STUCK, A_FIXED_INTERVAL: value_ok_o = checked[15:0] != '0;
+      A_RAAIMT: value_ok_o = (checked[RAA_W-1:0] != '0) && (checked[RAA_W-1:0] <= prac_q.raammt);
+      A_RAAMMT: value_ok_o = checked[RAA_W-1:0] >= prac_q.raaimt;
       default: value_ok_o = 1'b1;
     endcase
   end
