@@ -575,7 +575,16 @@ module rhm_meta
     room_t [3:0] room;
     logic [3:0] hint;
 
-    assign pick_here = picked && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank));
+    // The pick is one-hot, so each head's own rank and burst field are
+    // masked with it, which keeps the picked head's index and fields off the
+    // credit path
+    logic [NC-1:0] opens_here;
+
+    for (genvar client = 0; client < NC; client++) begin : g_opens
+      assign opens_here[client] = !continues[client] && (head_q[client].addr.rank == rank_t'(rank));
+    end
+
+    assign pick_here = |(pick & opens_here);
     assign grant_here = pick_here && !pick_vetoed;
     assign rsp_dec = rsp_free && rsp_entry.opens && (rsp_entry.line.rank == rank_t'(rank));
     assign drain_dec = drain_free && scan.opens && (scan.rank == rank_t'(rank));

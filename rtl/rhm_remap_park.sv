@@ -210,7 +210,16 @@ module rhm_remap_park
     end
   endfunction
 
-  // Push target: the row's own entry, else the lowest free one
+  // Full queues
+  logic [ENTRIES-1:0] full;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_full
+    assign full[entry] = count_q[entry] == FULL_COUNT;
+  end
+
+  // Push target: the row's own entry, else the lowest free one. No two valid
+  // entries share a row, so at most one entry matches, and the full check
+  // masks with the match vector instead of waiting for its index.
   index_t match_idx;
   index_t free_idx;
   index_t push_idx;
@@ -219,7 +228,7 @@ module rhm_remap_park
   assign match_idx  = first_set(early_match);
   assign free_idx   = first_set(~valid_q);
   assign push_idx   = cmp_hit_o ? match_idx : free_idx;
-  assign full_match = cmp_hit_o && (count_q[match_idx] == FULL_COUNT);
+  assign full_match = |(early_match & full);
   assign push_ok_o  = cmp_hit_o ? !full_match : !(&valid_q);
   assign cmp_full_o = full_match;
 
@@ -238,7 +247,7 @@ module rhm_remap_park
   assign room_o = free_count >= (INDEX_W + 1)'(2);
 
   // Head push target: the held row's entry, else a free one that leaves one
-  // for S1
+  // for S1. The held row has at most one entry, masked as for the push.
   logic [ENTRIES-1:0] hold_entry;
   index_t hold_idx;
   index_t front_idx;
@@ -246,8 +255,7 @@ module rhm_remap_park
   assign hold_entry = valid_q & hold_match;
   assign hold_idx = first_set(hold_entry);
   assign front_idx = (|hold_entry) ? hold_idx : free_idx;
-  assign front_ok_o = hold_i && ((|hold_entry) ? (count_q[hold_idx] != FULL_COUNT) :
-      (free_count >= (INDEX_W + 1)'(2)));
+  assign front_ok_o = hold_i && !(|(hold_entry & full)) && ((|hold_entry) || room_o);
 
   // Release of the lowest ready entry, selected one-hot so that the release's
   // fields need no index decode
@@ -624,6 +632,8 @@ module rhm_remap_park
   `RHM_ASSERT_IMPLY(ReleaseReady, rel_take_i, rel_valid_o)
   `RHM_ASSERT_IMPLY(PushStored, push_i, cmp_valid_i && push_ok_o && !front_i)
   `RHM_ASSERT_ONEHOT0(OneEntryPerRow, match)
+  `RHM_ASSERT_ONEHOT0(OneEarlyMatch, early_match)
+  `RHM_ASSERT_ONEHOT0(OneHeldEntry, hold_entry)
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_check
     `RHM_ASSERT_IMPLY(EmptyQueuePointers, count_q[entry] == '0, head_q[entry] == tail_q[entry])
     `RHM_ASSERT_IMPLY(FreeEntryIdle, !valid_q[entry], !busy_q[entry] && (count_q[entry] == '0))
