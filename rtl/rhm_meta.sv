@@ -194,6 +194,7 @@ module rhm_meta
   logic rsp_known;
   logic rsp_live;
   logic rsp_deliver;
+  logic [NC-1:0] rsp_here;
   logic rsp_drop;
   logic rsp_free;
   logic [NC-1:0] out_free;
@@ -420,7 +421,7 @@ module rhm_meta
   for (genvar client = 0; client < NC; client++) begin : g_refuse
     assign refuse_ready[client] = head_valid_q[client] && checked_q[client] &&
         !region_ok_q[client] && !crsp_valid_q[client] &&
-        !(rsp_live && (rsp_entry.client == client_t'(client))) &&
+        !rsp_here[client] &&
         !(timeout_fire && (scan.client == client_t'(client)));
   end
 
@@ -547,13 +548,26 @@ module rhm_meta
   assign rsp_known = ent_written[rsp_tag];
   assign rsp_live = rsp_valid && !startup && rsp_known && !ent_zombie[rsp_tag];
   assign rsp_deliver = rsp_live && out_free[rsp_entry.client];
+
+  // The response's client, compared at every tag's entry before the tag
+  // selects one, which keeps the entry select off the refusal and the
+  // response register loads
+  for (genvar client = 0; client < NC; client++) begin : g_rsp_here
+    logic [META_TAGS-1:0] owns;
+
+    for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_owns
+      assign owns[tag] = ent_written[tag] && !ent_zombie[tag] &&
+          (ent[tag].client == client_t'(client));
+    end
+
+    assign rsp_here[client] = rsp_valid && !startup && owns[rsp_tag];
+  end
   assign rsp_drop = rsp_valid && !rsp_live;
   assign rsp_ready = rsp_deliver || rsp_drop;
   assign rsp_free = rsp_valid && rsp_known && rsp_ready;
 
   // A time-out waits for the client's response register, like a refusal
-  assign timeout_fire = scan_expired && !crsp_valid_q[scan.client] &&
-      !(rsp_live && (rsp_entry.client == scan.client));
+  assign timeout_fire = scan_expired && !crsp_valid_q[scan.client] && !rsp_here[scan.client];
 
   // Credits
   open_cnt_t [NUM_RANKS-1:0] open_cnt_d;
@@ -630,7 +644,7 @@ module rhm_meta
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         crsp_valid_q[client] <= 1'b0;
-      end else if (rsp_deliver && (rsp_entry.client == client_t'(client))) begin
+      end else if (rsp_here[client] && out_free[client]) begin
         crsp_valid_q[client] <= 1'b1;
       end else if (timeout_fire && (scan.client == client_t'(client))) begin
         crsp_valid_q[client] <= 1'b1;
@@ -642,7 +656,7 @@ module rhm_meta
     end
 
     always_ff @(posedge clk_i) begin
-      if (rsp_deliver && (rsp_entry.client == client_t'(client))) begin
+      if (rsp_here[client] && out_free[client]) begin
         crsp_q[client] <= '{
             ctag: rsp_entry.ctag,
             data: rsp.data,
@@ -729,6 +743,8 @@ module rhm_meta
     `RHM_ASSERT_HANDSHAKE(CrspHandshake, crsp_valid_o[client], crsp_ready_i[client], crsp_o[client])
     `RHM_ASSERT_KNOWN(CreqValidKnown, creq_valid_i[client])
     `RHM_ASSERT_KNOWN(CrspReadyKnown, crsp_ready_i[client])
+    `RHM_ASSERT(RspHereMatches,
+                rsp_here[client] == (rsp_live && (rsp_entry.client == client_t'(client))))
     `RHM_ASSERT_IMPLY(AllocSameCurrent, head_valid_q[client] && alloc_valid,
                       alloc_same_q[client] == (alloc.line == head_q[client].addr))
     `RHM_ASSERT_IMPLY(

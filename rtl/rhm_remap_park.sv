@@ -253,8 +253,8 @@ module rhm_remap_park
   index_t front_idx;
 
   assign hold_entry = valid_q & hold_match;
-  assign hold_idx = first_set(hold_entry);
-  assign front_idx = (|hold_entry) ? hold_idx : free_idx;
+  assign hold_idx   = first_set(hold_entry);
+  assign front_idx  = (|hold_entry) ? hold_idx : free_idx;
   assign front_ok_o = hold_i && !(|(hold_entry & full)) && ((|hold_entry) || room_o);
 
   // Release of the lowest ready entry, selected one-hot so that the release's
@@ -405,7 +405,10 @@ module rhm_remap_park
   assign fill_negative_o = !rsp_word_q.valid;
   assign fill_slot_o = rsp_word_q.slot;
 
-  // Entry updates, in the order response, install, hold, pick, release, park
+  // Entry updates, in the order response, install, hold, pick, release, park.
+  // The free entry that S1 would push to takes S1's row in every cycle, so
+  // that the late push stays off the row registers. Nothing reads the row of
+  // a free entry, and a head push into it writes over it.
   always_comb begin
     valid_d = valid_q;
     hold_seen_d = hold_match & valid_q;
@@ -421,6 +424,10 @@ module rhm_remap_park
     count_d = count_q;
 
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (!valid_q[entry] && (push_idx == index_t'(entry))) begin
+        row_d[entry] = cmp_row_i;
+      end
+
       if (rsp_valid_q && (rsp_idx_q == index_t'(entry))) begin
         busy_d[entry] = 1'b0;
         if (eval_discard) begin
@@ -491,7 +498,6 @@ module rhm_remap_park
           discard_d[entry]   = 1'b0;
           done_d[entry]      = 1'b0;
           error_d[entry]     = 1'b0;
-          row_d[entry]       = cmp_row_i;
         end
         tail_d[entry]  = tail_q[entry] + ptr_t'(1);
         count_d[entry] = count_d[entry] + count_t'(1);
