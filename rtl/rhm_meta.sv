@@ -417,12 +417,13 @@ module rhm_meta
   assign refuse = round_robin(refuse_ready, grant_ptr_q);
 
   // Refusals and time-outs wait for an empty response register rather than
-  // look at crsp_ready_i, which arrives late
+  // look at crsp_ready_i, which arrives late. With that register empty and no
+  // response for the client, a time-out for it fires exactly when the scan
+  // expires, so the refusal tests scan_expired and not timeout_fire.
   for (genvar client = 0; client < NC; client++) begin : g_refuse
     assign refuse_ready[client] = head_valid_q[client] && checked_q[client] &&
-        !region_ok_q[client] && !crsp_valid_q[client] &&
-        !rsp_here[client] &&
-        !(timeout_fire && (scan.client == client_t'(client)));
+        !region_ok_q[client] && !crsp_valid_q[client] && !rsp_here[client] &&
+        !(scan_expired && (scan.client == client_t'(client)));
   end
 
   assign head_pop = grant | refuse;
@@ -745,6 +746,8 @@ module rhm_meta
     `RHM_ASSERT_KNOWN(CrspReadyKnown, crsp_ready_i[client])
     `RHM_ASSERT(RspHereMatches,
                 rsp_here[client] == (rsp_live && (rsp_entry.client == client_t'(client))))
+    `RHM_ASSERT_IMPLY(RefuseNotAtTimeout, refuse_ready[client],
+                      !(timeout_fire && (scan.client == client_t'(client))))
     `RHM_ASSERT_IMPLY(AllocSameCurrent, head_valid_q[client] && alloc_valid,
                       alloc_same_q[client] == (alloc.line == head_q[client].addr))
     `RHM_ASSERT_IMPLY(
