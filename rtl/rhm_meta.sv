@@ -75,15 +75,22 @@ module rhm_meta
     return bank_of(rank, bg, ba);
   endfunction
 
+  // The first request at or after client first, in turn. Each client's place
+  // in the turn comes from the pointer alone, so a request meets a single
+  // AND-OR of the requests ahead of it rather than a chain over the turn.
   function automatic logic [NC-1:0] round_robin(logic [NC-1:0] request, client_t first);
     logic [NC-1:0] chosen;
-    client_t index;
-    chosen = '0;
-    for (int unsigned offset = 0; offset < NC; offset++) begin
-      index = first + client_t'(offset);
-      if (request[index] && (chosen == '0)) begin
-        chosen[index] = 1'b1;
+    client_t place[NC];
+    for (int unsigned client = 0; client < NC; client++) begin
+      place[client] = client_t'(client) - first;
+    end
+    for (int unsigned client = 0; client < NC; client++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int unsigned other = 0; other < NC; other++) begin
+        ahead |= request[other] && (place[other] < place[client]);
       end
+      chosen[client] = request[client] && (32'(place[client]) < NC) && !ahead;
     end
     return chosen;
   endfunction

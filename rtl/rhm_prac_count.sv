@@ -176,10 +176,39 @@ module rhm_prac_count
   (* keep *)raa_t [NUM_BANKS-1:0] raa_credited;
   (* keep *)raa_t [NUM_BANKS-1:0] raa_stepped;
 
+  // Sum with its carry out, as a parallel prefix. excess_q reaches every bank
+  // through a wide buffer tree, and behind it synthesis built the plain sum
+  // as a ripple chain that missed the clock.
+  function automatic logic [RAA_W:0] prefix_sum(input raa_t a, input raa_t b);
+    raa_t propagate;
+    raa_t carry;
+    raa_t span_propagate;
+    logic [RAA_W:0] sum;
+    propagate = a ^ b;
+    carry = a & b;
+    span_propagate = propagate;
+
+    // Carry out of bits [i:0], doubling the span at each level. Higher bits
+    // are updated first, so each reads the lower bits of the level before.
+    for (int unsigned level = 0; (1 << level) < RAA_W; level++) begin
+      for (int bit_pos = RAA_W - 1; bit_pos >= (1 << level); bit_pos--) begin
+        carry[bit_pos] = carry[bit_pos] | (span_propagate[bit_pos] & carry[bit_pos-(1<<level)]);
+        span_propagate[bit_pos] = span_propagate[bit_pos] & span_propagate[bit_pos-(1<<level)];
+      end
+    end
+
+    sum[0] = propagate[0];
+    for (int unsigned bit_pos = 1; bit_pos < RAA_W; bit_pos++) begin
+      sum[bit_pos] = propagate[bit_pos] ^ carry[bit_pos-1];
+    end
+    sum[RAA_W] = carry[RAA_W-1];
+    return sum;
+  endfunction
+
   always_comb begin
     for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
       logic [RAA_W:0] raised;
-      raised = {1'b0, raa_q[bank]} + {1'b0, excess_q};
+      raised = prefix_sum(raa_q[bank], excess_q);
       raa_raised[bank] = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
       raa_credited[bank] = (raa_q[bank] > raaimt_q) ? raa_q[bank] - raaimt_q : '0;
       raa_stepped[bank] = raa_q[bank] + 1'b1;
@@ -298,6 +327,11 @@ module rhm_prac_count
   `RHM_ASSERT_IMPLY(StopNeedsMode, stop_q != '0, $past(raa_en_i) || ($past(hold_rank_i) != '0))
   `RHM_ASSERT_KNOWN(StopKnown, stop_o)
 
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_sum_check
+    logic [RAA_W:0] plain_sum;
+    assign plain_sum = {1'b0, raa_q[bank]} + {1'b0, excess_q};
+    `RHM_ASSERT(RaisedSum, prefix_sum(raa_q[bank], excess_q) == plain_sum)
+  end
   `RHM_ASSERT(ImtBoundCurrent, imt_bound_q == bound_of(raaimt_q, raaimt_q, excess_q))
   `RHM_ASSERT(StopBoundCurrent, stop_bound_q == bound_of(stop_level_q, raaimt_q, excess_q))
   `RHM_ASSERT(ProBoundCurrent, pro_bound_q == bound_of(pro_level_q, raaimt_q, excess_q))
