@@ -75,15 +75,22 @@ module rhm_meta
     return bank_of(rank, bg, ba);
   endfunction
 
+  // The first request at or after client first, in turn. Each client's place
+  // in the turn comes from the pointer alone, so a request meets a single
+  // AND-OR of the requests ahead of it rather than a chain over the turn.
   function automatic logic [NC-1:0] round_robin(logic [NC-1:0] request, client_t first);
     logic [NC-1:0] chosen;
-    client_t index;
-    chosen = '0;
-    for (int unsigned offset = 0; offset < NC; offset++) begin
-      index = first + client_t'(offset);
-      if (request[index] && (chosen == '0)) begin
-        chosen[index] = 1'b1;
+    client_t place[NC];
+    for (int unsigned client = 0; client < NC; client++) begin
+      place[client] = client_t'(client) - first;
+    end
+    for (int unsigned client = 0; client < NC; client++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int unsigned other = 0; other < NC; other++) begin
+        ahead |= request[other] && (place[other] < place[client]);
       end
+      chosen[client] = request[client] && (32'(place[client]) < NC) && !ahead;
     end
     return chosen;
   endfunction
@@ -194,6 +201,7 @@ module rhm_meta
   logic rsp_known;
   logic rsp_live;
   logic rsp_deliver;
+  logic [NC-1:0] rsp_here;
   logic rsp_drop;
   logic rsp_free;
   logic [NC-1:0] out_free;
@@ -416,12 +424,13 @@ module rhm_meta
   assign refuse = round_robin(refuse_ready, grant_ptr_q);
 
   // Refusals and time-outs wait for an empty response register rather than
-  // look at crsp_ready_i, which arrives late
+  // look at crsp_ready_i, which arrives late. With that register empty and no
+  // response for the client, a time-out for it fires exactly when the scan
+  // expires, so the refusal tests scan_expired and not timeout_fire.
   for (genvar client = 0; client < NC; client++) begin : g_refuse
     assign refuse_ready[client] = head_valid_q[client] && checked_q[client] &&
-        !region_ok_q[client] && !crsp_valid_q[client] &&
-        !(rsp_live && (rsp_entry.client == client_t'(client))) &&
-        !(timeout_fire && (scan.client == client_t'(client)));
+        !region_ok_q[client] && !crsp_valid_q[client] && !rsp_here[client] &&
+        !(scan_expired && (scan.client == client_t'(client)));
   end
 
   assign head_pop = grant | refuse;
@@ -547,13 +556,26 @@ module rhm_meta
   assign rsp_known = ent_written[rsp_tag];
   assign rsp_live = rsp_valid && !startup && rsp_known && !ent_zombie[rsp_tag];
   assign rsp_deliver = rsp_live && out_free[rsp_entry.client];
+
+  // The response's client, compared at every tag's entry before the tag
+  // selects one, which keeps the entry select off the refusal and the
+  // response register loads
+  for (genvar client = 0; client < NC; client++) begin : g_rsp_here
+    logic [META_TAGS-1:0] owns;
+
+    for (genvar tag = 0; tag < META_TAGS; tag++) begin : g_owns
+      assign owns[tag] = ent_written[tag] && !ent_zombie[tag] &&
+          (ent[tag].client == client_t'(client));
+    end
+
+    assign rsp_here[client] = rsp_valid && !startup && owns[rsp_tag];
+  end
   assign rsp_drop = rsp_valid && !rsp_live;
   assign rsp_ready = rsp_deliver || rsp_drop;
   assign rsp_free = rsp_valid && rsp_known && rsp_ready;
 
   // A time-out waits for the client's response register, like a refusal
-  assign timeout_fire = scan_expired && !crsp_valid_q[scan.client] &&
-      !(rsp_live && (rsp_entry.client == scan.client));
+  assign timeout_fire = scan_expired && !crsp_valid_q[scan.client] && !rsp_here[scan.client];
 
   // Credits
   open_cnt_t [NUM_RANKS-1:0] open_cnt_d;
@@ -575,7 +597,16 @@ module rhm_meta
     room_t [3:0] room;
     logic [3:0] hint;
 
-    assign pick_here = picked && !continues[grant_client] && (grant_req.addr.rank == rank_t'(rank));
+    // The pick is one-hot, so each head's own rank and burst field are
+    // masked with it, which keeps the picked head's index and fields off the
+    // credit path
+    logic [NC-1:0] opens_here;
+
+    for (genvar client = 0; client < NC; client++) begin : g_opens
+      assign opens_here[client] = !continues[client] && (head_q[client].addr.rank == rank_t'(rank));
+    end
+
+    assign pick_here = |(pick & opens_here);
     assign grant_here = pick_here && !pick_vetoed;
     assign rsp_dec = rsp_free && rsp_entry.opens && (rsp_entry.line.rank == rank_t'(rank));
     assign drain_dec = drain_free && scan.opens && (scan.rank == rank_t'(rank));
@@ -621,7 +652,7 @@ module rhm_meta
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         crsp_valid_q[client] <= 1'b0;
-      end else if (rsp_deliver && (rsp_entry.client == client_t'(client))) begin
+      end else if (rsp_here[client] && out_free[client]) begin
         crsp_valid_q[client] <= 1'b1;
       end else if (timeout_fire && (scan.client == client_t'(client))) begin
         crsp_valid_q[client] <= 1'b1;
@@ -633,7 +664,7 @@ module rhm_meta
     end
 
     always_ff @(posedge clk_i) begin
-      if (rsp_deliver && (rsp_entry.client == client_t'(client))) begin
+      if (rsp_here[client] && out_free[client]) begin
         crsp_q[client] <= '{
             ctag: rsp_entry.ctag,
             data: rsp.data,
@@ -720,6 +751,10 @@ module rhm_meta
     `RHM_ASSERT_HANDSHAKE(CrspHandshake, crsp_valid_o[client], crsp_ready_i[client], crsp_o[client])
     `RHM_ASSERT_KNOWN(CreqValidKnown, creq_valid_i[client])
     `RHM_ASSERT_KNOWN(CrspReadyKnown, crsp_ready_i[client])
+    `RHM_ASSERT(RspHereMatches,
+                rsp_here[client] == (rsp_live && (rsp_entry.client == client_t'(client))))
+    `RHM_ASSERT_IMPLY(RefuseNotAtTimeout, refuse_ready[client],
+                      !(timeout_fire && (scan.client == client_t'(client))))
     `RHM_ASSERT_IMPLY(AllocSameCurrent, head_valid_q[client] && alloc_valid,
                       alloc_same_q[client] == (alloc.line == head_q[client].addr))
     `RHM_ASSERT_IMPLY(

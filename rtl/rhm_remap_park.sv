@@ -210,7 +210,16 @@ module rhm_remap_park
     end
   endfunction
 
-  // Push target: the row's own entry, else the lowest free one
+  // Full queues
+  logic [ENTRIES-1:0] full;
+
+  for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_full
+    assign full[entry] = count_q[entry] == FULL_COUNT;
+  end
+
+  // Push target: the row's own entry, else the lowest free one. No two valid
+  // entries share a row, so at most one entry matches, and the full check
+  // masks with the match vector instead of waiting for its index.
   index_t match_idx;
   index_t free_idx;
   index_t push_idx;
@@ -219,7 +228,7 @@ module rhm_remap_park
   assign match_idx  = first_set(early_match);
   assign free_idx   = first_set(~valid_q);
   assign push_idx   = cmp_hit_o ? match_idx : free_idx;
-  assign full_match = cmp_hit_o && (count_q[match_idx] == FULL_COUNT);
+  assign full_match = |(early_match & full);
   assign push_ok_o  = cmp_hit_o ? !full_match : !(&valid_q);
   assign cmp_full_o = full_match;
 
@@ -238,16 +247,15 @@ module rhm_remap_park
   assign room_o = free_count >= (INDEX_W + 1)'(2);
 
   // Head push target: the held row's entry, else a free one that leaves one
-  // for S1
+  // for S1. The held row has at most one entry, masked as for the push.
   logic [ENTRIES-1:0] hold_entry;
   index_t hold_idx;
   index_t front_idx;
 
   assign hold_entry = valid_q & hold_match;
-  assign hold_idx = first_set(hold_entry);
-  assign front_idx = (|hold_entry) ? hold_idx : free_idx;
-  assign front_ok_o = hold_i && ((|hold_entry) ? (count_q[hold_idx] != FULL_COUNT) :
-      (free_count >= (INDEX_W + 1)'(2)));
+  assign hold_idx   = first_set(hold_entry);
+  assign front_idx  = (|hold_entry) ? hold_idx : free_idx;
+  assign front_ok_o = hold_i && !(|(hold_entry & full)) && ((|hold_entry) || room_o);
 
   // Release of the lowest ready entry, selected one-hot so that the release's
   // fields need no index decode
@@ -397,7 +405,10 @@ module rhm_remap_park
   assign fill_negative_o = !rsp_word_q.valid;
   assign fill_slot_o = rsp_word_q.slot;
 
-  // Entry updates, in the order response, install, hold, pick, release, park
+  // Entry updates, in the order response, install, hold, pick, release, park.
+  // The free entry that S1 would push to takes S1's row in every cycle, so
+  // that the late push stays off the row registers. Nothing reads the row of
+  // a free entry, and a head push into it writes over it.
   always_comb begin
     valid_d = valid_q;
     hold_seen_d = hold_match & valid_q;
@@ -413,6 +424,10 @@ module rhm_remap_park
     count_d = count_q;
 
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (!valid_q[entry] && (push_idx == index_t'(entry))) begin
+        row_d[entry] = cmp_row_i;
+      end
+
       if (rsp_valid_q && (rsp_idx_q == index_t'(entry))) begin
         busy_d[entry] = 1'b0;
         if (eval_discard) begin
@@ -483,7 +498,6 @@ module rhm_remap_park
           discard_d[entry]   = 1'b0;
           done_d[entry]      = 1'b0;
           error_d[entry]     = 1'b0;
-          row_d[entry]       = cmp_row_i;
         end
         tail_d[entry]  = tail_q[entry] + ptr_t'(1);
         count_d[entry] = count_d[entry] + count_t'(1);
@@ -624,6 +638,8 @@ module rhm_remap_park
   `RHM_ASSERT_IMPLY(ReleaseReady, rel_take_i, rel_valid_o)
   `RHM_ASSERT_IMPLY(PushStored, push_i, cmp_valid_i && push_ok_o && !front_i)
   `RHM_ASSERT_ONEHOT0(OneEntryPerRow, match)
+  `RHM_ASSERT_ONEHOT0(OneEarlyMatch, early_match)
+  `RHM_ASSERT_ONEHOT0(OneHeldEntry, hold_entry)
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_check
     `RHM_ASSERT_IMPLY(EmptyQueuePointers, count_q[entry] == '0, head_q[entry] == tail_q[entry])
     `RHM_ASSERT_IMPLY(FreeEntryIdle, !valid_q[entry], !busy_q[entry] && (count_q[entry] == '0))
