@@ -113,59 +113,101 @@ module rhm_rcc_lookup
   assign careful_o = (marked != '0) || (err_o != '0);
   assign ent_o = ent;
 
-  // First hit, else first free way, else first clean way, else the rotating way
+  // First hit, else first free way, else first clean way, else the rotating
+  // way. The picks are flat AND-OR terms rather than a chain over the ways,
+  // because they lie on the path from the RAM read through the ECC check.
+  logic [RCC_WAYS-1:0] hit_before;
+  logic [RCC_WAYS-1:0] free_before;
+  logic [RCC_WAYS-1:0] clean_before;
+  logic free_any;
+  logic clean_any;
+
   always_comb begin
-    hit_way = '0;
-    victim_way = '0;
+    for (int w = 0; w < RCC_WAYS; w++) begin
+      logic [RCC_WAYS-1:0] lower;
+      lower = RCC_WAYS'((64'(1) << w) - 1);
+      hit_before[w] = (hit_o & lower) != '0;
+      free_before[w] = (free & lower) != '0;
+      clean_before[w] = (clean & lower) != '0;
+    end
+  end
+
+  assign free_any = free != '0;
+  assign clean_any = clean != '0;
+
+  always_comb begin
     hit_count = '0;
-    for (int w = RCC_WAYS - 1; w >= 0; w--) begin
-      if (hit_o[w]) begin
-        hit_way = '0;
-        hit_way[w] = 1'b1;
-        hit_count = ent[w].count;
-      end
-    end
-    if (free != '0) begin
-      for (int w = RCC_WAYS - 1; w >= 0; w--) begin
-        if (free[w]) begin
-          victim_way = '0;
-          victim_way[w] = 1'b1;
-        end
-      end
-    end else if (clean != '0) begin
-      for (int w = RCC_WAYS - 1; w >= 0; w--) begin
-        if (clean[w]) begin
-          victim_way = '0;
-          victim_way[w] = 1'b1;
-        end
-      end
-    end else begin
-      victim_way = rot_i;
-    end
     victim_o = '0;
     for (int w = 0; w < RCC_WAYS; w++) begin
-      if (victim_way[w]) begin
-        victim_o = ent[w];
-      end
+      hit_way[w] = hit_o[w] && !hit_before[w];
+      victim_way[w] = (free[w] && !free_before[w]) ||
+          (!free_any && ((clean[w] && !clean_before[w]) || (!clean_any && rot_i[w])));
+      hit_count |= hit_way[w] ? ent[w].count : '0;
+      victim_o |= victim_way[w] ? ent[w] : '0;
     end
     victim_row_o = row_of(op_i.set, victim_o.tag);
   end
 
   // Writes to the line, with the one S2 or a repair creates in this cycle. A
   // repair still waiting for a slot counts as one more value write.
-  logic repair;
+  logic created;
+  logic placed;
+  slot_vec_t wait_kept;
+  slot_vec_t wait_placed;
 
-  assign repair = miss_repair_hit_i && !(wb_repair_ready_i && miss_repair_line_i == op_i.line);
+  assign created = s2_valid_i && wb_create_i && wb_create_single_i && wb_create_line_i == op_i.line;
+  assign placed = wb_repair_ready_i && miss_repair_line_i == op_i.line;
 
   always_comb begin
-    wait_o = wb_match_i;
-    if (s2_valid_i && wb_create_i && wb_create_single_i && wb_create_line_i == op_i.line) begin
-      wait_o[wb_next_free_i] = 1'b1;
+    wait_kept = wb_match_i;
+    if (created) begin
+      wait_kept[wb_next_free_i] = 1'b1;
     end
-    if (wb_repair_ready_i && miss_repair_line_i == op_i.line) begin
-      wait_o[wb_next_free_i] = 1'b1;
-    end
+    wait_placed = wb_match_i;
+    wait_placed[wb_next_free_i] = 1'b1;
   end
+
+  assign wait_o = placed ? wait_placed : wait_kept;
+
+  // Outcome of an access that waits on writes to its line, formed for both
+  // values of placed. The repair's line compare is the last input to arrive,
+  // so it only picks between the two.
+  typedef struct packed {
+    pipe_act_e act;
+    logic      from_slot;
+    logic      lost;
+  } line_outcome_t;
+
+  function automatic line_outcome_t line_outcome(input slot_vec_t writes, input logic repair,
+                                                 input slot_vec_t match, input logic serve,
+                                                 input logic line_hit);
+    line_outcome_t result;
+    result = '{act: ACT_READ, from_slot: 1'b0, lost: 1'b0};
+    if (writes != '0 || repair) begin
+      // Serve only from the one value write to the line
+      if (serve && writes == match && !repair) begin
+        result.act = ACT_SERVE;
+        result.from_slot = 1'b1;
+      end else if (writes == '0) begin
+        result.act  = ACT_SERVE;
+        result.lost = 1'b1;
+      end else begin
+        result.act = ACT_WAIT;
+      end
+    end else if (line_hit) begin
+      result.act = ACT_SHARE;
+    end
+    return result;
+  endfunction
+
+  line_outcome_t outcome_kept;
+  line_outcome_t outcome_placed;
+  line_outcome_t outcome;
+
+  assign outcome_kept = line_outcome(wait_kept, miss_repair_hit_i, wb_match_i, wb_serve_i,
+                                     miss_line_hit_i);
+  assign outcome_placed = line_outcome(wait_placed, 1'b0, wb_match_i, wb_serve_i, miss_line_hit_i);
+  assign outcome = placed ? outcome_placed : outcome_kept;
 
   always_comb begin
     act_o  = ACT_OTHER;
@@ -180,22 +222,15 @@ module rhm_rcc_lookup
         act_o  = ACT_SERVE;
         base_o = lost_value_i;
         lost_o = 1'b1;
-      end else if (wait_o != '0 || repair) begin
-        // Serve only from the one value write to the line
-        if (wb_serve_i && wait_o == wb_match_i && !repair) begin
-          act_o  = ACT_SERVE;
+      end else begin
+        act_o = outcome.act;
+        if (outcome.from_slot) begin
           base_o = wb_value_i;
-        end else if (wait_o == '0) begin
-          act_o  = ACT_SERVE;
+        end
+        if (outcome.lost) begin
           base_o = lost_value_i;
           lost_o = 1'b1;
-        end else begin
-          act_o = ACT_WAIT;
         end
-      end else if (miss_line_hit_i) begin
-        act_o = ACT_SHARE;
-      end else begin
-        act_o = ACT_READ;
       end
     end else if (op_i.kind == PK_FILL) begin
       base_o = (miss_fill_base_i > miss_fill_dec_i) ? miss_fill_base_i - miss_fill_dec_i : '0;

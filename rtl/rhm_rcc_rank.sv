@@ -155,6 +155,10 @@ module rhm_rcc_rank
   count_t s2_base_q;
   logic s2_lost_q;
   count_t s2_incs_q;
+  // Kind and add step, decoded in S1
+  logic s2_scrub_q;
+  logic s2_dec_q;
+  count_t s2_step_q;
   logic s2_victim_wb_q;
   rcc_line_t s2_victim_line_q;
   byte_idx_t s2_victim_byte_q;
@@ -166,6 +170,11 @@ module rhm_rcc_rank
   // changes the epoch bit, which S2 checks.
   logic s2_epoch_ok_q;
   logic unused_s2_epoch;
+  // S1 decides whether the op will apply, or add to an entry of the previous
+  // epoch, if the epoch bit has not changed by S2. Only that compare is left
+  // to S2, whose writes S1 forwards in the same cycle.
+  logic s2_apply_q;
+  logic s2_late_hit_q;
 
   assign unused_s2_epoch = ^s2_q.epoch;
 
@@ -259,23 +268,24 @@ module rhm_rcc_rank
   assign s2_is_access = s2_q.kind inside {PK_INC, PK_DEC};
   assign s2_drop = s2_valid_q && !(s2_q.kind inside {PK_SCRUB, PK_LATE}) &&
       ((s2_q.ebit != ebit_now) || (s2_q.kind == PK_DEC && !s2_epoch_ok_q));
-  assign s2_apply = s2_valid_q && !s2_drop &&
-      ((s2_q.kind == PK_FILL) || (s2_is_access && s2_act_q inside {ACT_HIT, ACT_SERVE}));
-  assign s2_late_hit = s2_drop && (s2_q.kind == PK_INC) && (s2_act_q == ACT_HIT);
+  assign s2_apply = s2_apply_q && (s2_q.ebit == ebit_now);
+  assign s2_late_hit = s2_late_hit_q && (s2_q.ebit != ebit_now);
   assign s2_late_event = (s2_drop && s2_q.kind == PK_INC) || (s2_valid_q && s2_q.kind == PK_LATE);
 
   // One add or subtract with saturation. A decrement served from t_h - 1 is
   // not taken off it, because that value already stands for a count we lost.
+  // Both results are formed and then picked, because S1 forwards the count.
   always_comb begin
     logic [COUNT_W:0] sum;
-    count_t amount;
-    sum = '0;
-    amount = s2_lost_q ? '0 : s2_q.value;
-    if (s2_q.kind == PK_DEC) begin
-      s2_count = (s2_base_q > amount) ? s2_base_q - amount : '0;
-    end else begin
-      sum = {1'b0, s2_base_q} + {1'b0, (s2_q.kind == PK_FILL) ? s2_incs_q : count_t'(1)};
+    logic [COUNT_W:0] difference;
+    sum = {1'b0, s2_base_q} + {1'b0, s2_step_q};
+    difference = {1'b0, s2_base_q} - {1'b0, s2_q.value};
+    if (!s2_dec_q) begin
       s2_count = sum[COUNT_W] ? count_t'(COUNT_MAX) : sum[COUNT_W-1:0];
+    end else if (s2_lost_q) begin
+      s2_count = s2_base_q;
+    end else begin
+      s2_count = difference[COUNT_W] ? '0 : difference[COUNT_W-1:0];
     end
   end
 
@@ -307,7 +317,7 @@ module rhm_rcc_rank
         s2_wdata[w].ebit = ebit_now;
         s2_wdata[w].careful = 1'b1;
       end
-      if (s2_valid_q && s2_q.kind == PK_SCRUB && s2_stale_q[w]) begin
+      if (s2_scrub_q && s2_stale_q[w]) begin
         s2_we[w] = 1'b1;
         s2_wdata[w] = '0;
       end
@@ -590,6 +600,9 @@ module rhm_rcc_rank
       scrub_fresh_q <= 1'b0;
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
+      s2_apply_q <= 1'b0;
+      s2_late_hit_q <= 1'b0;
+      s2_scrub_q <= 1'b0;
       wprev_we_q <= '0;
       rot_q <= RCC_WAYS'(1);
     end else begin
@@ -611,6 +624,12 @@ module rhm_rcc_rank
       end
       s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
+      s2_apply_q <= s1_valid_q && ((s1_q.kind == PK_FILL) ||
+          (s1_q.kind == PK_INC && s1_act inside {ACT_HIT, ACT_SERVE}) ||
+          (s1_q.kind == PK_DEC && s1_act inside {ACT_HIT, ACT_SERVE} &&
+           s1_q.epoch == epoch_i.epoch));
+      s2_late_hit_q <= s1_valid_q && s1_q.kind == PK_INC && s1_act == ACT_HIT;
+      s2_scrub_q <= s1_valid_q && s1_q.kind == PK_SCRUB;
       wprev_we_q <= sweep_q ? '0 : s2_we;
       rot_q <= rot_next;
     end
@@ -630,6 +649,8 @@ module rhm_rcc_rank
     s2_base_q <= s1_base;
     s2_lost_q <= s1_lost;
     s2_incs_q <= miss_fill_incs;
+    s2_dec_q <= s1_q.kind == PK_DEC;
+    s2_step_q <= (s1_q.kind == PK_FILL) ? miss_fill_incs : count_t'(1);
     s2_ack_q <= (s1_q.kind == PK_FILL) ? miss_fill_ack : s1_q.ack;
     s2_victim_wb_q <= ((s1_victim_way & s1_way_wb) != '0) && (s1_act != ACT_HIT);
     s2_victim_line_q <= s1_victim_line;
