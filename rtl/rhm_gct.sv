@@ -334,11 +334,28 @@ module rhm_gct
   end
 
   function automatic evt_cnt_t leaving(input logic cold, input src_e cold_source, input logic tbl,
-                                       input src_e tbl_source, input logic rcc,
-                                       input src_e rcc_source, input src_e source);
-    return evt_cnt_t'(cold && (cold_source == source)) + evt_cnt_t'(tbl && (tbl_source == source)) +
-        evt_cnt_t'(rcc && (rcc_source == source));
+                                       input src_e tbl_source, input src_e source);
+    return evt_cnt_t'(cold && (cold_source == source)) + evt_cnt_t'(tbl && (tbl_source == source));
   endfunction
+
+  // The cache's done follows its ready, which comes late, so each tally is
+  // formed without it, and the done only picks the value one less. The sums
+  // are kept apart, or synthesis folds the pick back into the adder.
+  (* keep *) evt_cnt_t [NUM_RANKS-1:0] meta_stay;
+  (* keep *) evt_cnt_t [NUM_RANKS-1:0] meta_less;
+  (* keep *) evt_cnt_t [NUM_RANKS-1:0] inj_stay;
+  (* keep *) evt_cnt_t [NUM_RANKS-1:0] inj_less;
+
+  always_comb begin
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      meta_stay[rank] = meta_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_META)) -
+          leaving(cold_done[rank], cold_src[rank], table_done[rank], table_src[rank], SRC_META);
+      meta_less[rank] = meta_stay[rank] - evt_cnt_t'(1);
+      inj_stay[rank] = inj_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_INJECT)) -
+          leaving(cold_done[rank], cold_src[rank], table_done[rank], table_src[rank], SRC_INJECT);
+      inj_less[rank] = inj_stay[rank] - evt_cnt_t'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,26 +364,10 @@ module rhm_gct
       inj_exact_q <= '0;
     end else begin
       for (int rank = 0; rank < NUM_RANKS; rank++) begin
-        meta_q[rank] <= meta_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_META)) -
-            leaving(
-            cold_done[rank],
-            cold_src[rank],
-            table_done[rank],
-            table_src[rank],
-            rcc_done[rank],
-            rcc_src[rank],
-            SRC_META
-        );
-        inj_q[rank] <= inj_q[rank] + evt_cnt_t'(act_rank[rank] && (obs_i.src == SRC_INJECT)) -
-            leaving(
-            cold_done[rank],
-            cold_src[rank],
-            table_done[rank],
-            table_src[rank],
-            rcc_done[rank],
-            rcc_src[rank],
-            SRC_INJECT
-        );
+        meta_q[rank] <= (rcc_done[rank] && rcc_src[rank] == SRC_META) ? meta_less[rank] :
+            meta_stay[rank];
+        inj_q[rank] <= (rcc_done[rank] && rcc_src[rank] == SRC_INJECT) ? inj_less[rank] :
+            inj_stay[rank];
         inj_exact_q[rank] <= inj_exact_q[rank] + evt_cnt_t'(inj_exact_in[rank]) -
             evt_cnt_t'(inj_exact_out[rank]);
       end
