@@ -379,7 +379,17 @@ module rhm_meta
 
   line_addr_t due_line;
 
-  assign due_line = head_q[client_index(due_pick)].addr;
+  // The picked head's line by AND-OR of the one-hot pick, with head 0 when
+  // none is picked as the index select gave
+  always_comb begin
+    due_line = '0;
+    for (int unsigned client = 0; client < NC; client++) begin
+      if (due_pick[client] || ((client == 0) && (due_pick == '0))) begin
+        due_line |= head_q[client].addr;
+      end
+    end
+  end
+
   assign due_query_o = '{
           rank: due_line.rank,
           bg: due_line.bg,

@@ -198,6 +198,8 @@ module rhm_remap_filter
       logic [BANKS-1:0] bank_pick_q;
       logic forward_q;
       logic forward;
+      addr_t look_addr;
+      logic look_forward;
       logic look_set_q;
       logic [BANKS-1:0] look_pick_q;
       word_t forward_word_q;
@@ -275,16 +277,25 @@ module rhm_remap_filter
 
       // The lookup's own selects also carry a forwarded bit and a half being
       // cleared, which reads as negative, so that the part's bit is one
-      // AND-OR of the RAMs' bits
+      // AND-OR of the RAMs' bits. They load only on read_i, which never
+      // comes with set_read_i, so they take the lookup's address straight
+      // from the hash rather than from the RAMs' heavily loaded address select.
+      assign look_addr = read_index[INDEX_W-1:BIT_W];
+      assign look_forward = write && (sweeping ?
+          write_addr[ADDR_W-1:BANK_SEL_W] == look_addr[ADDR_W-1:BANK_SEL_W] :
+          write_addr == look_addr);
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           look_set_q  <= 1'b0;
           look_pick_q <= '0;
         end else if (read_i) begin
-          look_set_q  <= !blank && forward && write_data[read_index[BIT_W-1:0]];
-          look_pick_q <= (blank || forward) ? '0 : BANKS'(1) << read_addr[BANK_SEL_W-1:0];
+          look_set_q  <= !blank && look_forward && write_data[read_index[BIT_W-1:0]];
+          look_pick_q <= (blank || look_forward) ? '0 : BANKS'(1) << look_addr[BANK_SEL_W-1:0];
         end
       end
+
+      `RHM_ASSERT_IMPLY(LookAddrIsRead, read_i, look_addr == read_addr)
 
       // The word of a set, all ones after a parity error, so that a bad word
       // only adds false positives
