@@ -53,7 +53,6 @@ module rhm_rcc
 );
 
   localparam int unsigned NUM_SRC = 2 * NUM_RANKS;
-  localparam int unsigned SRC_W = clog2_min1(NUM_SRC);
   localparam int unsigned RCT_COL_SHIFT = RCT_DRAM_ROW_SHIFT - BYTE_W;
 
   // Per-rank signals
@@ -268,29 +267,53 @@ module rhm_rcc
   logic unused_req_used;
 
   assign unused_req_used = ^req_used;
-  logic [SRC_W-1:0] next_src_q;
+  (* keep *) logic [NUM_SRC-1:0] turn_q;
+  (* keep *) logic [NUM_SRC-1:0] turn_req_q;
   logic [NUM_SRC-1:0] src_valid;
-  logic [SRC_W-1:0] pick;
+  logic [NUM_SRC-1:0] grant;
+  logic [NUM_SRC-1:0] grant_req;
   logic pick_valid;
   logic req_load;
   rank_t pick_rank;
   logic pick_write;
   rcc_line_t pick_line;
+  row_t pick_row;
   meta_creq_t pick_req;
 
-  // Source 2r is the reads of rank r, 2r+1 its writes
+  // Source 2r is the reads of rank r, 2r+1 its writes. The source whose turn
+  // it is, kept one-hot, goes first, then the ones after it in order. The
+  // takes reach the miss entries and write slots late in the cycle, so they
+  // get a grant of their own, from their own copy of the turn. The grant
+  // that selects the wide request would otherwise be joined with it and
+  // load it.
+  function automatic logic [NUM_SRC-1:0] rotate_grant(input logic [NUM_SRC-1:0] valid,
+                                                      input logic [NUM_SRC-1:0] turn);
+    logic [NUM_SRC-1:0] granted;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      granted[s] = 1'b0;
+      for (int k = 0; k < NUM_SRC; k++) begin
+        logic idle_before;
+        idle_before = 1'b1;
+        for (int j = 0; j < NUM_SRC; j++) begin
+          if ((j - k + NUM_SRC) % NUM_SRC < (s - k + NUM_SRC) % NUM_SRC) begin
+            idle_before &= !valid[j];
+          end
+        end
+        granted[s] |= turn[k] && idle_before;
+      end
+      granted[s] &= valid[s];
+    end
+    return granted;
+  endfunction
+
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       src_valid[2*r]   = rd_valid[r];
       src_valid[2*r+1] = wr_valid[r];
     end
     pick_valid = src_valid != '0;
-    pick = next_src_q;
-    for (int k = NUM_SRC - 1; k >= 0; k--) begin
-      if (src_valid[(32'(next_src_q)+k)%NUM_SRC]) begin
-        pick = SRC_W'((32'(next_src_q) + k) % NUM_SRC);
-      end
-    end
+    grant = rotate_grant(src_valid, turn_q);
+    grant_req = rotate_grant(src_valid, turn_req_q);
   end
 
   // RCT row of each source's line, worked out beside the pick rather than
@@ -306,17 +329,38 @@ module rhm_rcc
     end
   end
 
-  assign req_load   = pick_valid && req_room;
-  assign pick_rank  = rank_t'(32'(pick) >> 1);
-  assign pick_write = pick[0];
+  assign req_load = pick_valid && req_room;
 
   always_comb begin
-    rd_take   = '0;
-    wr_take   = '0;
-    pick_line = pick_write ? wr_line[pick_rank] : rd_line[pick_rank];
-    if (req_load) begin
-      rd_take[pick_rank] = !pick_write;
-      wr_take[pick_rank] = pick_write;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rd_take[r] = req_room && grant[2*r];
+      wr_take[r] = req_room && grant[2*r+1];
+    end
+  end
+
+  // Request of the granted source
+  always_comb begin
+    pick_req = '0;
+    pick_rank = '0;
+    pick_write = 1'b0;
+    pick_line = '0;
+    pick_row = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (grant_req[2*r]) begin
+        pick_rank = rank_t'(r);
+        pick_line = rd_line[r];
+        pick_row = src_row[2*r];
+        pick_req.ctag[CTAG_IDX_W-1:0] = CTAG_IDX_W'(rd_idx[r]);
+      end
+      if (grant_req[2*r+1]) begin
+        pick_rank = rank_t'(r);
+        pick_write = 1'b1;
+        pick_line = wr_line[r];
+        pick_row = src_row[2*r+1];
+        pick_req.data = wr_data[r];
+        pick_req.mask = wr_mask[r];
+        pick_req.ctag[CTAG_IDX_W-1:0] = CTAG_IDX_W'(wr_idx[r]);
+      end
     end
 
     // RCT address of a line
@@ -324,15 +368,10 @@ module rhm_rcc
     pick_req.addr.rank = pick_rank;
     pick_req.addr.bg = pick_line.bank[RBANK_W-1-:BG_W];
     pick_req.addr.ba = pick_line.bank[BA_W-1:0];
-    pick_req.addr.row = src_row[pick];
+    pick_req.addr.row = pick_row;
     pick_req.addr.col = col_t'(pick_line.lrow);
-    pick_req.data = pick_write ? wr_data[pick_rank] : '0;
-    pick_req.mask = pick_write ? wr_mask[pick_rank] : '0;
     pick_req.poison = 1'b0;
     pick_req.burst = BURST_NONE;
-    pick_req.ctag = '0;
-    pick_req.ctag[CTAG_IDX_W-1:0] = pick_write ? CTAG_IDX_W'(wr_idx[pick_rank]) :
-        CTAG_IDX_W'(rd_idx[pick_rank]);
     pick_req.ctag[CTAG_IDX_W+:RANK_W] = pick_rank;
     pick_req.ctag[CTAG_IDX_W+RANK_W] = pick_write;
   end
@@ -357,11 +396,13 @@ module rhm_rcc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_src_q <= '0;
+      turn_q <= NUM_SRC'(1);
+      turn_req_q <= NUM_SRC'(1);
       outstanding_q <= '0;
     end else begin
       if (req_load) begin
-        next_src_q <= (32'(pick) == NUM_SRC - 1) ? '0 : pick + 1'b1;
+        turn_q <= {grant[NUM_SRC-2:0], grant[NUM_SRC-1]};
+        turn_req_q <= {grant[NUM_SRC-2:0], grant[NUM_SRC-1]};
       end
       if (req_send) begin
         outstanding_q[meta_req_o.ctag] <= 1'b1;
@@ -392,6 +433,8 @@ module rhm_rcc
   `RHM_ASSERT_IMPLY(RequestTagFree, req_send, !outstanding_q[meta_req_o.ctag])
   `RHM_ASSERT_IMPLY(RequestTagNotHeld, req_send && rsp_valid_q && rsp_known_q,
                     meta_req_o.ctag != rsp_q.ctag)
+  `RHM_ASSERT_ONEHOT0(GrantOne, grant)
+  `RHM_ASSERT(TurnOne, $onehot(turn_q) && turn_req_q == turn_q)
   `RHM_ASSERT_KNOWN(MetaReqValidKnown, meta_req_valid_o)
   `RHM_ASSERT_KNOWN(MetaRspReadyKnown, meta_rsp_ready_o)
   `RHM_ASSERT_INIT(CtagFits, 1 + RANK_W + CTAG_IDX_W <= META_CTAG_W)
