@@ -314,8 +314,12 @@ the unresolved counts (``rhm_rcc_count``).
   late report) and was not taken in the cycle before. Picking that entry from
   the entry states was the longest path of the cache, so the miss entries
   register the two lowest ready entries of their next state, with their
-  fields, and offer the second when S0 has just taken the first. This is the
-  same entry in the same cycle as before, which an assertion checks.
+  fields, and offer the second when S0 has just taken the first. For fills
+  the entry that takes its byte from the response is registered beside the
+  two lowest entries that stay ready, and the choice among the three is
+  registered one-hot, so neither the response nor S0's take drives the wide
+  field select. This is the same entry in the same cycle as before, which an
+  assertion checks.
 * Operations on one row are applied in the order S0 takes them. A GCT
   operation and a decrement of the same row offered together may be taken in
   either order.
@@ -327,7 +331,9 @@ the unresolved counts (``rhm_rcc_count``).
   state, so the request arbiter starts from flops on that side.
   Reads and writes of the two ranks take turns for a two-entry request queue,
   whose ready comes from a flop so that ``meta_req_ready_i`` does not reach the
-  miss entries and write slots.
+  miss entries and write slots. The takes sent back to the ranks come from a
+  grant of their own, apart from the one that selects the request, because
+  the miss entries and write slots act on them late in the cycle.
 
 Count events
 ------------

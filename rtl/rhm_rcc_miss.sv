@@ -127,6 +127,12 @@ module rhm_rcc_miss
   logic [RANK_MISS-1:0] lost_base_d;
   slot_vec_t wait_q[RANK_MISS];
   slot_vec_t wait_d[RANK_MISS];
+  slot_vec_t wait_kept[RANK_MISS];
+  miss_state_e state_placed[RANK_MISS];
+  miss_state_e alloc_state;
+  logic alloc_clear;
+  logic alloc_reads;
+  logic [RANK_MISS-1:0] line_clear;
   logic [RANK_MISS-1:0] repair_q;
   logic [RANK_MISS-1:0] repair_d;
   logic [RANK_MISS-1:0] late_q;
@@ -136,6 +142,7 @@ module rhm_rcc_miss
   logic [RANK_MISS-1:0] late_first;
   logic [RANK_MISS-1:0] repairing;
   logic [RANK_MISS-1:0] repair_match;
+  logic [RANK_MISS-1:0] repair_first;
   miss_idx_t repair_idx;
 
   logic [RANK_MISS-1:0] active;
@@ -147,7 +154,6 @@ module rhm_rcc_miss
   logic [RANK_MISS-1:0] waiter;
   logic [RANK_MISS-1:0] dropping;
   miss_idx_t alloc_idx;
-  miss_idx_t waiter_idx;
   miss_idx_t drop_idx;
   logic waiter_any;
   logic drop_any;
@@ -204,7 +210,7 @@ module rhm_rcc_miss
     if (!rst_ni) begin
       repair_placed <= '0;
     end else begin
-      repair_placed <= repair_take_i ? lowest(repairing) : '0;
+      repair_placed <= repair_take_i ? repair_first : '0;
     end
   end
 
@@ -275,15 +281,27 @@ module rhm_rcc_miss
 
   // Read candidate. Whether any entry requests a read is registered from the
   // next state, because the request arbiter of both ranks, and the state of
-  // every entry behind its take, wait for it.
+  // every entry behind its take, wait for it. The take comes from that
+  // arbiter late in the cycle, so both outcomes are formed without it, and it
+  // only picks one: a take removes exactly the lowest requesting entry.
   logic read_any_q;
   logic read_any_d;
+  logic read_any_kept;
+  logic read_any_taken;
+  logic [RANK_MISS-1:0] read_req_next;
 
+  // A new entry is free now, so it is never the one whose read is taken, and
+  // its request is counted without finding the entry.
   always_comb begin
-    read_any_d = 1'b0;
     for (int i = 0; i < RANK_MISS; i++) begin
-      read_any_d |= state_d[i] == MS_READ_REQ;
+      read_req_next[i] = (state_rest[i] == MS_READ_REQ) ||
+          (state_rest[i] == MS_WAIT_LINE && line_clear[i]);
     end
+    alloc_reads = alloc_valid_i &&
+        (alloc_state == MS_READ_REQ || (alloc_state == MS_WAIT_LINE && alloc_clear));
+    read_any_kept  = read_req_next != '0 || alloc_reads;
+    read_any_taken = (read_req_next & ~lowest(read_req)) != '0 || alloc_reads;
+    read_any_d     = read_take_i ? read_any_taken : read_any_kept;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,16 +353,11 @@ module rhm_rcc_miss
   logic [RANK_MISS-1:0] late_next;
   logic [1:0][RANK_MISS-1:0] fill_pick_d;
   logic [1:0][RANK_MISS-1:0] late_pick_d;
-  logic [1:0][RANK_MISS-1:0] fill_pick_q;
   logic [1:0][RANK_MISS-1:0] late_pick_q;
-  rbank_t [1:0] fill_bank_q;
-  row_t [1:0] fill_row_q;
-  logic [1:0] fill_ebit_q;
   rbank_t [1:0] late_bank_q;
   row_t [1:0] late_row_q;
   logic [1:0] late_ebit_q;
   count_t [1:0] late_incs_q;
-  logic fill_second;
   logic late_second;
 
   // An entry is ready to fill in the next cycle when it is ready now and was
@@ -352,6 +365,7 @@ module rhm_rcc_miss
   // epoch. This is state_d, written out so that it skips the other updates.
   logic [RANK_MISS-1:0] filled_now;
   logic [RANK_MISS-1:0] sharer;
+  logic [RANK_MISS-1:0] served;
 
   // The entry that takes the byte comes from the response register late in
   // the cycle, so the two lowest entries that stay ready are found first,
@@ -365,10 +379,8 @@ module rhm_rcc_miss
   logic filled_second;
 
   always_comb begin
-    filled_now = (sharer != '0) ? lowest(sharer) : waiter;
-    if (!rsp_valid_i || rsp_zombie) begin
-      filled_now = '0;
-    end
+    served = (sharer != '0) ? lowest(sharer) : waiter;
+    filled_now = (rsp_valid_i && !rsp_zombie) ? served : '0;
     for (int i = 0; i < RANK_MISS; i++) begin
       fill_stay[i] = (ebit_q[i] == ebit_i) && (state_q[i] == MS_FILL_READY) && !fill_taken_hot_q[i];
       filled_next[i] = (ebit_q[i] == ebit_i) && filled_now[i];
@@ -385,128 +397,179 @@ module rhm_rcc_miss
     late_pick_d[1] = lowest(late_next & ~late_pick_d[0]);
   end
 
+  // The fill candidates are registered apart, the filled entry and the two
+  // lowest staying entries, each with its fields, index and valid bit. The
+  // choice among them is registered one-hot, so the response and the take
+  // only reach a few flops, and the candidate is picked right after them.
+  // The choice is copied for the entry and for its fields to halve the load.
+  logic [RANK_MISS-1:0] cand_hot_q[3];
+  logic [2:0] cand_any_q;
+  miss_idx_t cand_idx_q[3];
+  rbank_t cand_bank_q[3];
+  row_t cand_row_q[3];
+  logic [2:0] cand_ebit_q;
+  logic [RANK_MISS-1:0] cand_hot_d[3];
+  rbank_t cand_bank_d[3];
+  row_t cand_row_d[3];
+  logic [2:0] cand_ebit_d;
+  logic [2:0] use_d;
+  (* keep *) logic [2:0] use_entry_q;
+  (* keep *) logic [2:0] use_field_q;
+  logic fill_second_next;
+
+  // S0 takes the second next time when it takes the lowest staying entry now
+  // and no filled entry goes below it
+  assign fill_second_next = fill_take_i && !filled_first && ((stay_pick[0] & fill_first) != '0);
+
+  always_comb begin
+    cand_hot_d[0] = filled_next;
+    cand_hot_d[1] = stay_pick[0];
+    cand_hot_d[2] = stay_pick[1];
+    use_d[0] = fill_second_next ? filled_second : filled_first;
+    use_d[1] = !fill_second_next && !filled_first;
+    use_d[2] = fill_second_next && !filled_second;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_pick_q <= '0;
+      for (int k = 0; k < 3; k++) begin
+        cand_hot_q[k] <= '0;
+      end
+      cand_any_q  <= '0;
+      use_entry_q <= 3'b010;
+      use_field_q <= 3'b010;
       late_pick_q <= '0;
     end else begin
-      fill_pick_q <= fill_pick_d;
+      for (int k = 0; k < 3; k++) begin
+        cand_hot_q[k] <= cand_hot_d[k];
+        cand_any_q[k] <= cand_hot_d[k] != '0;
+      end
+      use_entry_q <= use_d;
+      use_field_q <= use_d;
       late_pick_q <= late_pick_d;
     end
   end
 
-  // Fields of the picked entries, selected one-hot. Neither kind of entry is
+  // Fields of the candidates, selected one-hot. Neither kind of entry is
   // allocated, so only the count can change.
-  rbank_t [1:0] fill_bank_d;
-  row_t [1:0] fill_row_d;
-  logic [1:0] fill_ebit_d;
   rbank_t [1:0] late_bank_d;
   row_t [1:0] late_row_d;
   logic [1:0] late_ebit_d;
   count_t [1:0] late_incs_d;
-  rbank_t [1:0] stay_bank;
-  row_t [1:0] stay_row;
-  logic [1:0] stay_ebit;
-  rbank_t filled_bank;
-  row_t filled_row;
-  logic filled_ebit;
 
   always_comb begin
     late_bank_d = '0;
     late_row_d = '0;
     late_ebit_d = '0;
     late_incs_d = '0;
-    stay_bank = '0;
-    stay_row = '0;
-    stay_ebit = '0;
-    filled_bank = '0;
-    filled_row = '0;
-    filled_ebit = 1'b0;
-    for (int i = 0; i < RANK_MISS; i++) begin
-      filled_bank |= filled_next[i] ? bank_q[i] : '0;
-      filled_row |= filled_next[i] ? row_q[i] : '0;
-      filled_ebit |= filled_next[i] && ebit_q[i];
+    for (int k = 0; k < 3; k++) begin
+      cand_bank_d[k] = '0;
+      cand_row_d[k]  = '0;
+      cand_ebit_d[k] = 1'b0;
+      for (int i = 0; i < RANK_MISS; i++) begin
+        cand_bank_d[k] |= cand_hot_d[k][i] ? bank_q[i] : '0;
+        cand_row_d[k]  |= cand_hot_d[k][i] ? row_q[i] : '0;
+        cand_ebit_d[k] |= cand_hot_d[k][i] && ebit_q[i];
+      end
     end
     for (int k = 0; k < 2; k++) begin
       for (int i = 0; i < RANK_MISS; i++) begin
-        stay_bank[k] |= stay_pick[k][i] ? bank_q[i] : '0;
-        stay_row[k] |= stay_pick[k][i] ? row_q[i] : '0;
-        stay_ebit[k] |= stay_pick[k][i] && ebit_q[i];
         late_bank_d[k] |= late_pick_d[k][i] ? bank_q[i] : '0;
         late_row_d[k] |= late_pick_d[k][i] ? row_q[i] : '0;
         late_ebit_d[k] |= late_pick_d[k][i] && ebit_q[i];
         late_incs_d[k] |= late_pick_d[k][i] ? incs_d[i] : '0;
       end
     end
-    fill_bank_d[0] = filled_first ? filled_bank : stay_bank[0];
-    fill_row_d[0]  = filled_first ? filled_row : stay_row[0];
-    fill_ebit_d[0] = filled_first ? filled_ebit : stay_ebit[0];
-    fill_bank_d[1] = filled_first ? stay_bank[0] : (filled_second ? filled_bank : stay_bank[1]);
-    fill_row_d[1]  = filled_first ? stay_row[0] : (filled_second ? filled_row : stay_row[1]);
-    fill_ebit_d[1] = filled_first ? stay_ebit[0] : (filled_second ? filled_ebit : stay_ebit[1]);
   end
 
   always_ff @(posedge clk_i) begin
-    fill_bank_q <= fill_bank_d;
-    fill_row_q  <= fill_row_d;
-    fill_ebit_q <= fill_ebit_d;
+    for (int k = 0; k < 3; k++) begin
+      cand_idx_q[k]  <= index_of(cand_hot_d[k]);
+      cand_bank_q[k] <= cand_bank_d[k];
+      cand_row_q[k]  <= cand_row_d[k];
+    end
+    cand_ebit_q <= cand_ebit_d;
     late_bank_q <= late_bank_d;
     late_row_q  <= late_row_d;
     late_ebit_q <= late_ebit_d;
     late_incs_q <= late_incs_d;
   end
 
-  assign fill_second = (fill_pick_q[0] & fill_taken_hot_q) != '0;
   // The late report's choice of its second entry is registered as well,
-  // because its fanout over the report's fields sat ahead of S0's pick
-  logic late_second_q;
+  // because its fanout over the report's fields sat ahead of S0's pick. A
+  // copy of it selects the fields, and the valid bits are kept per entry.
+  (* keep *) logic late_second_q;
+  (* keep *) logic late_second_field_q;
+  logic late_second_d;
+  logic [1:0] late_any_q;
+
+  assign late_second_d = late_take_i && ((late_pick_d[0] & late_first) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_second_q <= 1'b0;
+      late_second_field_q <= 1'b0;
+      late_any_q <= '0;
     end else begin
-      late_second_q <= late_take_i && ((late_pick_d[0] & late_first) != '0);
+      late_second_q <= late_second_d;
+      late_second_field_q <= late_second_d;
+      for (int k = 0; k < 2; k++) begin
+        late_any_q[k] <= late_pick_d[k] != '0;
+      end
     end
   end
 
   assign late_second = late_second_q;
 
   always_comb begin
-    fill_first   = fill_pick_q[fill_second];
-    fill_valid_o = fill_first != '0;
-    fill_idx_o   = index_of(fill_first);
-    fill_bank_o  = fill_bank_q[fill_second];
-    fill_row_o   = fill_row_q[fill_second];
-    fill_ebit_o  = fill_ebit_q[fill_second];
+    fill_first   = '0;
+    fill_valid_o = 1'b0;
+    fill_idx_o   = '0;
+    fill_bank_o  = '0;
+    fill_row_o   = '0;
+    fill_ebit_o  = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      fill_first   |= use_entry_q[k] ? cand_hot_q[k] : '0;
+      fill_valid_o |= use_entry_q[k] && cand_any_q[k];
+      fill_idx_o   |= use_entry_q[k] ? cand_idx_q[k] : '0;
+      fill_bank_o  |= use_field_q[k] ? cand_bank_q[k] : '0;
+      fill_row_o   |= use_field_q[k] ? cand_row_q[k] : '0;
+      fill_ebit_o  |= use_field_q[k] && cand_ebit_q[k];
+    end
     late_first   = late_pick_q[late_second];
-    late_valid_o = late_first != '0;
+    late_valid_o = late_any_q[late_second];
     late_idx_o   = index_of(late_first);
-    late_bank_o  = late_bank_q[late_second];
-    late_row_o   = late_row_q[late_second];
-    late_ebit_o  = late_ebit_q[late_second];
-    late_incs_o  = late_incs_q[late_second];
+    late_bank_o  = late_bank_q[late_second_field_q];
+    late_row_o   = late_row_q[late_second_field_q];
+    late_ebit_o  = late_ebit_q[late_second_field_q];
+    late_incs_o  = late_incs_q[late_second_field_q];
   end
 
   // Response waiters, one per cycle. The owner is served last: once it fills
   // it can be freed and allocated again, and its tag must not be reused while
   // sharers still wait on the held response.
 
+  // The entry served is kept one-hot, and its byte and its update are
+  // selected with it directly, which keeps an index encode and decode off
+  // the response path.
+  byte_idx_t served_byte;
+
   always_comb begin
     sharer = waiter;
     sharer[rsp_idx_i] = 1'b0;
     waiter_any = |waiter;
-    waiter_idx = rsp_idx_i;
     drop_any = |dropping;
     drop_idx = '0;
+    served_byte = '0;
     for (int i = RANK_MISS - 1; i >= 0; i--) begin
-      if (sharer[i]) begin
-        waiter_idx = miss_idx_t'(i);
-      end
       if (dropping[i]) begin
         drop_idx = miss_idx_t'(i);
       end
     end
-    waiter_byte = rsp_data_i[byte_of(row_q[waiter_idx])*COUNT_W+:COUNT_W];
+    for (int i = 0; i < RANK_MISS; i++) begin
+      served_byte |= served[i] ? byte_of(row_q[i]) : '0;
+    end
+    waiter_byte = rsp_data_i[served_byte*COUNT_W+:COUNT_W];
   end
 
   assign rsp_zombie = state_q[rsp_idx_i] == MS_ZOMBIE;
@@ -522,9 +585,19 @@ module rhm_rcc_miss
     end
   end
 
+  // The line of the lowest repair is selected one-hot, without its index,
+  // because S1 compares it with its own line late in the cycle
+  always_comb begin
+    repair_first = lowest(repairing);
+    repair_line_o = '0;
+    repair_ebit_o = 1'b0;
+    for (int i = 0; i < RANK_MISS; i++) begin
+      repair_line_o |= repair_first[i] ? line_of(bank_q[i], row_q[i]) : '0;
+      repair_ebit_o |= repair_first[i] && ebit_q[i];
+    end
+  end
+
   assign repair_valid_o = |repairing;
-  assign repair_line_o  = line_of(bank_q[repair_idx], row_q[repair_idx]);
-  assign repair_ebit_o  = ebit_q[repair_idx];
 
   // A dropped entry's ACTs leave the unresolved count a cycle after it is
   // freed, which only overstates the count for that cycle
@@ -566,7 +639,7 @@ module rhm_rcc_miss
       ack_d[i] = ack_q[i];
       base_d[i] = base_q[i];
       lost_base_d[i] = lost_base_q[i];
-      wait_d[i] = wait_q[i] & ~slot_free_i;
+      wait_kept[i] = wait_q[i];
       repair_d[i] = repair_q[i];
       late_d[i] = late_q[i];
     end
@@ -574,10 +647,14 @@ module rhm_rcc_miss
     // Response
     if (rsp_valid_i && rsp_zombie) begin
       state_rest[rsp_idx_i] = MS_DROP;
-    end else if (rsp_valid_i && waiter_any) begin
-      state_rest[waiter_idx] = MS_FILL_READY;
-      base_d[waiter_idx] = rsp_bad_i ? rsp_bad_value_i : waiter_byte;
-      lost_base_d[waiter_idx] = rsp_bad_i;
+    end else if (rsp_valid_i) begin
+      for (int i = 0; i < RANK_MISS; i++) begin
+        if (served[i]) begin
+          state_rest[i] = MS_FILL_READY;
+          base_d[i] = rsp_bad_i ? rsp_bad_value_i : waiter_byte;
+          lost_base_d[i] = rsp_bad_i;
+        end
+      end
     end
 
     // The owner of a failed read of this epoch repairs the line after its fill
@@ -591,16 +668,10 @@ module rhm_rcc_miss
       end
     end
 
-    // Candidates taken. The read taken is applied last, below.
+    // Candidates taken. The read taken and the writes acknowledged are
+    // applied last, below.
     if (fill_taken_q) begin
       state_rest[fill_taken_idx_q] = MS_FILL_BUSY;
-    end
-
-    // Writes acknowledged
-    for (int i = 0; i < RANK_MISS; i++) begin
-      if (state_q[i] == MS_WAIT_LINE && wait_d[i] == '0) begin
-        state_rest[i] = MS_READ_REQ;
-      end
     end
 
     // S2
@@ -626,17 +697,9 @@ module rhm_rcc_miss
       dec_d[alloc_idx] = alloc_dec_i;
       ack_d[alloc_idx] = alloc_ack_i;
       lost_base_d[alloc_idx] = 1'b0;
-      wait_d[alloc_idx] = alloc_wait_i & slot_busy_i & ~slot_free_i;
+      wait_kept[alloc_idx] = alloc_wait_i & slot_busy_i;
       repair_d[alloc_idx] = 1'b0;
       owner_d[alloc_idx] = share_ok ? alloc_owner_i : alloc_idx;
-      if (share_ok) begin
-        state_rest[alloc_idx] = MS_WAIT_RSP;
-      end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i & ~slot_free_i) != '0)
-          begin
-        state_rest[alloc_idx] = MS_WAIT_LINE;
-      end else begin
-        state_rest[alloc_idx] = MS_READ_REQ;
-      end
     end
 
     // Entries of an earlier epoch: an owner whose read is out waits for it
@@ -665,13 +728,33 @@ module rhm_rcc_miss
     end
   end
 
-  // The read take comes from the request arbiter late in the cycle, so it
-  // only picks between the next state without it and the state of the entry
-  // it takes. Nothing else updates an entry whose read is taken, and one of
-  // an ended epoch waits for that read as a zombie.
+  // The read take and the slots freed come from the request arbiter late in
+  // the cycle, so they only pick between the next state without them and
+  // the state of the entries they touch. An entry that waits for writes,
+  // new or not, leaves for a read once its last slot is free, and nothing
+  // else updates it in that cycle but the epoch, which is already in
+  // state_rest. Nothing else updates an entry whose read is taken, and one
+  // of an ended epoch waits for that read as a zombie.
+  // The new entry's state is placed here as well, because the decode of the
+  // first free entry loads every field of that entry. Nothing else updates
+  // a free entry.
   always_comb begin
+    if (share_ok) begin
+      alloc_state = MS_WAIT_RSP;
+    end else if (alloc_act_i == ACT_WAIT && (alloc_wait_i & slot_busy_i) != '0) begin
+      alloc_state = MS_WAIT_LINE;
+    end else begin
+      alloc_state = MS_READ_REQ;
+    end
+    alloc_clear = (alloc_wait_i & slot_busy_i & ~slot_free_i) == '0;
     for (int i = 0; i < RANK_MISS; i++) begin
-      state_d[i] = state_rest[i];
+      state_placed[i] = (alloc_valid_i && alloc_idx == miss_idx_t'(i)) ? alloc_state : state_rest[i];
+      wait_d[i] = wait_kept[i] & ~slot_free_i;
+      line_clear[i] = wait_d[i] == '0;
+      state_d[i] = state_placed[i];
+      if (state_placed[i] == MS_WAIT_LINE && line_clear[i]) begin
+        state_d[i] = MS_READ_REQ;
+      end
       if (read_taken[i]) begin
         state_d[i] = (active[i] && ebit_q[i] != ebit_i) ? MS_ZOMBIE : MS_WAIT_RSP;
       end
@@ -711,10 +794,15 @@ module rhm_rcc_miss
   // Invariants
   logic [RANK_MISS-1:0] late_state_ok;
   logic [RANK_MISS-1:0] fill_state_next;
+  logic [RANK_MISS-1:0] read_state_next;
+  logic [RANK_MISS-1:0] alloc_read_hot;
+
+  assign alloc_read_hot = alloc_reads ? RANK_MISS'(1) << alloc_idx : '0;
 
   always_comb begin
     for (int i = 0; i < RANK_MISS; i++) begin
       fill_state_next[i] = state_d[i] == MS_FILL_READY;
+      read_state_next[i] = state_d[i] == MS_READ_REQ;
     end
   end
 
@@ -742,6 +830,8 @@ module rhm_rcc_miss
       read_taken == (RANK_MISS'(1) << read_idx_o) && !(done_valid_i && done_idx_i == read_idx_o))
   `RHM_ASSERT_IMPLY(RepairTakeValid, repair_take_i, repair_valid_o)
   `RHM_ASSERT_IMPLY(RepairTakeLowest, repair_take_i, lowest(repairing) == (RANK_MISS'(1) << repair_idx))
+  `RHM_ASSERT_IMPLY(RepairFields, repair_valid_o,
+                    {repair_line_o, repair_ebit_o} == {line_of(bank_q[repair_idx], row_q[repair_idx]), ebit_q[repair_idx]})
   `RHM_ASSERT_ONEHOT0(RepairPlacedOne, repair_placed)
   `RHM_ASSERT_IMPLY(LateTakeValid, late_take_i, late_valid_o)
   `RHM_ASSERT(FillTakenDecoded,
@@ -750,6 +840,8 @@ module rhm_rcc_miss
               late_taken_hot_q == (late_taken_q ? RANK_MISS'(1) << late_taken_idx_q : '0))
   `RHM_ASSERT(LateOnlyDropped, (late_q & ~late_state_ok) == '0)
   `RHM_ASSERT(FillPickLowest, fill_first == lowest(fill_ready))
+  `RHM_ASSERT(LateSecondCopy, late_second_field_q == late_second_q)
+  `RHM_ASSERT(FillUseOneHot, $onehot(use_entry_q) && use_field_q == use_entry_q)
   `RHM_ASSERT(FillNextIsState, fill_next == fill_state_next)
   `RHM_ASSERT(LatePickLowest, late_first == lowest(late_ready))
   `RHM_ASSERT_IMPLY(
@@ -764,5 +856,6 @@ module rhm_rcc_miss
   `RHM_ASSERT_KNOWN(FillValidKnown, fill_valid_o)
   `RHM_ASSERT_KNOWN(ReadValidKnown, read_valid_o)
   `RHM_ASSERT(ReadAnyCurrent, read_any_q == (read_req != '0))
+  `RHM_ASSERT(ReadReqNext, ((read_req_next | alloc_read_hot) & ~read_taken) == read_state_next)
 
 endmodule
