@@ -323,6 +323,21 @@ module rhm_remap
 
   assign pc_read_index = pc_index(in_row_id);
 
+  // A read of the entry being written takes the written word. The read index
+  // is compared with each write source before the late fill picks one.
+  logic pc_forward;
+
+  always_comb begin
+    if (init_busy) begin
+      pc_forward = init_addr[PC_INDEX_W-1:0] == pc_read_index;
+    end else if (fill) begin
+      pc_forward = pc_index(fill_row) == pc_read_index;
+    end else begin
+      pc_forward = inst_exec && (inst_q.kind != INSTALL_FILTER) &&
+          (pc_index(inst_q.row) == pc_read_index);
+    end
+  end
+
   rhm_ram_pkg::ram_err_inject_t pcache_inject;
 
   assign pcache_inject = '{
@@ -543,7 +558,7 @@ module rhm_remap
     if (accept) begin
       s1_req_q        <= req_i;
       s1_reserved_q   <= in_reserved;
-      s1_pc_forward_q <= pc_write && (pc_write_index == pc_read_index);
+      s1_pc_forward_q <= pc_forward;
       s1_pc_word_q    <= pc_write_word;
     end
     if (s1_to_s2) begin
@@ -704,6 +719,7 @@ module rhm_remap
   `RHM_ASSERT_IMPLY(FrontNotOffered, s3_to_park, skid_valid_q && !s2_to_park)
   `RHM_ASSERT_IMPLY(HoldRowStable, hold_valid_i && hold_q, hold_row_i == hold_row_q)
   `RHM_ASSERT_IMPLY(NoAcceptClosed, accept, open_q)
+  `RHM_ASSERT(ForwardCompare, pc_forward == (pc_write && (pc_write_index == pc_read_index)))
   `RHM_ASSERT_IMPLY(RptLostBeforeOpen, open_q, rpt_lost_i == rpt_lost_q)
   `RHM_ASSERT(RptLostNotCleared, (rpt_lost_q & clearing) == '0)
   `RHM_ASSERT_IMPLY(S2HeldEarly, hold_q && s2_valid_q, s2_hold_eq_q == (s2_row == hold_row_q))
