@@ -207,19 +207,20 @@ module rhm_prac_count
     return sum;
   endfunction
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
-      logic [RAA_W:0] raised;
-      logic [RAA_W:0] credited;
-      raised = prefix_sum(raa_q[bank], excess_q, 1'b0);
-      raa_raised[bank] = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
+  // One generate block per bank, because unrolled in a single always block
+  // the prefix loops of every bank pass the unroll limit of the Yosys reader
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_counts
+    logic [RAA_W:0] raised;
+    logic [RAA_W:0] credited;
 
-      // The carry out of raa + ~raaimt + 1 is set when raa >= raaimt, and
-      // the difference is 0 when they are equal
-      credited = prefix_sum(raa_q[bank], ~raaimt_q, 1'b1);
-      raa_credited[bank] = credited[RAA_W] ? credited[RAA_W-1:0] : '0;
-      raa_stepped[bank] = raa_q[bank] + 1'b1;
-    end
+    assign raised = prefix_sum(raa_q[bank], excess_q, 1'b0);
+    assign raa_raised[bank] = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
+
+    // The carry out of raa + ~raaimt + 1 is set when raa >= raaimt, and the
+    // difference is 0 when they are equal
+    assign credited = prefix_sum(raa_q[bank], ~raaimt_q, 1'b1);
+    assign raa_credited[bank] = credited[RAA_W] ? credited[RAA_W-1:0] : '0;
+    assign raa_stepped[bank] = raa_q[bank] + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
