@@ -404,9 +404,7 @@ module rhm_prac
     end
   end
 
-  // load && !rfm_load, written from inj_ready_i in one step, because that
-  // port arrives late and this ready feeds the wide loads of rhm_vref
-  assign vref_inj_ready_o = (!inj_valid_q || inj_ready_i) && (rfm_yields || (rank_wants == '0));
+  assign vref_inj_ready_o = load && !rfm_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -468,7 +466,6 @@ module rhm_prac
   // Assertions
   `RHM_ASSERT_HANDSHAKE(inj_hs, inj_valid_o, inj_ready_i, inj_o)
   `RHM_ASSERT_HANDSHAKE(vref_hs, vref_inj_valid_i, vref_inj_ready_o, vref_inj_i)
-  `RHM_ASSERT(VrefReadyFromLoad, vref_inj_ready_o == (load && !rfm_load))
   `RHM_ASSERT_KNOWN(InjValidKnown, inj_valid_o)
   `RHM_ASSERT_KNOWN(StopKnown, act_stop_o)
   `RHM_ASSERT(StopOffWithoutModes, !(alert_on_q || raa_on_q) |=> (act_stop_o == '0))

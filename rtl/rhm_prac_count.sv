@@ -176,51 +176,14 @@ module rhm_prac_count
   (* keep *)raa_t [NUM_BANKS-1:0] raa_credited;
   (* keep *)raa_t [NUM_BANKS-1:0] raa_stepped;
 
-  // Sum with carry in and carry out, as a parallel prefix. excess_q and
-  // raaimt_q reach every bank through wide buffer trees, and behind them
-  // synthesis built the plain sum and difference as ripple chains that
-  // missed the clock.
-  function automatic logic [RAA_W:0] prefix_sum(input raa_t a, input raa_t b, input logic carry_in);
-    raa_t propagate;
-    raa_t carry;
-    raa_t span_propagate;
-    logic [RAA_W:0] sum;
-    propagate = a ^ b;
-    carry = a & b;
-    carry[0] = carry[0] | (propagate[0] & carry_in);
-    span_propagate = propagate;
-
-    // Carry out of bits [i:0], doubling the span at each level. Higher bits
-    // are updated first, so each reads the lower bits of the level before.
-    for (int unsigned level = 0; (1 << level) < RAA_W; level++) begin
-      for (int bit_pos = RAA_W - 1; bit_pos >= (1 << level); bit_pos--) begin
-        carry[bit_pos] = carry[bit_pos] | (span_propagate[bit_pos] & carry[bit_pos-(1<<level)]);
-        span_propagate[bit_pos] = span_propagate[bit_pos] & span_propagate[bit_pos-(1<<level)];
-      end
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [RAA_W:0] raised;
+      raised = {1'b0, raa_q[bank]} + {1'b0, excess_q};
+      raa_raised[bank] = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
+      raa_credited[bank] = (raa_q[bank] > raaimt_q) ? raa_q[bank] - raaimt_q : '0;
+      raa_stepped[bank] = raa_q[bank] + 1'b1;
     end
-
-    sum[0] = propagate[0] ^ carry_in;
-    for (int unsigned bit_pos = 1; bit_pos < RAA_W; bit_pos++) begin
-      sum[bit_pos] = propagate[bit_pos] ^ carry[bit_pos-1];
-    end
-    sum[RAA_W] = carry[RAA_W-1];
-    return sum;
-  endfunction
-
-  // One generate block per bank, because unrolled in a single always block
-  // the prefix loops of every bank pass the unroll limit of the Yosys reader
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_counts
-    logic [RAA_W:0] raised;
-    logic [RAA_W:0] credited;
-
-    assign raised = prefix_sum(raa_q[bank], excess_q, 1'b0);
-    assign raa_raised[bank] = raised[RAA_W] ? '1 : raised[RAA_W-1:0];
-
-    // The carry out of raa + ~raaimt + 1 is set when raa >= raaimt, and the
-    // difference is 0 when they are equal
-    assign credited = prefix_sum(raa_q[bank], ~raaimt_q, 1'b1);
-    assign raa_credited[bank] = credited[RAA_W] ? credited[RAA_W-1:0] : '0;
-    assign raa_stepped[bank] = raa_q[bank] + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,14 +298,6 @@ module rhm_prac_count
   `RHM_ASSERT_IMPLY(StopNeedsMode, stop_q != '0, $past(raa_en_i) || ($past(hold_rank_i) != '0))
   `RHM_ASSERT_KNOWN(StopKnown, stop_o)
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_sum_check
-    logic [RAA_W:0] plain_sum;
-    raa_t plain_credited;
-    assign plain_sum = {1'b0, raa_q[bank]} + {1'b0, excess_q};
-    assign plain_credited = (raa_q[bank] > raaimt_q) ? raa_q[bank] - raaimt_q : '0;
-    `RHM_ASSERT(RaisedSum, prefix_sum(raa_q[bank], excess_q, 1'b0) == plain_sum)
-    `RHM_ASSERT(CreditedDifference, raa_credited[bank] == plain_credited)
-  end
   `RHM_ASSERT(ImtBoundCurrent, imt_bound_q == bound_of(raaimt_q, raaimt_q, excess_q))
   `RHM_ASSERT(StopBoundCurrent, stop_bound_q == bound_of(stop_level_q, raaimt_q, excess_q))
   `RHM_ASSERT(ProBoundCurrent, pro_bound_q == bound_of(pro_level_q, raaimt_q, excess_q))
