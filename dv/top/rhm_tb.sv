@@ -65,6 +65,7 @@ module rhm_tb
   logic [APB_ADDR_W-1:0] paddr;
   logic [APB_DATA_W-1:0] pwdata;
   logic [APB_DATA_W/8-1:0] pstrb;
+  logic [APB_DATA_W/8-1:0] pstrb_master;
   logic [2:0] pprot;
   logic pready;
   logic [APB_DATA_W-1:0] prdata;
@@ -73,6 +74,13 @@ module rhm_tb
   logic prac_alert;
 
   always #1 clk = ~clk;
+
+  // Byte strobes of APB writes: all ones from the master, or a test's own
+  // pattern while apb_strobe_set is high. Set them with a nonblocking
+  // assignment, so that they change with the master's setup phase.
+  logic apb_strobe_set = 1'b0;
+  logic [APB_DATA_W/8-1:0] apb_strobe = '1;
+  assign pstrb = (apb_strobe_set && pwrite) ? apb_strobe : pstrb_master;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -183,7 +191,7 @@ module rhm_tb
     .pwrite_o (pwrite),
     .paddr_o  (paddr),
     .pwdata_o (pwdata),
-    .pstrb_o  (pstrb),
+    .pstrb_o  (pstrb_master),
     .pprot_o  (pprot),
     .pready_i (pready),
     .prdata_i (prdata),
@@ -294,6 +302,7 @@ module rhm_tb
   `include "rhm_tb_storm_tests.svh"
   `include "rhm_tb_sched_tests.svh"
   `include "rhm_tb_limit_tests.svh"
+  `include "rhm_tb_restructure_tests.svh"
 
   // Test selection. Each test file has a dispatch task that runs the sequence
   // of a name it knows and sets found, so a new file of tests adds its
@@ -314,6 +323,7 @@ module rhm_tb
     if (!found) run_storm_tests(TEST, found);
     if (!found) run_sched_tests(TEST, found);
     if (!found) run_limit_tests(TEST, found);
+    if (!found) run_restructure_tests(TEST, found);
     if (!found) $fatal(1, "%s: no test file has a test of this name", TEST);
   endtask
 
