@@ -65,7 +65,6 @@ module rhm_tb
   logic [APB_ADDR_W-1:0] paddr;
   logic [APB_DATA_W-1:0] pwdata;
   logic [APB_DATA_W/8-1:0] pstrb;
-  logic [APB_DATA_W/8-1:0] pstrb_master;
   logic [2:0] pprot;
   logic pready;
   logic [APB_DATA_W-1:0] prdata;
@@ -75,12 +74,31 @@ module rhm_tb
 
   always #1 clk = ~clk;
 
-  // Byte strobes of APB writes: all ones from the master, or a test's own
-  // pattern while apb_strobe_set is high. Set them with a nonblocking
-  // assignment, so that they change with the master's setup phase.
-  logic apb_strobe_set = 1'b0;
-  logic [APB_DATA_W/8-1:0] apb_strobe = '1;
-  assign pstrb = (apb_strobe_set && pwrite) ? apb_strobe : pstrb_master;
+  // APB request signals from the master, or from a test that drives its own
+  // back-to-back transfers with any strobes while apb_own is high. Such a
+  // test holds the master's bus semaphore meanwhile.
+  logic apb_own = 1'b0;
+  logic own_psel = 1'b0;
+  logic own_penable = 1'b0;
+  logic own_pwrite = 1'b0;
+  logic [APB_ADDR_W-1:0] own_paddr = '0;
+  logic [APB_DATA_W-1:0] own_pwdata = '0;
+  logic [APB_DATA_W/8-1:0] own_pstrb = '0;
+  logic [2:0] own_pprot = '0;
+  logic master_psel;
+  logic master_penable;
+  logic master_pwrite;
+  logic [APB_ADDR_W-1:0] master_paddr;
+  logic [APB_DATA_W-1:0] master_pwdata;
+  logic [APB_DATA_W/8-1:0] master_pstrb;
+  logic [2:0] master_pprot;
+  assign psel = apb_own ? own_psel : master_psel;
+  assign penable = apb_own ? own_penable : master_penable;
+  assign pwrite = apb_own ? own_pwrite : master_pwrite;
+  assign paddr = apb_own ? own_paddr : master_paddr;
+  assign pwdata = apb_own ? own_pwdata : master_pwdata;
+  assign pstrb = apb_own ? own_pstrb : master_pstrb;
+  assign pprot = apb_own ? own_pprot : master_pprot;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -186,13 +204,13 @@ module rhm_tb
 
   rhm_tb_apb u_apb (
     .clk_i    (clk),
-    .psel_o   (psel),
-    .penable_o(penable),
-    .pwrite_o (pwrite),
-    .paddr_o  (paddr),
-    .pwdata_o (pwdata),
-    .pstrb_o  (pstrb_master),
-    .pprot_o  (pprot),
+    .psel_o   (master_psel),
+    .penable_o(master_penable),
+    .pwrite_o (master_pwrite),
+    .paddr_o  (master_paddr),
+    .pwdata_o (master_pwdata),
+    .pstrb_o  (master_pstrb),
+    .pprot_o  (master_pprot),
     .pready_i (pready),
     .prdata_i (prdata),
     .pslverr_i(pslverr)

@@ -1,13 +1,54 @@
 // Tests aimed at the logic restructured for timing
 
-// APB transfers with our own byte strobes
+// APB transfers of our own, back to back and with any strobes
+// The first transfer of a burst takes the master's bus semaphore and the
+// bus, and the next ones with at_once set follow without an idle cycle. We
+// drive the bus here rather than through the master, because a request
+// handed to the master in the cycle of the last completion lost its setup
+// phase in Verilator.
+bit apb_held = 1'b0;
+
+task automatic apb_release();
+  if (apb_held) begin
+    apb_own <= 1'b0;
+    apb_held = 1'b0;
+    u_apb.bus.put(1);
+  end
+endtask
+
 task automatic apb_strobed(input bit write, input int unsigned addr, input int unsigned wdata,
                            input logic [3:0] strobe, output int unsigned rdata, output bit slverr,
                            input bit at_once);
-  apb_strobe <= strobe;
-  apb_strobe_set <= 1'b1;
-  u_apb.access(write, addr, wdata, rdata, slverr, at_once);
-  apb_strobe_set <= 1'b0;
+  int unsigned waits;
+  if (!at_once || !apb_held) begin
+    apb_release();
+    u_apb.bus.get(1);
+    apb_held = 1'b1;
+    apb_own <= 1'b1;
+    @(posedge clk);
+  end
+  own_psel <= 1'b1;
+  own_penable <= 1'b0;
+  own_pwrite <= write;
+  own_paddr <= APB_ADDR_W'(addr);
+  own_pwdata <= write ? APB_DATA_W'(wdata) : APB_DATA_W'($urandom);
+  own_pstrb <= write ? strobe : 4'h0;
+  own_pprot <= 3'($urandom);
+  @(posedge clk);
+  own_penable <= 1'b1;
+  waits = 0;
+  do begin
+    @(posedge clk);
+    waits++;
+    if (waits > 64) begin
+      fail($sformatf("APB access to %h never completed", addr));
+      break;
+    end
+  end while (!pready);
+  rdata = prdata;
+  slverr = pslverr;
+  own_psel <= 1'b0;
+  own_penable <= 1'b0;
 endtask
 
 // A write whose outcome the test knows
@@ -79,6 +120,8 @@ longint unsigned log_transfers_checked;
 longint unsigned log_event_in_pop;
 longint unsigned log_drop_at_pop;
 longint unsigned log_clear_at_drop;
+longint unsigned log_close_events;
+longint unsigned log_last_event_at;
 int unsigned log_level_peak;
 
 function automatic logic [31:0] log_pop_word(input log_evt_t entry);
@@ -177,6 +220,8 @@ always @(posedge clk) begin
       end
       if (u_dut.log_valid) begin
         log_events++;
+        if (cycle <= log_last_event_at + 3) log_close_events++;
+        log_last_event_at = cycle;
         if (full) begin
           log_drops++;
           if (pop) log_drop_at_pop++;
@@ -300,17 +345,18 @@ task automatic test_regs_log_burst();
   log_check_on = 1'b1;
   start_env(1'b1);
   apb_write_expect(REG_IRQ_ENABLE, 0, 4'hF, 1'b0, 1'b0);
+  apb_release();
   irq_enable_model = 0;
 
   // Bursts while hot rows keep coming: the log fills and overflows between
   // them, and events land in the cycles of pops
   fork
-    log_hammer_stream(8, 300);
+    log_hammer_stream(12, 300);
   join_none
   wait_cycles(100);
   while (log_rows_left != 0) begin
     int unsigned mode;
-    mode = $urandom % 3;
+    mode = $urandom % 5;
     if (mode == 0) begin
       // Overflow, then bursts
       longint unsigned drops_before;
@@ -336,6 +382,33 @@ task automatic test_regs_log_burst();
         apb_strobed(1'b0, REG_LOG_POP, 0, 4'h0, rdata, slverr, k != 0);
         if (rdata[31]) apb_strobed(1'b0, REG_LOG_ROW, 0, 4'h0, rdata, slverr, 1'b1);
       end
+    end else if (mode == 2 || mode == 4) begin
+      // A drop from the full log starts pops or clears of LOG_DROPPED back
+      // to back, so that the next events of its cluster meet them
+      int unsigned rdata;
+      bit slverr;
+      apb_strobed(1'b0, REG_LOG_LEVEL, 0, 4'h0, rdata, slverr, 1'b0);
+      end_cycle = cycle + 4_000;
+      while (cycle < end_cycle && log_rows_left != 0) begin
+        longint unsigned drops_before;
+        drops_before = log_drops;
+        @(posedge clk);
+        if (log_drops != drops_before) begin
+          // The events of a cluster come three cycles apart, so a delay of
+          // 0 to 2 cycles puts them on each phase of the pops
+          repeat ($urandom % 3) @(posedge clk);
+          if (chance(50)) begin
+            for (int unsigned k = 0; k < 6; k++) begin
+              apb_strobed(1'b0, REG_LOG_POP, 0, 4'h0, rdata, slverr, 1'b1);
+            end
+          end else begin
+            for (int unsigned k = 0; k < 4; k++) begin
+              apb_strobed(1'b1, REG_LOG_DROPPED, $urandom, 4'(urange(1, 15)), rdata, slverr, 1'b1);
+            end
+            apb_strobed(1'b0, REG_LOG_DROPPED, 0, 4'h0, rdata, slverr, 1'b1);
+          end
+        end
+      end
     end else begin
       // Bursts of every kind with short gaps
       repeat (urange(4, 10)) begin
@@ -345,6 +418,7 @@ task automatic test_regs_log_burst();
         wait_cycles(urange(0, 60));
       end
     end
+    apb_release();
   end
 
   // Drain, then reads of the empty log
@@ -358,6 +432,7 @@ task automatic test_regs_log_burst();
   apb_strobed(1'b0, REG_LOG_ROW, 0, 4'h0, rdata, slverr, 1'b1);
   apb_strobed(1'b1, REG_LOG_DROPPED, 0, 4'h4, rdata, slverr, 1'b1);
   apb_strobed(1'b0, REG_LOG_DROPPED, 0, 4'h0, rdata, slverr, 1'b1);
+  apb_release();
 
   // Partial writes of the threshold shadows, away from a boundary: the
   // merged value is checked, and the boundary takes what the shadows hold
@@ -386,6 +461,7 @@ task automatic test_regs_log_burst();
     apb_read_expect(REG_T_G, 40, 1'b1);
     apb_read_expect(REG_N_PRO, 50, 1'b1);
     apb_read_expect(REG_BLAST, 2, 1'b1);
+    apb_release();
     rhm_model_set_thresholds(256, 12, 40, 50, 2);
     knobs.t_rh = 256;
     knobs.slack = 12;
@@ -398,6 +474,7 @@ task automatic test_regs_log_burst();
     t_h = 256 / 2 - 12;
     apb_read_expect(REG_THR_ACTIVE, t_h | (40 << 8) | (50 << 16) | (1 << 24), 1'b0);
     apb_read_expect(REG_THR_RH_ACTIVE, 256 | (12 << 16), 1'b1);
+    apb_release();
   end
 
   // Interrupt status and enable with partial strobes, around an ERR_META_TAG
@@ -432,12 +509,14 @@ task automatic test_regs_log_burst();
     wait_cycles(2);
     if (irq !== 1'b0) fail("irq_o high with only a cleared bit enabled");
     apb_write_expect(REG_IRQ_ENABLE, 0, 4'hF, 1'b0, 1'b0);
+    apb_release();
     irq_enable_model = 0;
   end
 
-  $display("%s: %0d log events, %0d popped, %0d dropped (%0d at a pop, %0d at a clear), %0d empty reads, %0d events in pop cycles, %0d log transfers checked, peak level %0d",
-           TEST, log_events, log_pops, log_drops, log_drop_at_pop, log_clear_at_drop,
-           log_empty_reads, log_event_in_pop, log_transfers_checked, log_level_peak);
+  $display("%s: %0d log events (%0d within 3 cycles of the one before), %0d popped, %0d dropped (%0d at a pop, %0d at a clear), %0d empty reads, %0d events in pop cycles, %0d log transfers checked, peak level %0d",
+           TEST, log_events, log_close_events, log_pops, log_drops, log_drop_at_pop,
+           log_clear_at_drop, log_empty_reads, log_event_in_pop, log_transfers_checked,
+           log_level_peak);
   $display("%s: %0d ACT statistic clears and %0d writes without strobes checked", TEST,
            stat_clears_checked, stat_keeps_checked);
   if (log_drops < 8 || log_pops < 40 || log_empty_reads == 0 || log_event_in_pop == 0 ||
@@ -465,6 +544,7 @@ longint unsigned rcc_mixed_pairs = 0;
 longint unsigned rcc_responses_back_to_back = 0;
 longint unsigned rcc_overtakes = 0;
 longint unsigned rcc_dispatches_checked = 0;
+longint unsigned rcc_table_dispatches = 0;
 int unsigned rcc_last_rank = 0;
 bit rcc_last_write = 1'b0;
 longint unsigned rcc_last_at = 0;
@@ -521,6 +601,7 @@ always @(posedge clk) begin
       estimate = rhm_model_estimate(int'(rank_of_bank(bank)), int'(bg_of_bank(bank)),
                                     int'(ba_of_bank(bank)), int'(u_dut.log_evt.row));
       rcc_dispatches_checked++;
+      if (is_table_row(int'(u_dut.log_evt.row))) rcc_table_dispatches++;
       if (int'(u_dut.log_evt.count) > estimate) begin
         fail($sformatf("bank %0d row %0d dispatched at count %0d, the model's estimate is %0d",
                        bank, u_dut.log_evt.row, u_dut.log_evt.count, estimate));
@@ -593,9 +674,10 @@ task automatic test_rcc_both_ranks();
     $display("%s: the first boundary came before the traffic ended", TEST);
   end
 
-  $display("%s: RCT reads %0d and %0d, write-backs %0d and %0d (ranks 0 and 1), %0d requests of the two ranks within two cycles (%0d a read beside a write), %0d responses to the two ranks back to back, %0d responses ahead of an older request of the other rank, %0d dispatch counts checked",
+  $display("%s: RCT reads %0d and %0d, write-backs %0d and %0d (ranks 0 and 1), %0d requests of the two ranks within two cycles (%0d a read beside a write), %0d responses to the two ranks back to back, %0d responses ahead of an older request of the other rank, %0d dispatch counts checked (%0d of table rows)",
            TEST, rcc_reads[0], rcc_reads[1], rcc_writebacks[0], rcc_writebacks[1], rcc_pairs,
-           rcc_mixed_pairs, rcc_responses_back_to_back, rcc_overtakes, rcc_dispatches_checked);
+           rcc_mixed_pairs, rcc_responses_back_to_back, rcc_overtakes, rcc_dispatches_checked,
+           rcc_table_dispatches);
   if (rcc_reads[0] < 500 || rcc_reads[1] < 500 || rcc_writebacks[0] < 100 ||
       rcc_writebacks[1] < 100 || rcc_pairs < 200 || rcc_mixed_pairs < 50 ||
       rcc_responses_back_to_back < 100 || rcc_overtakes < 100 || rcc_dispatches_checked < 40) begin
