@@ -1,16 +1,19 @@
 // Tests aimed at the logic restructured for timing
 
 // APB transfers of our own, back to back and with any strobes
-// The first transfer of a burst takes the master's bus semaphore and the
-// bus, and the next ones with at_once set follow without an idle cycle. We
-// drive the bus here rather than through the master, because a request
-// handed to the master in the cycle of the last completion lost its setup
-// phase in Verilator.
+// We drive the bus here with blocking assignments at falling edges, rather
+// than through the master, because under Verilator a request handed to the
+// master in the cycle of the last completion lost its setup phase, and so
+// did our own nonblocking drive of two transfers in one time step. The
+// first transfer takes the master's bus semaphore and switches the bus over.
+// A transfer with at_once set, called right after the last one returned,
+// starts in the cycle after its completion.
 bit apb_held = 1'b0;
+time apb_returned_at = 0;
 
 task automatic apb_release();
   if (apb_held) begin
-    apb_own <= 1'b0;
+    apb_own = 1'b0;
     apb_held = 1'b0;
     u_apb.bus.put(1);
   end
@@ -20,22 +23,26 @@ task automatic apb_strobed(input bit write, input int unsigned addr, input int u
                            input logic [3:0] strobe, output int unsigned rdata, output bit slverr,
                            input bit at_once);
   int unsigned waits;
-  if (!at_once || !apb_held) begin
-    apb_release();
+  if (!apb_held) begin
     u_apb.bus.get(1);
+    @(negedge clk);
+    apb_own = 1'b1;
     apb_held = 1'b1;
-    apb_own <= 1'b1;
-    @(posedge clk);
+  end else if (!at_once || $time != apb_returned_at) begin
+    @(negedge clk);
   end
-  own_psel <= 1'b1;
-  own_penable <= 1'b0;
-  own_pwrite <= write;
-  own_paddr <= APB_ADDR_W'(addr);
-  own_pwdata <= write ? APB_DATA_W'(wdata) : APB_DATA_W'($urandom);
-  own_pstrb <= write ? strobe : 4'h0;
-  own_pprot <= 3'($urandom);
+
+  // Setup, then access until PREADY
+  own_psel = 1'b1;
+  own_penable = 1'b0;
+  own_pwrite = write;
+  own_paddr = APB_ADDR_W'(addr);
+  own_pwdata = write ? APB_DATA_W'(wdata) : APB_DATA_W'($urandom);
+  own_pstrb = write ? strobe : 4'h0;
+  own_pprot = 3'($urandom);
   @(posedge clk);
-  own_penable <= 1'b1;
+  @(negedge clk);
+  own_penable = 1'b1;
   waits = 0;
   do begin
     @(posedge clk);
@@ -47,11 +54,13 @@ task automatic apb_strobed(input bit write, input int unsigned addr, input int u
   end while (!pready);
   rdata = prdata;
   slverr = pslverr;
-  own_psel <= 1'b0;
-  own_penable <= 1'b0;
+  @(negedge clk);
+  own_psel = 1'b0;
+  own_penable = 1'b0;
+  apb_returned_at = $time;
 endtask
 
-// A write whose outcome the test knows
+// Write with a known outcome
 task automatic apb_write_expect(input int unsigned addr, input int unsigned wdata,
                                 input logic [3:0] strobe, input bit error, input bit at_once);
   int unsigned rdata;
@@ -84,7 +93,7 @@ function automatic int unsigned strobe_merge(input int unsigned old_value,
   return merged;
 endfunction
 
-// ACTs seen on the observed stream, for bounds on the ACT statistic
+// Observed ACTs
 longint unsigned observed_acts = 0;
 
 always @(posedge clk) begin
@@ -236,8 +245,7 @@ always @(posedge clk) begin
   end
 end
 
-// Directed rows for the log test, two at a time in each bank, so that
-// hot-row events come steadily
+// Hammered rows, two per bank at a time
 int unsigned log_rows_left = 0;
 
 task automatic log_hammer_stream(input int unsigned pairs_per_bank, input int unsigned first_row);
@@ -258,8 +266,7 @@ task automatic log_hammer_stream(input int unsigned pairs_per_bank, input int un
   end
 endtask
 
-// One transfer of a burst around the log. ACT statistic and IRQ_ENABLE are
-// checked here, the log registers by the log model.
+// One step of a log burst
 int unsigned irq_enable_model = 0;
 longint unsigned stat_clears_checked = 0;
 longint unsigned stat_keeps_checked = 0;
@@ -289,7 +296,7 @@ task automatic log_burst_step(input bit at_once);
   end else if (pick < 73) begin
     apb_strobed(1'b0, REG_LOG_POP + 1 + $urandom % 3, 0, 4'h0, rdata, slverr, at_once);
   end else if (pick < 86) begin
-    // ACT statistic: a write without strobes keeps it, one with any strobe clears it
+    // ACT statistic kept or cleared
     longint unsigned acts_at_clear;
     apb_strobed(1'b0, reg_stat(0), 0, 4'h0, count_before, slverr, at_once);
     if (strobe == 0 || chance(30)) begin
@@ -348,8 +355,7 @@ task automatic test_regs_log_burst();
   apb_release();
   irq_enable_model = 0;
 
-  // Bursts while hot rows keep coming: the log fills and overflows between
-  // them, and events land in the cycles of pops
+  // Bursts under hot-row events
   fork
     log_hammer_stream(12, 300);
   join_none
@@ -373,7 +379,7 @@ task automatic test_regs_log_burst();
         wait_cycles(urange(0, 120));
       end
     end else if (mode == 1) begin
-      // Polling: pops back to back, into the empty log as events arrive
+      // Back-to-back pops
       int unsigned rdata;
       bit slverr;
       int unsigned steps;
@@ -410,7 +416,7 @@ task automatic test_regs_log_burst();
         end
       end
     end else begin
-      // Bursts of every kind with short gaps
+      // Mixed bursts
       repeat (urange(4, 10)) begin
         int unsigned steps;
         steps = urange(4, 16);
@@ -421,7 +427,7 @@ task automatic test_regs_log_burst();
     apb_release();
   end
 
-  // Drain, then reads of the empty log
+  // Drain and empty reads
   end_cycle = cycle + 20_000;
   while (cycle < end_cycle && (host_q.size() != 0 || log_model.size() != 0)) begin
     for (int unsigned k = 0; k < 12; k++) log_burst_step(k != 0);
@@ -434,8 +440,7 @@ task automatic test_regs_log_burst();
   apb_strobed(1'b0, REG_LOG_DROPPED, 0, 4'h0, rdata, slverr, 1'b1);
   apb_release();
 
-  // Partial writes of the threshold shadows, away from a boundary: the
-  // merged value is checked, and the boundary takes what the shadows hold
+  // Partial threshold writes, away from a boundary
   wait_boundaries(1, 100_000);
   wait_epoch_progress(2);
   begin
@@ -477,8 +482,7 @@ task automatic test_regs_log_burst();
     apb_release();
   end
 
-  // Interrupt status and enable with partial strobes, around an ERR_META_TAG
-  // report from a response with an unknown tag
+  // Partial interrupt writes around an unknown tag
   begin
     longint unsigned sent;
     int unsigned status;
@@ -554,7 +558,7 @@ longint unsigned rcc_last_rsp_at = 0;
 always @(posedge clk) begin
   if (rcc_watch_on && !block_rst_n) rcc_outstanding.delete();
   if (rcc_watch_on && block_rst_n) begin
-    // Responses: back to back between the ranks, and out of rank order
+    // Responses
     if (meta_rsp_valid && meta_rsp_ready && rcc_outstanding.exists(meta_rsp.tag)) begin
       rcc_request_t answered;
       answered = rcc_outstanding[meta_rsp.tag];
@@ -573,7 +577,7 @@ always @(posedge clk) begin
       rcc_last_rsp_at = cycle;
     end
 
-    // Requests: reads and write-backs of both ranks in neighbouring cycles
+    // Requests
     if (meta_req_valid && meta_req_ready && u_meta.is_rct_row(meta_req.addr.row)) begin
       rcc_request_t sent;
       sent.rank = int'(meta_req.addr.rank);
@@ -640,8 +644,7 @@ task automatic test_rcc_both_ranks();
   knobs.meta_rsp_bp_percent = 0;
   watchdog_limit = 400_000;
 
-  // Four rows of each set in one group of each bank, the groups differing
-  // between banks, so that rows share RCT lines within a bank
+  // Four rows per set and bank, in one group
   for (int unsigned r = 0; r < NUM_RANKS; r++) begin
     foreach (sets[s]) begin
       for (int unsigned local_bank = 0; local_bank < BANKS_PER_RANK; local_bank++) begin
@@ -659,7 +662,7 @@ task automatic test_rcc_both_ranks();
   rcc_watch_on = 1'b1;
   start_env(1'b1);
 
-  // Rank 0 and rank 1 by turns, each row to past its due and on
+  // Both ranks by turns
   rounds = knobs.t_rh / 2 - knobs.slack + 60;
   for (int unsigned n = 0; n < rounds; n++) begin
     for (int i = 0; i < rows[0].size(); i++) begin
@@ -765,7 +768,7 @@ always @(posedge clk) begin
       if (cold_tag_late.exists(meta_rsp.tag)) begin
         cold_tag_late.delete(meta_rsp.tag);
         cold_late_responses++;
-        // The next try of the line is held again while tries are left
+        // Hold the next try
         if (cold_hold_tries.exists(key) && cold_holds_done[key] < cold_hold_tries[key]) begin
           u_meta.hold_line[key] = 1'b1;
         end
@@ -809,7 +812,7 @@ always @(posedge clk) begin
       end
     end
 
-    // Held lines past the time-out, and the scan's own delay, are let go
+    // Release expired holds
     begin
       longint unsigned expired[$];
       expired.delete();
@@ -828,8 +831,7 @@ always @(posedge clk) begin
   end
 end
 
-// Every pointer line acknowledged, and each held line written once for every
-// time-out and once more
+// Completion check of a start
 task automatic cold_check_complete(input string what);
   longint unsigned lines;
   longint unsigned missing;
@@ -896,7 +898,7 @@ task automatic begin_block(input bit cold_boot);
   end
 endtask
 
-// Hold a line through the given number of time-outs
+// Line held through time-outs
 function automatic void cold_hold(input int unsigned bank, input int unsigned offset,
                                   input int unsigned col, input int unsigned tries);
   cold_hold_tries[cold_line_key(bank, table_base + offset, col)] = tries;
@@ -925,7 +927,7 @@ task automatic test_q_cold_restart();
   reset_block(urange(4, 12));
   check_build_features();
 
-  // First start, cut in the FPT phase while a write waits for its answer
+  // First start, cut in the FPT phase
   for (int unsigned b = 0; b < NUM_BANKS; b++) begin
     cold_hold(b, FPT_ROW_OFFSET + 1 + b % (FPT_DRAM_ROWS - 1), urange(0, LINES_PER_ROW - 1), 1);
     cold_hold(b, FPT_MIRROR_ROW_OFFSET + b % FPT_DRAM_ROWS, urange(0, LINES_PER_ROW - 1), 1);
@@ -950,7 +952,7 @@ task automatic test_q_cold_restart();
   cold_release_holds();
   reset_block(urange(2, 10));
 
-  // Second start, cut once the RPT phase has begun
+  // Second start, cut in the RPT phase
   cold_watch_restart();
   begin_block(1'b0);
   end_cycle = cycle + 80_000;
@@ -961,8 +963,7 @@ task automatic test_q_cold_restart();
   cold_watch_on = 1'b0;
   reset_block(urange(2, 10));
 
-  // Whole start, with time-outs in both phases, at the first and last lines
-  // of rows and in between, and in a row of each copy
+  // Whole start with time-outs
   cold_hold(5, FPT_ROW_OFFSET + 2, 0, 3);
   cold_hold(5, FPT_ROW_OFFSET + 2, 1, 1);
   cold_hold(5, FPT_ROW_OFFSET + 2, 37, 2);
@@ -977,7 +978,7 @@ task automatic test_q_cold_restart();
   cold_watch_restart();
   fork
     begin
-      // T_RH lowered away from a boundary while the start runs
+      // T_RH lowered mid-start
       while (cold_fpt_acknowledged < 1_000) @(posedge clk);
       while (u_device.epoch_progress() < 2 ||
              u_device.epoch_progress() > knobs.refs_per_epoch - 3) begin
@@ -998,7 +999,7 @@ task automatic test_q_cold_restart();
     fail($sformatf("no ERR_META_TIMEOUT after writes held past the time-out (status %h)", status));
   end
 
-  // Moves on the emptied tables, at the new thresholds
+  // Moves on the emptied tables
   u_host.enabled = 1'b1;
   wait_failsafe_end();
   if (rhm_model_t_h() != 200 / 2 - int'(knobs.slack)) begin
