@@ -92,12 +92,14 @@ if {$stages_dir ne ""} {
 # report counts them
 set_layout_estimate -figures {hand_over 0 pin_trees 4}
 
+# We build for speed, because the balanced goal weighs area against time and
+# left deep paths of the full size short of the clock
 read_sdc $sdc
 if {$stages_dir ne ""} {
   file mkdir $stages_dir
-  synthesize -stages $stages_dir
+  synthesize -goal speed -stages $stages_dir
 } else {
-  synthesize
+  synthesize -goal speed
 }
 
 write_netlist $out_dir/$top.v
