@@ -546,24 +546,28 @@ module rhm_gct_rank
 
   assign seen_corrected = seen_from_ram && seen_rcorr && !seen_flush;
 
-  // The seen bit and the seen word's error flag come last, after the word's
-  // correction, so the result is worked out for each of their three cases
-  // (word lost, entry seen, entry not seen) and only picked by them.
-  result_t [2:0] outcomes;
+  // The seen bit, the seen word's error flag and the line's careful flag come
+  // last, after the word's correction, so the result is worked out for each of
+  // their four cases (word lost, entry seen, entry not seen in a careful line,
+  // entry not seen otherwise) and only picked by them.
+  logic line_careful;
 
-  for (genvar case_index = 0; case_index < 3; case_index++) begin : g_case
+  assign line_careful = seen_current.careful && careful_window;
+
+  result_t [3:0] outcomes;
+
+  for (genvar case_index = 0; case_index < 4; case_index++) begin : g_case
     localparam logic WORD_ERR = case_index == 0;
     localparam logic SEEN_BIT = case_index == 1;
+    localparam logic LINE_CAREFUL = case_index == 2;
 
     // Corrected words are written back by every operation. An entry that is
     // not seen is left out, because its contents are never used and the scrub
     // rewrites it.
-    logic line_careful;
     logic entry_corrected;
     seen_line_t seen_repaired;
     result_t outcome;
 
-    assign line_careful = seen_current.careful && careful_window && !WORD_ERR;
     assign entry_corrected = entry_from_ram && entry_rcorr && SEEN_BIT && !WORD_ERR;
 
     // Seen line to write back: emptied and careful after an uncorrectable
@@ -600,7 +604,7 @@ module rhm_gct_rank
       // A seen entry with an uncorrectable error, any entry of a seen line with
       // one, and an entry that is not seen in fail-safe mode or in a careful
       // line, is taken as hot at t_h - 1.
-      careful = WORD_ERR || (SEEN_BIT && entry_err) || ((failsafe || line_careful) && !SEEN_BIT);
+      careful = WORD_ERR || (SEEN_BIT && entry_err) || ((failsafe || LINE_CAREFUL) && !SEEN_BIT);
       trusted = SEEN_BIT && !entry_err && !WORD_ERR && !stale;
       trusted_next = {1'b0, entry.count} + 1'b1;
       careful_next = {1'b0, near_due} + 1'b1;
@@ -716,21 +720,31 @@ module rhm_gct_rank
     assign outcomes[case_index] = outcome;
   end
 
-  // The seen line written back does not depend on the seen bit, so it skips
-  // that pick
+  // The seen bit is the last to settle, so the word error and the careful
+  // flag pick first and the seen bit picks between their results. The seen
+  // line written back does not depend on the seen bit, so it skips that pick.
+  result_t result_seen;
+  result_t result_unseen;
+
   always_comb begin
-    result = seen ? outcomes[1] : outcomes[2];
-    result.seen_we = outcomes[1].seen_we;
-    result.seen_set = outcomes[1].seen_set;
-    result.seen_wdata = outcomes[1].seen_wdata;
+    result_seen = outcomes[1];
+    result_unseen = line_careful ? outcomes[2] : outcomes[3];
+    result_unseen.seen_we = outcomes[1].seen_we;
+    result_unseen.seen_set = outcomes[1].seen_set;
+    result_unseen.seen_wdata = outcomes[1].seen_wdata;
     if (seen_word_err) begin
-      result = outcomes[0];
+      result_seen = outcomes[0];
+      result_unseen = outcomes[0];
     end
+    result = seen ? result_seen : result_unseen;
   end
 
-  `RHM_ASSERT_IMPLY(
-      SeenLineSameCases, update_valid_q,
-      outcomes[1].seen_we == outcomes[2].seen_we && outcomes[1].seen_set == outcomes[2].seen_set && outcomes[1].seen_wdata == outcomes[2].seen_wdata)
+  for (genvar case_index = 2; case_index < 4; case_index++) begin : g_case_check
+    `RHM_ASSERT_IMPLY(SeenLineSameCases, update_valid_q,
+                      outcomes[1].seen_we == outcomes[case_index].seen_we &&
+                      outcomes[1].seen_set == outcomes[case_index].seen_set &&
+                      outcomes[1].seen_wdata == outcomes[case_index].seen_wdata)
+  end
 
   // Write stage
 
@@ -819,9 +833,14 @@ module rhm_gct_rank
       .count_o    (rcc_count)
   );
 
+  // The table queue's head goes straight into the queue's intake arithmetic,
+  // so it is taken from a register rather than from the read mux. The RCC
+  // queue keeps the mux, because its ready comes too late for the head
+  // register's pick.
   rhm_fifo #(
       .WIDTH($bits(table_entry_t)),
-      .DEPTH(EVT_FIFO_DEPTH)
+      .DEPTH(EVT_FIFO_DEPTH),
+      .HEAD_REG(1'b1)
   ) u_table_fifo (
       .clk_i,
       .rst_ni,

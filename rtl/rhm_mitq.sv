@@ -197,38 +197,63 @@ module rhm_mitq
   // cycle: then an event of the epoch just ended still takes the threshold on
   // thr_i, which changes in the next cycle.
   count_t [NUM_CNT_SRC-1:0] src_threshold;
+  count_t threshold_now_table;
+  count_t threshold_prev_table;
   epoch_t epoch_next;
 
   assign epoch_next = epoch_q + epoch_t'(1);
+  assign threshold_now_table = table_threshold(thr_i.t_h);
+  assign threshold_prev_table = table_threshold(threshold_prev_q);
 
   always_comb begin
     for (int src = 0; src < NUM_CNT_SRC; src++) begin
       if (cnt_i[src].epoch == epoch_q || cnt_i[src].epoch == epoch_next) begin
-        src_threshold[src] = cnt_i[src].table_row ? table_threshold(thr_i.t_h) : thr_i.t_h;
+        src_threshold[src] = cnt_i[src].table_row ? threshold_now_table : thr_i.t_h;
       end else begin
-        src_threshold[src] = cnt_i[src].table_row ? table_threshold(threshold_prev_q) :
-            threshold_prev_q;
+        src_threshold[src] = cnt_i[src].table_row ? threshold_prev_table : threshold_prev_q;
       end
     end
   end
 
   // Start value of every source's event, ahead of the arbiter. It is held in
   // the first register, so that the throttles of every bank read it from a
-  // flop.
+  // flop. The count arrives late, so it is taken against all four thresholds
+  // at once and the epoch compare only picks the result.
+  function automatic acc_t floor_of(input count_t count, input count_t threshold);
+    if (count >= threshold) begin
+      return acc_t'(count - threshold) + acc_t'(1);
+    end
+    return '0;
+  endfunction
+
+  // The four results are kept apart, or synthesis shares one subtractor
+  // behind a threshold select again.
+  (* keep *) acc_t [NUM_CNT_SRC-1:0] floor_now;
+  (* keep *) acc_t [NUM_CNT_SRC-1:0] floor_now_table;
+  (* keep *) acc_t [NUM_CNT_SRC-1:0] floor_prev;
+  (* keep *) acc_t [NUM_CNT_SRC-1:0] floor_prev_table;
   acc_t [NUM_CNT_SRC-1:0] src_floor;
   logic [NUM_CNT_SRC-1:0][NUM_BANKS-1:0] src_hot;
 
   always_comb begin
     for (int src = 0; src < NUM_CNT_SRC; src++) begin
-      src_floor[src] = '0;
-      if (cnt_i[src].count >= src_threshold[src]) begin
-        src_floor[src] = acc_t'(cnt_i[src].count - src_threshold[src]) + acc_t'(1);
+      floor_now[src] = floor_of(cnt_i[src].count, thr_i.t_h);
+      floor_now_table[src] = floor_of(cnt_i[src].count, threshold_now_table);
+      floor_prev[src] = floor_of(cnt_i[src].count, threshold_prev_q);
+      floor_prev_table[src] = floor_of(cnt_i[src].count, threshold_prev_table);
+      if (cnt_i[src].epoch == epoch_q || cnt_i[src].epoch == epoch_next) begin
+        src_floor[src] = cnt_i[src].table_row ? floor_now_table[src] : floor_now[src];
+      end else begin
+        src_floor[src] = cnt_i[src].table_row ? floor_prev_table[src] : floor_prev[src];
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         src_hot[src][bank] = cnt_i[src].bank == bank_t'(bank);
       end
     end
   end
+
+  `RHM_ASSERT_IMPLY(floor_matches_threshold, intake_any,
+                    src_floor[intake_src] == floor_of(picked.count, src_threshold[intake_src]))
 
   always_comb begin
     intake.bank = picked.bank;
@@ -248,6 +273,15 @@ module rhm_mitq
   // matches, so the result is an OR. An acknowledgement alone goes no further.
   job_entry_t [ALL_JOB_SLOTS-1:0] job_q;
   stage_evt_t reduced;
+
+  // Copy of the event's key and count in the first register, for the compares
+  // against every job. Without it each of those bits of stage0_q drives some
+  // twenty gates. The copies are kept, or synthesis joins them again.
+  (* keep *) bank_t match_bank_q;
+  (* keep *) row_t match_row_q;
+  (* keep *) epoch_t match_epoch_q;
+  (* keep *) count_t match_count_q;
+
   logic reduced_drop;
   logic [ALL_JOB_SLOTS-1:0] job_unacked;
   logic [ALL_JOB_SLOTS-1:0] job_reduces;
@@ -267,16 +301,16 @@ module rhm_mitq
     reduced_drop = stage0_ack_only_q;
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
       job_reduces[slot] = job_q[slot].valid || (job_unacked[slot] && !stage0_ack_q[slot]);
-      job_hit[slot] = job_reduces[slot] && job_q[slot].bank == stage0_q.bank &&
-          job_q[slot].row == stage0_q.row && job_q[slot].epoch == stage0_q.epoch;
-      job_left[slot] = {1'b0, stage0_q.count} - {1'b0, job_q[slot].count};
+      job_hit[slot] = job_reduces[slot] && job_q[slot].bank == match_bank_q &&
+          job_q[slot].row == match_row_q && job_q[slot].epoch == match_epoch_q;
+      job_left[slot] = {1'b0, match_count_q} - {1'b0, job_q[slot].count};
       if (job_hit[slot]) begin
         reduced.count = reduced.count | job_left[slot][COUNT_W-1:0];
         reduced_drop  = reduced_drop | job_left[slot][COUNT_W];
       end
     end
     if (job_hit == '0) begin
-      reduced.count = stage0_q.count;
+      reduced.count = match_count_q;
     end
   end
 
@@ -389,6 +423,10 @@ module rhm_mitq
       src_pointer_q     <= '0;
       stage0_valid_q    <= 1'b0;
       stage0_q          <= '0;
+      match_bank_q      <= '0;
+      match_row_q       <= '0;
+      match_epoch_q     <= '0;
+      match_count_q     <= '0;
       stage0_hot_q      <= '0;
       stage0_ack_q      <= '0;
       stage0_ack_only_q <= 1'b0;
@@ -405,6 +443,10 @@ module rhm_mitq
       if (stage0_free) begin
         stage0_valid_q    <= |grant;
         stage0_q          <= intake;
+        match_bank_q      <= intake.bank;
+        match_row_q       <= intake.row;
+        match_epoch_q     <= intake.epoch;
+        match_count_q     <= intake.count;
         stage0_hot_q      <= src_hot[intake_src];
         stage0_ack_only_q <= picked.ack_only;
       end
@@ -878,7 +920,7 @@ module rhm_mitq
 
     // Acknowledgements, as their event enters the first register
     for (int slot = 0; slot < ALL_JOB_SLOTS; slot++) begin
-      if (stage0_valid_q && stage0_ack_q[slot] && job_q[slot].epoch == stage0_q.epoch) begin
+      if (stage0_valid_q && stage0_ack_q[slot] && job_q[slot].epoch == match_epoch_q) begin
         job_d[slot].open = 1'b0;
       end
     end
@@ -994,6 +1036,9 @@ module rhm_mitq
   `RHM_ASSERT_IMPLY(vref_done_known_id, vref_done_valid_i, done_known)
   `RHM_ASSERT_IMPLY(dispatch_id_unused, dispatch, job_free[job.id])
   `RHM_ASSERT_IMPLY(reduce_one_job, stage0_valid_q, $onehot0(job_hit))
+  `RHM_ASSERT_IMPLY(match_copies_equal, stage0_valid_q,
+              match_bank_q == stage0_q.bank && match_row_q == stage0_q.row &&
+              match_epoch_q == stage0_q.epoch && match_count_q == stage0_q.count)
   `RHM_ASSERT_IMPLY(ack_only_no_count, stage0_valid_q && stage0_ack_only_q, stage0_q.count == '0)
   `RHM_ASSERT_IMPLY(op_bank_decoded, op_valid_q, op_hot_q == NUM_BANKS'(1) << op_q.bank)
   `RHM_ASSERT_IMPLY(op_hot_idle, !op_valid_q, op_hot_q == '0)

@@ -1,4 +1,5 @@
-// rhm_fifo against a queue model: random traffic, backpressure, flush and reset
+// rhm_fifo against a queue model: random traffic, backpressure, flush and reset,
+// with the head word from the buffer and from its own register
 
 module tb_rhm_fifo;
 
@@ -23,6 +24,10 @@ module tb_rhm_fifo;
   logic out_ready;
   logic [WIDTH-1:0] out_data;
   logic [COUNT_W-1:0] count;
+  logic reg_in_ready;
+  logic reg_out_valid;
+  logic [WIDTH-1:0] reg_out_data;
+  logic [COUNT_W-1:0] reg_count;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -41,6 +46,24 @@ module tb_rhm_fifo;
       .out_ready_i(out_ready),
       .out_data_o (out_data),
       .count_o    (count)
+  );
+
+  // Same traffic into the variant with a registered head
+  rhm_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH),
+      .HEAD_REG(1'b1)
+  ) dut_head_reg (
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush),
+      .in_valid_i (in_valid),
+      .in_ready_o (reg_in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(reg_out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (reg_out_data),
+      .count_o    (reg_count)
   );
 
   logic [WIDTH-1:0] model[$];
@@ -79,6 +102,13 @@ module tb_rhm_fifo;
     end
     if (out_valid && out_data !== model[0]) begin
       $fatal(1, "out_data_o %h, expected %h", out_data, model[0]);
+    end
+    if (reg_count !== count || reg_out_valid !== out_valid || reg_in_ready !== in_ready) begin
+      $fatal(1, "registered head: count_o %0d, out_valid_o %b, in_ready_o %b", reg_count,
+             reg_out_valid, reg_in_ready);
+    end
+    if (out_valid && reg_out_data !== model[0]) begin
+      $fatal(1, "registered head: out_data_o %h, expected %h", reg_out_data, model[0]);
     end
   endtask
 

@@ -4,12 +4,15 @@
 // outputs come straight from flops and the head word from the buffer, so no
 // output depends on an input in the same cycle. in_ready_o is low in reset and
 // rises at the first clock edge after it. flush_i empties the FIFO at the clock
-// edge and also discards a word pushed in that cycle.
+// edge and also discards a word pushed in that cycle. With HEAD_REG set, the
+// head word also comes from a flop of its own, for a user that takes it into
+// a long path.
 `include "rhm_assert.svh"
 
 module rhm_fifo #(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 4,
+    parameter  bit          HEAD_REG = 1'b0,
     localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -91,9 +94,42 @@ module rhm_fifo #(
     end
   end
 
+  // Head word. The register is loaded with the word at the read pointer after
+  // the edge, so it equals storage_q[read_ptr_q] while the FIFO holds a word
+  // (after a reset it is stale until the first push). The late pop only
+  // picks between the word at the pointer and the one after it, and a word
+  // pushed into the slot that becomes the head is taken from the input.
+  if (HEAD_REG) begin : g_head_reg
+    logic [PTR_W-1:0] read_next_ptr;
+    logic [WIDTH-1:0] stay_word;
+    logic [WIDTH-1:0] next_word;
+    logic [WIDTH-1:0] head_d, head_q;
+
+    assign read_next_ptr = (read_ptr_q == LAST_PTR) ? '0 : read_ptr_q + 1'b1;
+    assign stay_word = (push && write_ptr_q == read_ptr_q) ? in_data_i : head_q;
+    assign next_word = (push && write_ptr_q == read_next_ptr) ? in_data_i :
+        storage_q[read_next_ptr];
+
+    always_comb begin
+      head_d = pop ? next_word : stay_word;
+      if (flush_i) begin
+        head_d = (push && write_ptr_q == '0) ? in_data_i : storage_q[0];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      head_q <= head_d;
+    end
+
+    assign out_data_o = head_q;
+
+    `RHM_ASSERT_IMPLY(HeadMatches, out_valid_q, head_q == storage_q[read_ptr_q])
+  end else begin : g_head_mux
+    assign out_data_o = storage_q[read_ptr_q];
+  end
+
   assign in_ready_o  = in_ready_q;
   assign out_valid_o = out_valid_q;
-  assign out_data_o  = storage_q[read_ptr_q];
   assign count_o     = count_q;
 
   // Parameters
