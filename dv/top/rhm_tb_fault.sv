@@ -25,6 +25,7 @@ module rhm_tb_fault
   longint unsigned last_act = 0;
   longint unsigned close_acts = 0;
   bit check_level = 1'b0;
+  longint unsigned ptr_timeout_losses = 0;
 
   localparam int unsigned REPORTS_SHOWN = 10;
 
@@ -40,6 +41,20 @@ module rhm_tb_fault
       fail("fail-safe level low in the cycle after a loss report");
     end
     check_level = 1'b0;
+
+    // A pointer line whose two copies both timed out at the front end is lost
+    // by the rules of the quarantine, in any test, so the model follows it
+    if (rst_ni && loss[LOSS_PTR] && !(watch && expected[LOSS_PTR]) &&
+        rhm_tb.u_meta.ptr_pair_timeouts > ptr_timeout_losses &&
+        cycle <= rhm_tb.u_meta.ptr_pair_timeout_at + 64) begin
+      ptr_timeout_losses++;
+      check_level = 1'b1;
+      rhm_model_set_cycle(longint'(cycle));
+      rhm_model_failsafe(LOSS_PTR);
+      $display("%s: pointer line lost to time-outs of both copies in cycle %0d, fail-safe mode in the model",
+               rhm_tb.TEST, cycle);
+      loss[LOSS_PTR] = 1'b0;
+    end
 
     if (watch && rst_ni && loss != '0) begin
       loss_cycles++;

@@ -25,6 +25,7 @@ module rhm_tb_meta
     longint unsigned earliest;
     fault_e fault;
     bit late;
+    bit timed_out;
     logic [LINE_BITS-1:0] rdata;
   } entry_t;
 
@@ -75,6 +76,13 @@ module rhm_tb_meta
   // Reset bookkeeping for the rule that nothing is issued before idle
   bit wait_idle = 1'b0;
   longint unsigned late_rsp;
+
+  // Pointer reads that the block gave up on, by the primary line of their
+  // pair. The block loses a pointer line whose two copies both time out, so
+  // a loss report is taken as owed once a pair has timed out.
+  longint unsigned ptr_read_timeout_at[longint unsigned];
+  longint unsigned ptr_pair_timeouts = 0;
+  longint unsigned ptr_pair_timeout_at = 0;
   longint unsigned unknown_sent;
   longint unsigned fault_count[7];
   int unsigned tag_reuse;
@@ -110,6 +118,22 @@ module rhm_tb_meta
     if (offset >= RPT_ROW_OFFSET && offset < RPT_ROW_OFFSET + RPT_DRAM_ROWS) return 2;
     if (offset >= RPT_MIRROR_ROW_OFFSET && offset < RPT_MIRROR_ROW_OFFSET + RPT_DRAM_ROWS) return 3;
     return -1;
+  endfunction
+
+  // Primary line of a pointer line's pair
+  function automatic longint unsigned ptr_pair_key(input line_addr_t addr, input int kind);
+    bank_t bank;
+    int unsigned offset;
+    bank = bank_of(addr.rank, addr.bg, addr.ba);
+    offset = addr.row - table_base;
+    if (kind == 1) begin
+      bank = partner_bank(bank);
+      offset = offset - FPT_MIRROR_ROW_OFFSET + FPT_ROW_OFFSET;
+    end else if (kind == 3) begin
+      bank = partner_bank(bank);
+      offset = offset - RPT_MIRROR_ROW_OFFSET + RPT_ROW_OFFSET;
+    end
+    return (longint'(bank) << 40) | (longint'(offset) << 20) | longint'(addr.col);
   endfunction
 
   // Home row of entry k of an FPT line, and slot of entry k of an RPT line
@@ -254,6 +278,7 @@ module rhm_tb_meta
     held.delete();
     fault_q.delete();
     lost_q.delete();
+    ptr_read_timeout_at.delete();
     meta_act_q.delete();
     meta_act_done.delete();
     dram_data.delete();
@@ -289,6 +314,29 @@ module rhm_tb_meta
       if (lost_q[i].at <= now) begin
         report_lost(lost_q[i].addr);
         lost_q.delete(i);
+      end
+    end
+
+    // Reads still unanswered at the block's time-out. The block's count may
+    // start a cycle or two from ours, so a read answered at the very edge is
+    // taken as timed out too.
+    if (knobs.meta_timeout != 0) begin
+      foreach (held[i]) begin
+        int kind;
+        longint unsigned pair;
+        if (held[i].timed_out || held[i].req.op != META_RD ||
+            now + 2 < held[i].accepted + knobs.meta_timeout) continue;
+        held[i].timed_out = 1'b1;
+        kind = ptr_kind(held[i].req.addr.row);
+        if (kind < 0) continue;
+        pair = ptr_pair_key(held[i].req.addr, kind) | (longint'(kind % 2) << 60);
+        ptr_read_timeout_at[pair] = now;
+        pair = pair ^ (longint'(1) << 60);
+        if (ptr_read_timeout_at.exists(pair) &&
+            now - ptr_read_timeout_at[pair] <= 4 * knobs.meta_timeout) begin
+          ptr_pair_timeouts++;
+          ptr_pair_timeout_at = now;
+        end
       end
     end
 
@@ -354,6 +402,7 @@ module rhm_tb_meta
       e.earliest = now + urange(knobs.meta_lat_min, knobs.meta_lat_max);
       e.fault = FAULT_NONE;
       e.late = 1'b0;
+      e.timed_out = 1'b0;
       e.act_needed = 1'b1;
       if (meta_req_i.burst == BURST_NEXT || meta_req_i.burst == BURST_LAST) begin
         if (burst_open[bank]) begin
