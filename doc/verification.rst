@@ -550,7 +550,14 @@ every test that expects a loss, these three and the pointer-line tests
 (``top_q_ptr_errors`` and ``top_cov_ptr_loss``, which expect ``LOSS_PTR``).
 It samples them at the falling edge and tells the reference model of each
 one with ``rhm_model_failsafe``, so that the model is in fail-safe mode
-before the monitor gives it the commands of the report's cycle. It fails on
+before the monitor gives it the commands of the report's cycle. In every
+test, a ``LOSS_PTR`` report within 64 cycles of a time-out of both copies of
+a pointer line is passed to the model the same way. The front end records a
+read as timed out when it is still unanswered two cycles before the block's
+time-out from its acceptance, because the block's count may start a cycle or
+two apart. Two ranks in self-refresh past ``META_TIMEOUT`` can time out both
+copies, as in ``top_refresh_modes_quar`` once the metadata port's timing
+moved. It fails on
 a cause that the test did not expect, or when the fail-safe level
 (``u_dut.epoch``) is low in the next cycle. Each test fails if the loss was
 never reported, if ``ERR_FAILSAFE`` (and ``ERR_MITQ_PARITY`` for the queue)
@@ -761,9 +768,8 @@ case in any way.
        ``TABLE_PROGRESS_CYCLES`` of the fail-safe end.
 
 On this tree ``top_lane_wait`` fails as ``dv/known_issues.list`` gives: X
-took its 51st ACT after its due about 10,800 cycles after it, and 108 before
-its mitigation took effect once the lines were released, 117,000 cycles
-after its dispatch (seed 2 fails the same way). ``top_prac_table_bound``
+took its 51st ACT after its due, and 102 before its mitigation took effect
+once the lines were released. ``top_prac_table_bound``
 passes on seed 1, with 100 alerts and 397 RFMab, the longest table job
 13,706 cycles by the check's measure and the longest due table row 47,218
 cycles. ``top_table_job_bound`` passes on seed 1, with the longest table
@@ -774,6 +780,44 @@ and every bank idle 8,931 cycles after the fail-safe end. With the job
 bound cut to a quarter, ``top_prac_table_bound`` fails at its first table
 job, and with the drain bound cut to 1,000 cycles ``top_cache_seeds``
 fails at the fail-safe end.
+
+Tests of the restructured logic
+-------------------------------
+
+Three tests drive the logic that was restructured for timing, in ways the
+other tests do not. Each runs once on the default build in the second
+simulator, in under 2 CPU-minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - ``top_regs_log_burst``
+     - Ten rows per bank hammered two at a time at T_RH 128 fill and
+       overflow the hot-row log, while back-to-back ``LOG_POP`` and
+       ``LOG_ROW`` reads (an empty log polled too), pops and ``LOG_DROPPED``
+       clears in step with the event clusters, partial-strobe writes to
+       ``LOG_DROPPED``, ``STAT[0]``, ``IRQ_ENABLE``, ``IRQ_STATUS`` and the
+       threshold shadows, and unaligned and read-only accesses go in the
+       same APB bursts. A cycle model of the log built from the register
+       specification checks every log read, ``PSLVERR`` and ``PREADY``, and
+       models of ``IRQ_ENABLE``, the merged shadows, ``irq_o`` and the ACT
+       statistic check the rest.
+   * - ``top_rcc_both_ranks``
+     - Sixteen rows on each of two cache sets per rank, the ranks by turns,
+       so that reads and write-backs of both ranks leave in neighbouring
+       cycles and responses come back to back and out of rank order (fixed
+       10-cycle latency). Checked by the reference model, with every
+       dispatch count of the first epoch at most the model's estimate.
+   * - ``top_q_cold_restart``
+     - Cold starts cut by a reset of the block in the FPT phase and just
+       after the RPT phase begins, then a whole one with writes held
+       through one to three time-outs and T_RH written while it runs, then
+       two migrations. Every pointer line is written with zero data and a
+       full mask, no RPT line before every FPT line is acknowledged, each
+       held line once per time-out and once more, and all 10,240 lines are
+       acknowledged before the start ends.
 
 Register tests of the builds
 ----------------------------
@@ -1208,15 +1252,15 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-The latest ``.ci/run``, on a clean clone of commit d578fdc (the tree that
-landed, less README updates), pinned to 6 cores while a 2-core run of the
-same tree used the other two, took 29 minutes, with 166 CPU-minutes of user
-and 7 of system time: 269 tests passed, 8 known failures failed as listed,
-all six proof targets passed (the tracker proof in 170 seconds and the
-queue proof in 148), 29 mutants were killed, m019 and m040 were proved
-equivalent, 2 were waived and m001 and m032 left the table because their
-lines are gone, and the coverage run hit all 114 cover points. The 2-core
-figures are in the README's known issues.
+The latest ``.ci/run`` on 8 cores, on a clean clone of commit ec89916 (the
+tree that landed, less document updates), beside a layout run on 3 cores,
+took 46 minutes, with 287 CPU-minutes of user and 10 of system time: 272
+tests passed, 8 known failures failed as listed, all six proof targets
+passed (the tracker proof in 507 seconds and the queue proof in 385), 29
+mutants were killed, m019 and m040 were proved equivalent, 2 were waived
+and m001 and m032 left the table because their lines are gone, and the
+coverage run hit all 114 cover points. The 2-core figures are in the
+README's known issues.
 
 The earlier record follows. ``.ci/run`` was run on a clean clone of the tree that landed, on 8 cores,
 with no other work on the machine. It took 45 minutes (2,705 wall-clock
