@@ -1252,7 +1252,7 @@ A Verilator run is limited by the line's time-out in CPU seconds, and by
 three times that in wall-clock seconds, because on a machine loaded by other
 work a ``top_uniform`` seed of 85 CPU-seconds took over 600 seconds.
 
-The latest ``.ci/run`` on 8 cores, on a clean clone of commit ec89916 (the
+The latest ``.ci/run`` on 8 cores, on a clean clone of commit d0dd49d (the
 tree that landed, less document updates), beside a layout run on 3 cores,
 took 46 minutes, with 287 CPU-minutes of user and 10 of system time: 272
 tests passed, 8 known failures failed as listed, all six proof targets
